@@ -1,0 +1,83 @@
+# Surabaya-HN home node
+
+BUILD ?= small
+OUT ?= build
+SEED ?= 1
+TESTS ?= dv/tests/tests.list
+
+LINT_BUILDS := large small layout formal
+TEST_BUILDS := large small
+
+VERILATOR ?= verilator
+SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+             --x-assign unique --x-initial unique -j 0 -CFLAGS -O1 \
+             -Irtl/include -Idv/include
+RTL_DEPS := $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/*.f)
+
+export TMPDIR := /tmp
+
+.PHONY: all lint elab test unit top clean model formal synth pnr
+
+all: lint elab test
+
+# ---------------------------------------------------------------- lint
+lint:
+	@for b in $(LINT_BUILDS); do \
+	  echo "lint: verilator $$b"; \
+	  $(VERILATOR) --lint-only -Wall rtl/shn_lint.vlt -f rtl/shn_$$b.f --top-module shn_top || exit 1; \
+	  echo "lint: slang $$b"; \
+	  slang -q -f rtl/shn_$$b.f --top shn_top || exit 1; \
+	done
+	@echo "lint: clean on $(LINT_BUILDS)"
+
+# ---------------------------------------------------------------- elab
+elab:
+	@for b in $(TEST_BUILDS); do \
+	  echo "elab: yosys $$b"; \
+	  mkdir -p $(OUT)/elab; \
+	  BUILD=$$b yosys -q -l $(OUT)/elab/$$b.log -c syn/elab.tcl || exit 1; \
+	done
+	@echo "elab: no latch, loop, undriven or multiply driven net"
+
+# ---------------------------------------------------------------- simulation
+# unit testbench: dv/unit/<unit>/tb_shn_<unit>.sv, built per build
+$(OUT)/unit_%_$(BUILD)/Vtb: $(RTL_DEPS) $(wildcard dv/unit/*/*.sv dv/include/*.svh)
+	@echo "build: unit $* ($(BUILD))"
+	@$(VERILATOR) $(SIM_FLAGS) -f rtl/shn_$(BUILD).f $(wildcard dv/unit/$*/*.sv) \
+	  --top-module tb_shn_$* -Mdir $(OUT)/unit_$*_$(BUILD) -o Vtb > $(OUT)/unit_$*_$(BUILD).build.log 2>&1 \
+	  || { tail -40 $(OUT)/unit_$*_$(BUILD).build.log; exit 1; }
+
+# top-level testbench, one binary per build, tests chosen by +TEST
+$(OUT)/top_$(BUILD)/Vtb: $(RTL_DEPS) $(wildcard dv/top/*.sv dv/top/*.svh dv/include/*.svh)
+	@echo "build: top ($(BUILD))"
+	@mkdir -p $(OUT)
+	@$(VERILATOR) $(SIM_FLAGS) -f rtl/shn_$(BUILD).f -f dv/top/tb.f \
+	  --top-module tb_shn_top -Mdir $(OUT)/top_$(BUILD) -o Vtb > $(OUT)/top_$(BUILD).build.log 2>&1 \
+	  || { tail -40 $(OUT)/top_$(BUILD).build.log; exit 1; }
+
+unit-%:
+	@mkdir -p $(OUT)
+	@$(MAKE) --no-print-directory $(OUT)/unit_$*_$(BUILD)/Vtb
+	@$(OUT)/unit_$*_$(BUILD)/Vtb +verilator+seed+$(SEED) +verilator+rand+reset+2
+
+top-build:
+	@$(MAKE) --no-print-directory $(OUT)/top_$(BUILD)/Vtb
+
+test:
+	@bash scripts/run_tests.sh $(TESTS)
+
+# ---------------------------------------------------------------- outside CI
+model:
+	@bash scripts/run_model.sh
+
+formal:
+	@bash scripts/run_formal.sh
+
+synth:
+	@bash scripts/run_synth.sh
+
+pnr:
+	@bash scripts/run_pnr.sh
+
+clean:
+	rm -rf $(OUT)

@@ -1,0 +1,214 @@
+Microarchitecture
+=================
+
+A slice is built from the units below. Every type named here is defined in
+``shn_pkg``, and every size comes from the build's ``shn_cfg_pkg``. The top
+holds one to eight slices, a reset synchronizer and the APB splitter.
+
+.. code-block:: text
+
+           REQ                     RSP/DAT in
+            |                          |
+      +-----v-----+   alloc    +-------v------+
+      | ingress   +--+-------->+  rsp_rx      +------------------+
+      +-----+-----+  |         +--+-----+-----+                  |
+            |        |            |     | snoop responses        | slot writes
+            |        v            |     v                        v
+            |  +-----+----+   +---+--------------+  jobs   +-----+-----+
+            |  | hazard   |   | tracker table    +-------->+  snoop    +--> SNP
+            |  +-----+----+   | (one FSM each)   |<--------+-----------+
+            |        |        +--+--+--------+---+  done
+            |        v  replay   |  ^        |
+            |  +-----+-----------v--+-+      | rd/wr    +-----------+
+            +->+  sf_pipe S0..S5     +------------------>+ axi_master+--> AXI4
+               |  4 banks, SECDED    |  first AR, job     +-----+-----+
+               +---------------------+                          |
+                                       +-----------+    +------v-----+
+                                       |  egress   +<---+  databuf   |
+                                       +-----+-----+    +------------+
+                                             |
+                                          RSP/DAT out
+
+Unit list
+---------
+
+============================ ===================================================
+Unit                         Contents
+============================ ===================================================
+``shn_ingress``              REQ receive buffer, link credits, tracker free list,
+                             QoS reservation, RetryAck and CreditGrant
+``shn_hazard``               line CAM over trackers and eviction entries, FIFO
+                             line chains, wake-up
+``shn_tracker_table``        one ``shn_tracker`` FSM per tracker, request field
+                             storage, message arbiters
+``shn_sf_pipe``              filter banks, stages S0 to S5, write queue, SECDED,
+                             LRU, protocol decision, initialization sweep
+``shn_snoop``                snoop job queue, fan-out, response counting
+``shn_rsp_rx``               inbound RSP and DAT receive, link credits, dispatch
+``shn_databuf``              one line slot per tracker and eviction entry with
+                             byte-valid mask
+``shn_axi_master``           AR, R, writeback buffer, AW, W, B
+``shn_egress``               outbound RSP and DAT arbitration and link credits
+``shn_maint``                APB registers, error logs, interrupt
+``shn_slice_hash``           line address to slice index
+============================ ===================================================
+
+The architecture folds inbound response handling into the snoop unit and the
+tracker table. It is a unit of its own here (``shn_rsp_rx``), because the
+link credits, the expectation checks and the data buffer write port are the
+same for every inbound response, whoever consumes it.
+
+Conventions between units
+-------------------------
+
+Every interface is a ``*_valid`` signal with a payload, and a ``*_ready``
+signal where the receiver can refuse. A transfer happens in a cycle where
+both are high. An interface without ready is an event that the receiver
+must take in the cycle it is valid. Events carry at most one item a cycle,
+so a unit that can produce two in a cycle holds one back.
+
+Trackers are numbered 0 to ``NumTrk-1`` and eviction entries 0 to
+``NumEvict-1``. A home transaction ID (``htxn_t``) is the tracker index with
+a clear top bit, or the eviction index with a set top bit; it is carried
+zero-extended in the ``txn`` field of every flit. The data buffer slot of
+tracker ``t`` is ``t``, and of eviction entry ``e`` is ``NumTrk + e``.
+
+Fabric links
+~~~~~~~~~~~~
+
+Each channel is a one-cycle ``valid`` pulse per flit and a one-cycle
+``credit`` pulse in the other direction per freed receive buffer entry. A
+sender holds no credit after reset and sends a flit only while it holds one.
+The receiver returns its buffer depth as credits, one a cycle, once it can
+take flits. The home returns no inbound credit until the initialization
+sweep has ended.
+
+Allocation
+~~~~~~~~~~
+
+``shn_ingress`` drives ``alloc_valid`` in the cycle after the request leaves
+the input register, from its own registers only. Every consumer takes it in
+that cycle. A request with ``err`` other than ``ReqOk`` still gets a tracker,
+which answers with the error flag and waits for CompAck where one is due,
+but the hazard unit and the filter pipeline ignore it.
+
+In the allocation cycle the filter pipeline may take the request into S0.
+``alloc_spec_taken`` tells the tracker table in that same cycle whether it
+did. The hazard unit compares the line against every active tracker and
+eviction entry in the same cycle and reduces the result in the next. It
+reports ``hz_res`` (chained or head) at most two cycles after allocation,
+and sets ``hz_chained[t]`` no later than that. The bit stays set until the
+tracker is released, so that S4 cancels a speculative lookup of a chained
+tracker (``dec.retry``).
+
+Release and wake-up
+~~~~~~~~~~~~~~~~~~~
+
+A tracker completes when everything owed to it has arrived and every
+message it owes has been sent. The tracker table then raises
+``release_valid`` for it, one tracker a cycle. Release frees the line in
+the hazard unit and returns the tracker to ingress, which may allocate it
+again from the next cycle. If the released tracker had a successor in its
+line chain, the hazard unit raises ``wake`` for the successor, which then
+replays. An allocation and the release of the last tracker on the same line
+can fall in the same cycle or one cycle apart; the hazard unit resolves the
+race so that the new tracker is either head at once or chained and later
+woken, never chained and forgotten.
+
+``trk_grantable`` tells ingress that a tracker has sent its last data and
+waits only for CompAck, so ingress can grant it to a retried requester ahead
+of its release.
+
+Lookup and decision
+~~~~~~~~~~~~~~~~~~~
+
+A tracker that is head of its chain and has no lookup in flight or done
+raises ``replay``. S0 takes replays first, then the new request, then the
+initialization sweep. Every lookup taken into S0, speculative or replayed,
+produces exactly one ``dec`` at S4. A decision with ``retry`` set changed
+nothing and wrote nothing; the tracker replays once it is head. Otherwise
+the filter's final state for the transaction has been written, and the
+decision tells the tracker what it owes:
+
+================ ===========================================================
+Field            Meaning for the tracker
+================ ===========================================================
+``mem_read``     the requester's data comes from memory; if ``ar_pushed``
+                 is clear the tracker issues the read itself
+``snp_wait``     one snoop job (``job``) is owed responses; if
+                 ``snp_pushed`` is clear the tracker issues it itself
+``snp2``         once the first job is done, a second job goes to
+                 ``job.owner`` alone with ``snp2_op``, forwarding to the
+                 requester
+``fwd``          the last snoop forwards the line to the requester; if its
+                 ``done`` shows no forwarding, the tracker reads memory and
+                 sends CompData itself
+``send_data``    the requester gets CompData, else Comp
+``grant``        the state carried in CompData or Comp
+``wb_post``      the slot is posted to memory once its WriteData is in
+``state``        the filter state found, used for the error log
+================ ===========================================================
+
+A request from the agent recorded as owner is looked up as if that owner
+were absent, because the agent can only have dropped a clean E line
+silently.
+
+S4 pushes the first memory read to the AXI master and the first snoop job
+to the snoop unit directly when their ``ready`` is high in that cycle;
+``ready`` there means the queue has room for a push in this cycle whatever
+else is pushed. The writeback buffer compare is requested in S2
+(``wbb_cmp_valid``) and answered in S3 (``wbb_cmp``), and S4 passes the match
+along with the read.
+
+Snoop jobs
+~~~~~~~~~~
+
+A job sends ``own_op`` to ``job.owner`` when ``own_valid`` is set, and SnpInv
+to every agent in ``shr_mask(job.sharers)`` when ``shr_valid`` is set. The
+fan-out never includes the requester, never includes the recorded owner in
+the SnpInv set, and skips agents that are not in the active mask. The snoop
+to the owner goes first. Every snoop sent is owed exactly one response, and
+``done`` is raised exactly once per job, after the last response, or at once
+if the job sent no snoop. ``done.fwd`` reports that the owner forwarded,
+``done.data`` that a SnpRespData arrived (already written to the slot) and
+``done.dirty`` that it was dirty.
+
+Inbound responses
+~~~~~~~~~~~~~~~~~
+
+``shn_rsp_rx`` takes every inbound flit within a fixed number of cycles. A
+CompAck is taken when ``ack_exp[t]`` is set, WriteData when ``wdata_exp[t]``
+is set and a snoop response when the snoop unit's expectation bit for its
+home transaction is set. WriteData is written to the slot as requester data,
+SnpRespData as fill data. Any other flit is dropped and logged as
+``ErrRspUnexpected``; it never changes a tracker or a slot.
+
+Data buffer
+~~~~~~~~~~~
+
+Write port ``BufWrRx`` is never refused. A requester-data write sets the
+byte-valid bits of the bytes it writes. A fill write writes only bytes whose
+valid bit is clear, and then sets them. A read accepted in any cycle after a
+write was accepted returns data that includes that write, ``BufRdLat`` cycles
+after the read was accepted, with the byte-valid mask. A clear resets the
+mask of a slot at allocation.
+
+Memory side
+~~~~~~~~~~~
+
+ARID is the tracker index; every read is one 64-byte beat. Every write uses
+AWID 0, so B responses return in order. ``rd_done`` follows the R beat once
+the line is in the slot, or once it has been sent straight to the requester
+(``bypassed``). The master asks for the tracker's CompData header one cycle
+ahead (``hdr_req`` then ``hdr``) and bypasses only when ``hdr.bypass_ok`` is
+set and egress takes the flit in that cycle. ``wr_req`` copies a slot and its
+byte-valid mask into the writeback buffer as data and strobes;
+``wr_posted`` follows, after which the tracker may complete.
+
+Egress
+~~~~~~
+
+Outbound RSP takes the tracker table and ingress in round-robin order.
+Outbound DAT takes memory data bypassed from the AXI master first, then slot
+reads requested by the tracker table. Egress reserves a link credit before it
+reads a slot, so a read slot never waits for a credit.

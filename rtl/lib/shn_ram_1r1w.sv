@@ -1,0 +1,33 @@
+// Register-file wrapper, one read and one write port
+module shn_ram_1r1w #(
+    parameter int Width = 64,
+    parameter int Depth = 128,
+    localparam int AddrW = (Depth > 1) ? $clog2(Depth) : 1
+) (
+    input  logic             clk_i,
+    input  logic             we_i,
+    input  logic [AddrW-1:0] waddr_i,
+    input  logic [Width-1:0] wdata_i,
+    input  logic [Width-1:0] wmask_i,
+    input  logic             re_i,
+    input  logic [AddrW-1:0] raddr_i,
+    output logic [Width-1:0] rdata_o
+);
+
+  // behavioral array with a bit write mask; a read of the address written
+  // in the same cycle returns the old data, as the macros do
+  logic [Width-1:0] mem[Depth];
+
+  always_ff @(posedge clk_i) begin
+    if (we_i) mem[waddr_i] <= (mem[waddr_i] & ~wmask_i) | (wdata_i & wmask_i);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (re_i) rdata_o <= mem[raddr_i];
+  end
+
+  `include "shn_assert.svh"
+  `SHN_ASSERT(waddr_in_range_a, !we_i || int'(waddr_i) < Depth, clk_i, 1'b1)
+  `SHN_ASSERT(raddr_in_range_a, !re_i || int'(raddr_i) < Depth, clk_i, 1'b1)
+
+endmodule

@@ -1,0 +1,22 @@
+// Large build configuration
+package shn_cfg_pkg;
+
+  localparam string BuildName = "large";
+
+  // agents
+  localparam int NumCaching = 64;
+
+  // slice resources
+  localparam int NumTrk = 128;
+  localparam int NumEvict = 16;
+  localparam int NumWbb = 16;
+  localparam int NumQos = 4;
+  localparam int NumStreams = 16;
+  localparam int NumAtomic = 8;
+
+  // snoop filter
+  localparam int SfSets = 8192;
+  localparam int SfWays = 16;
+  localparam bit SfPrecise = 1'b0;
+
+endpackage

@@ -1,0 +1,20 @@
++incdir+rtl/include
+rtl/pkg/shn_cfg_pkg_layout.sv
+rtl/pkg/shn_pkg.sv
+rtl/lib/shn_fifo.sv
+rtl/lib/shn_rst_sync.sv
+rtl/lib/shn_ram_1p.sv
+rtl/lib/shn_ram_1r1w.sv
+rtl/core/shn_axi_master.sv
+rtl/core/shn_databuf.sv
+rtl/core/shn_egress.sv
+rtl/core/shn_hazard.sv
+rtl/core/shn_ingress.sv
+rtl/core/shn_maint.sv
+rtl/core/shn_rsp_rx.sv
+rtl/core/shn_sf_pipe.sv
+rtl/core/shn_slice_hash.sv
+rtl/core/shn_snoop.sv
+rtl/core/shn_tracker_table.sv
+rtl/top/shn_slice.sv
+rtl/top/shn_top.sv

@@ -1,0 +1,477 @@
+// Home slice
+module shn_slice
+  import shn_pkg::*;
+  import shn_cfg_pkg::*;
+#(
+    parameter int NumSlices = 1,
+    parameter int SliceId = 0
+) (
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    // fabric, agent to home
+    input  logic        req_valid_i,
+    input  req_flit_t   req_flit_i,
+    output logic        req_credit_o,
+    input  logic        rsp_valid_i,
+    input  rsp_flit_t   rsp_flit_i,
+    output logic        rsp_credit_o,
+    input  logic        dat_valid_i,
+    input  dat_flit_t   dat_flit_i,
+    output logic        dat_credit_o,
+    // fabric, home to agent
+    output logic        snp_valid_o,
+    output snp_flit_t   snp_flit_o,
+    input  logic        snp_credit_i,
+    output logic        rsp_valid_o,
+    output rsp_flit_t   rsp_flit_o,
+    input  logic        rsp_credit_i,
+    output logic        dat_valid_o,
+    output dat_flit_t   dat_flit_o,
+    input  logic        dat_credit_i,
+    // AXI4 master
+    output logic        aw_valid_o,
+    output axi_ax_t     aw_o,
+    input  logic        aw_ready_i,
+    output logic        w_valid_o,
+    output axi_w_t      w_o,
+    input  logic        w_ready_i,
+    input  logic        b_valid_i,
+    input  axi_b_t      b_i,
+    output logic        b_ready_o,
+    output logic        ar_valid_o,
+    output axi_ax_t     ar_o,
+    input  logic        ar_ready_i,
+    input  logic        r_valid_i,
+    input  axi_r_t      r_i,
+    output logic        r_ready_o,
+    // APB
+    input  logic        psel_i,
+    input  logic        penable_i,
+    input  logic        pwrite_i,
+    input  logic [11:0] paddr_i,
+    input  logic [31:0] pwdata_i,
+    output logic [31:0] prdata_o,
+    output logic        pready_o,
+    output logic        pslverr_o,
+    output logic        irq_o
+);
+
+  localparam int ErrIngress = 0;
+  localparam int ErrRspRx = 1;
+  localparam int ErrSnoop = 2;
+  localparam int ErrSfPipe = 3;
+  localparam int ErrAxi = 4;
+  localparam int ErrTracker = 5;
+  localparam int NumErrSrc = 6;
+
+  // new tracker
+  logic alloc_valid;
+  alloc_t alloc;
+  logic alloc_spec_taken;
+
+  // hazard
+  logic hz_res_valid;
+  trk_t hz_res_trk;
+  logic hz_res_chained;
+  logic [NumTrk-1:0] hz_chained;
+  logic wake_valid;
+  trk_t wake_trk;
+  logic release_valid;
+  trk_t release_trk;
+
+  // tracker life towards ingress
+  logic trk_grantable_valid;
+  trk_t trk_grantable;
+
+  // filter pipeline
+  logic replay_valid;
+  alloc_t replay;
+  logic replay_ready;
+  logic dec_valid;
+  sf_dec_t dec;
+  logic sf_ar_valid;
+  sf_ar_t sf_ar;
+  logic sf_ar_ready;
+  logic wbb_cmp_valid;
+  line_t wbb_cmp_addr;
+  wbb_match_t wbb_cmp;
+  logic sf_job_valid;
+  snp_job_t sf_job;
+  logic sf_job_ready;
+  logic init_busy;
+
+  // snoop
+  logic trk_job_valid;
+  snp_job_t trk_job;
+  logic trk_job_ready;
+  logic snp_rsp_valid;
+  snp_rsp_t snp_rsp;
+  logic [NumTrk-1:0] snp_exp_trk;
+  logic [NumEvict-1:0] snp_exp_evict;
+  logic snp_done_valid;
+  snp_done_t snp_done;
+
+  // AXI master
+  logic rd_req_valid;
+  rd_req_t rd_req;
+  logic rd_req_ready;
+  logic wr_req_valid;
+  wr_req_t wr_req;
+  logic wr_req_ready;
+  logic rd_done_valid;
+  rd_done_t rd_done;
+  logic wr_posted_valid;
+  slot_t wr_posted;
+  logic hdr_req_valid;
+  trk_t hdr_req_trk;
+  r_hdr_t hdr;
+  logic byp_valid;
+  dat_flit_t byp;
+  logic byp_ready;
+
+  // inbound responses
+  logic compack_valid;
+  trk_t compack_trk;
+  logic wdata_valid;
+  trk_t wdata_trk;
+  logic [NumTrk-1:0] ack_exp;
+  logic [NumTrk-1:0] wdata_exp;
+
+  // egress
+  logic ing_rsp_valid;
+  rsp_flit_t ing_rsp;
+  logic ing_rsp_ready;
+  logic trk_rsp_valid;
+  rsp_flit_t trk_rsp;
+  logic trk_rsp_ready;
+  logic trk_dat_valid;
+  dat_slot_req_t trk_dat;
+  logic trk_dat_ready;
+
+  // data buffer
+  logic buf_clr_valid;
+  slot_t buf_clr_slot;
+  logic [BufWrPorts-1:0] buf_wr_valid;
+  buf_wr_t [BufWrPorts-1:0] buf_wr;
+  logic [BufWrPorts-1:0] buf_wr_ready;
+  logic [BufRdPorts-1:0] buf_rd_valid;
+  slot_t [BufRdPorts-1:0] buf_rd_slot;
+  logic [BufRdPorts-1:0] buf_rd_ready;
+  logic [BufRdPorts-1:0] buf_rd_data_valid;
+  buf_rd_t [BufRdPorts-1:0] buf_rd_data;
+
+  // control and errors
+  agent_mask_t active;
+  logic [NumErrSrc-1:0] err_valid;
+  err_evt_t [NumErrSrc-1:0] err;
+
+  shn_ingress #(
+      .NumSlices(NumSlices),
+      .SliceId  (SliceId)
+  ) u_ingress (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .req_valid_i          (req_valid_i),
+      .req_flit_i           (req_flit_i),
+      .req_credit_o         (req_credit_o),
+      .alloc_valid_o        (alloc_valid),
+      .alloc_o              (alloc),
+      .trk_free_valid_i     (release_valid),
+      .trk_free_i           (release_trk),
+      .trk_grantable_valid_i(trk_grantable_valid),
+      .trk_grantable_i      (trk_grantable),
+      .rsp_valid_o          (ing_rsp_valid),
+      .rsp_o                (ing_rsp),
+      .rsp_ready_i          (ing_rsp_ready),
+      .init_busy_i          (init_busy),
+      .active_i             (active),
+      .err_valid_o          (err_valid[ErrIngress]),
+      .err_o                (err[ErrIngress])
+  );
+
+  shn_hazard u_hazard (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .alloc_valid_i        (alloc_valid),
+      .alloc_i              (alloc),
+      .lookup_valid_i       (dec_valid && !dec.retry),
+      .lookup_trk_i         (dec.trk),
+      .release_valid_i      (release_valid),
+      .release_trk_i        (release_trk),
+      .hz_res_valid_o       (hz_res_valid),
+      .hz_res_trk_o         (hz_res_trk),
+      .hz_res_chained_o     (hz_res_chained),
+      .hz_chained_o         (hz_chained),
+      .wake_valid_o         (wake_valid),
+      .wake_trk_o           (wake_trk),
+      .evict_ins_valid_i    (1'b0),
+      .evict_ins_idx_i      ('0),
+      .evict_ins_addr_i     ('0),
+      .evict_release_valid_i(1'b0),
+      .evict_release_idx_i  ('0),
+      .evict_wake_valid_o   (),
+      .evict_wake_idx_o     ()
+  );
+
+  shn_sf_pipe u_sf_pipe (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .alloc_valid_i     (alloc_valid),
+      .alloc_i           (alloc),
+      .alloc_spec_taken_o(alloc_spec_taken),
+      .hz_chained_i      (hz_chained),
+      .replay_valid_i    (replay_valid),
+      .replay_i          (replay),
+      .replay_ready_o    (replay_ready),
+      .dec_valid_o       (dec_valid),
+      .dec_o             (dec),
+      .ar_valid_o        (sf_ar_valid),
+      .ar_o              (sf_ar),
+      .ar_ready_i        (sf_ar_ready),
+      .wbb_cmp_valid_o   (wbb_cmp_valid),
+      .wbb_cmp_addr_o    (wbb_cmp_addr),
+      .wbb_cmp_i         (wbb_cmp),
+      .job_valid_o       (sf_job_valid),
+      .job_o             (sf_job),
+      .job_ready_i       (sf_job_ready),
+      .init_busy_o       (init_busy),
+      .err_valid_o       (err_valid[ErrSfPipe]),
+      .err_o             (err[ErrSfPipe])
+  );
+
+  shn_tracker_table #(
+      .SliceId(SliceId)
+  ) u_tracker_table (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .alloc_valid_i        (alloc_valid),
+      .alloc_i              (alloc),
+      .alloc_spec_taken_i   (alloc_spec_taken),
+      .hz_res_valid_i       (hz_res_valid),
+      .hz_res_trk_i         (hz_res_trk),
+      .hz_res_chained_i     (hz_res_chained),
+      .wake_valid_i         (wake_valid),
+      .wake_trk_i           (wake_trk),
+      .release_valid_o      (release_valid),
+      .release_trk_o        (release_trk),
+      .trk_grantable_valid_o(trk_grantable_valid),
+      .trk_grantable_o      (trk_grantable),
+      .replay_valid_o       (replay_valid),
+      .replay_o             (replay),
+      .replay_ready_i       (replay_ready),
+      .dec_valid_i          (dec_valid),
+      .dec_i                (dec),
+      .job_valid_o          (trk_job_valid),
+      .job_o                (trk_job),
+      .job_ready_i          (trk_job_ready),
+      .snp_done_valid_i     (snp_done_valid),
+      .snp_done_i           (snp_done),
+      .rd_req_valid_o       (rd_req_valid),
+      .rd_req_o             (rd_req),
+      .rd_req_ready_i       (rd_req_ready),
+      .wr_req_valid_o       (wr_req_valid),
+      .wr_req_o             (wr_req),
+      .wr_req_ready_i       (wr_req_ready),
+      .rd_done_valid_i      (rd_done_valid),
+      .rd_done_i            (rd_done),
+      .wr_posted_valid_i    (wr_posted_valid),
+      .wr_posted_i          (wr_posted),
+      .hdr_req_valid_i      (hdr_req_valid),
+      .hdr_req_trk_i        (hdr_req_trk),
+      .hdr_o                (hdr),
+      .compack_valid_i      (compack_valid),
+      .compack_trk_i        (compack_trk),
+      .wdata_valid_i        (wdata_valid),
+      .wdata_trk_i          (wdata_trk),
+      .ack_exp_o            (ack_exp),
+      .wdata_exp_o          (wdata_exp),
+      .rsp_valid_o          (trk_rsp_valid),
+      .rsp_o                (trk_rsp),
+      .rsp_ready_i          (trk_rsp_ready),
+      .dat_valid_o          (trk_dat_valid),
+      .dat_o                (trk_dat),
+      .dat_ready_i          (trk_dat_ready),
+      .buf_clr_valid_o      (buf_clr_valid),
+      .buf_clr_slot_o       (buf_clr_slot),
+      .err_valid_o          (err_valid[ErrTracker]),
+      .err_o                (err[ErrTracker])
+  );
+
+  shn_snoop #(
+      .SliceId(SliceId)
+  ) u_snoop (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .sf_job_valid_i   (sf_job_valid),
+      .sf_job_i         (sf_job),
+      .sf_job_ready_o   (sf_job_ready),
+      .trk_job_valid_i  (trk_job_valid),
+      .trk_job_i        (trk_job),
+      .trk_job_ready_o  (trk_job_ready),
+      .evict_job_valid_i(1'b0),
+      .evict_job_i      ('0),
+      .evict_job_ready_o(),
+      .snp_valid_o      (snp_valid_o),
+      .snp_flit_o       (snp_flit_o),
+      .snp_credit_i     (snp_credit_i),
+      .snp_rsp_valid_i  (snp_rsp_valid),
+      .snp_rsp_i        (snp_rsp),
+      .exp_trk_o        (snp_exp_trk),
+      .exp_evict_o      (snp_exp_evict),
+      .done_valid_o     (snp_done_valid),
+      .done_o           (snp_done),
+      .active_i         (active),
+      .err_valid_o      (err_valid[ErrSnoop]),
+      .err_o            (err[ErrSnoop])
+  );
+
+  shn_rsp_rx u_rsp_rx (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .rsp_valid_i    (rsp_valid_i),
+      .rsp_flit_i     (rsp_flit_i),
+      .rsp_credit_o   (rsp_credit_o),
+      .dat_valid_i    (dat_valid_i),
+      .dat_flit_i     (dat_flit_i),
+      .dat_credit_o   (dat_credit_o),
+      .ack_exp_i      (ack_exp),
+      .wdata_exp_i    (wdata_exp),
+      .snp_exp_trk_i  (snp_exp_trk),
+      .snp_exp_evict_i(snp_exp_evict),
+      .compack_valid_o(compack_valid),
+      .compack_trk_o  (compack_trk),
+      .wdata_valid_o  (wdata_valid),
+      .wdata_trk_o    (wdata_trk),
+      .snp_rsp_valid_o(snp_rsp_valid),
+      .snp_rsp_o      (snp_rsp),
+      .buf_wr_valid_o (buf_wr_valid[BufWrRx]),
+      .buf_wr_o       (buf_wr[BufWrRx]),
+      .init_busy_i    (init_busy),
+      .err_valid_o    (err_valid[ErrRspRx]),
+      .err_o          (err[ErrRspRx])
+  );
+
+  // atomic unit not yet in the slice
+  assign buf_wr_valid[BufWrAtomic] = 1'b0;
+  assign buf_wr[BufWrAtomic] = '0;
+  assign buf_rd_valid[BufRdAtomic] = 1'b0;
+  assign buf_rd_slot[BufRdAtomic] = '0;
+
+  shn_databuf u_databuf (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clr_valid_i    (buf_clr_valid),
+      .clr_slot_i     (buf_clr_slot),
+      .wr_valid_i     (buf_wr_valid),
+      .wr_i           (buf_wr),
+      .wr_ready_o     (buf_wr_ready),
+      .rd_valid_i     (buf_rd_valid),
+      .rd_slot_i      (buf_rd_slot),
+      .rd_ready_o     (buf_rd_ready),
+      .rd_data_valid_o(buf_rd_data_valid),
+      .rd_data_o      (buf_rd_data)
+  );
+
+  shn_axi_master u_axi_master (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .sf_ar_valid_i      (sf_ar_valid),
+      .sf_ar_i            (sf_ar),
+      .sf_ar_ready_o      (sf_ar_ready),
+      .wbb_cmp_valid_i    (wbb_cmp_valid),
+      .wbb_cmp_addr_i     (wbb_cmp_addr),
+      .wbb_cmp_o          (wbb_cmp),
+      .rd_req_valid_i     (rd_req_valid),
+      .rd_req_i           (rd_req),
+      .rd_req_ready_o     (rd_req_ready),
+      .wr_req_valid_i     (wr_req_valid),
+      .wr_req_i           (wr_req),
+      .wr_req_ready_o     (wr_req_ready),
+      .rd_done_valid_o    (rd_done_valid),
+      .rd_done_o          (rd_done),
+      .wr_posted_valid_o  (wr_posted_valid),
+      .wr_posted_o        (wr_posted),
+      .hdr_req_valid_o    (hdr_req_valid),
+      .hdr_req_trk_o      (hdr_req_trk),
+      .hdr_i              (hdr),
+      .byp_valid_o        (byp_valid),
+      .byp_o              (byp),
+      .byp_ready_i        (byp_ready),
+      .buf_wr_valid_o     (buf_wr_valid[BufWrMem]),
+      .buf_wr_o           (buf_wr[BufWrMem]),
+      .buf_wr_ready_i     (buf_wr_ready[BufWrMem]),
+      .buf_rd_valid_o     (buf_rd_valid[BufRdAxi]),
+      .buf_rd_slot_o      (buf_rd_slot[BufRdAxi]),
+      .buf_rd_ready_i     (buf_rd_ready[BufRdAxi]),
+      .buf_rd_data_valid_i(buf_rd_data_valid[BufRdAxi]),
+      .buf_rd_data_i      (buf_rd_data[BufRdAxi]),
+      .aw_valid_o         (aw_valid_o),
+      .aw_o               (aw_o),
+      .aw_ready_i         (aw_ready_i),
+      .w_valid_o          (w_valid_o),
+      .w_o                (w_o),
+      .w_ready_i          (w_ready_i),
+      .b_valid_i          (b_valid_i),
+      .b_i                (b_i),
+      .b_ready_o          (b_ready_o),
+      .ar_valid_o         (ar_valid_o),
+      .ar_o               (ar_o),
+      .ar_ready_i         (ar_ready_i),
+      .r_valid_i          (r_valid_i),
+      .r_i                (r_i),
+      .r_ready_o          (r_ready_o),
+      .err_valid_o        (err_valid[ErrAxi]),
+      .err_o              (err[ErrAxi])
+  );
+
+  shn_egress u_egress (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .ing_rsp_valid_i    (ing_rsp_valid),
+      .ing_rsp_i          (ing_rsp),
+      .ing_rsp_ready_o    (ing_rsp_ready),
+      .trk_rsp_valid_i    (trk_rsp_valid),
+      .trk_rsp_i          (trk_rsp),
+      .trk_rsp_ready_o    (trk_rsp_ready),
+      .trk_dat_valid_i    (trk_dat_valid),
+      .trk_dat_i          (trk_dat),
+      .trk_dat_ready_o    (trk_dat_ready),
+      .byp_valid_i        (byp_valid),
+      .byp_i              (byp),
+      .byp_ready_o        (byp_ready),
+      .buf_rd_valid_o     (buf_rd_valid[BufRdEgress]),
+      .buf_rd_slot_o      (buf_rd_slot[BufRdEgress]),
+      .buf_rd_ready_i     (buf_rd_ready[BufRdEgress]),
+      .buf_rd_data_valid_i(buf_rd_data_valid[BufRdEgress]),
+      .buf_rd_data_i      (buf_rd_data[BufRdEgress]),
+      .rsp_valid_o        (rsp_valid_o),
+      .rsp_flit_o         (rsp_flit_o),
+      .rsp_credit_i       (rsp_credit_i),
+      .dat_valid_o        (dat_valid_o),
+      .dat_flit_o         (dat_flit_o),
+      .dat_credit_i       (dat_credit_i)
+  );
+
+  shn_maint #(
+      .NumSlices(NumSlices),
+      .SliceId  (SliceId),
+      .NumErrSrc(NumErrSrc)
+  ) u_maint (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .psel_i     (psel_i),
+      .penable_i  (penable_i),
+      .pwrite_i   (pwrite_i),
+      .paddr_i    (paddr_i),
+      .pwdata_i   (pwdata_i),
+      .prdata_o   (prdata_o),
+      .pready_o   (pready_o),
+      .pslverr_o  (pslverr_o),
+      .err_valid_i(err_valid),
+      .err_i      (err),
+      .init_busy_i(init_busy),
+      .active_o   (active),
+      .irq_o      (irq_o)
+  );
+
+endmodule
