@@ -212,3 +212,58 @@ Outbound RSP takes the tracker table and ingress in round-robin order.
 Outbound DAT takes memory data bypassed from the AXI master first, then slot
 reads requested by the tracker table. Egress reserves a link credit before it
 reads a slot, so a read slot never waits for a credit.
+
+Pipelines and latency budget
+----------------------------
+
+The filter pipeline takes one operation a cycle. A stage holds at most one
+32-bit add with light muxing (1.1 ns of the 1.667 ns cycle at the slow
+corner). The CAM compare and its reduction are therefore separate stages,
+and the SECDED check of a set and the 64-bit atomic add have a stage each.
+
+======== ====================================================================
+Stage    Work
+======== ====================================================================
+S0       arbitration between replay, new request, maintenance and the
+         initialization sweep, in that order. A candidate is skipped when an
+         operation in S1 to S5 holds its set or its bank is written this
+         cycle.
+S1       RAM read. The newest image of the same set in the write queue
+         replaces the RAM data.
+S2       SECDED check and correction of the 16 entries and the LRU field.
+         The writeback buffer compare is requested.
+S3       tag match, sharer decode, LRU victim, writeback buffer match.
+S4       decision. Cancel if the hazard unit chained the request. First AR
+         and first snoop job pushed, victim to the eviction buffer, decision
+         to the tracker.
+S5       new entry placed in the set image, SECDED encode, write queue load.
+======== ====================================================================
+
+The write queue holds 4 sets. A write goes to its bank in a cycle when that
+bank is not read, and a full queue stalls reads of the banks it holds. The
+same-set hold, the write queue bypass in S1 and the full-queue stall are the
+only stalls and bypasses of the pipeline, and the pipeline model contains
+exactly these.
+
+The latency of an unloaded request counts register stages from the cycle in
+which ``req_valid_i`` is high.
+
+=========================== ======================================== ======
+Path                        Stages                                   Cycles
+=========================== ======================================== ======
+request to ``ar_valid_o``   input register, ingress with CAM compare 7
+                            and speculative S0, S1, S2, S3, S4, AR
+                            register
+request to ``snp_valid_o``  as above to S4, snoop job queue, SNP     8
+                            register
+=========================== ======================================== ======
+
+The interface allows 8 and 9 cycles, which leaves one cycle of margin on
+each path.
+
+A streaming read holds its tracker for about 6 cycles to AR, 80 cycles of
+memory, 1 cycle to DAT and the CompAck round trip, about 100 cycles in all.
+With one QoS class in use, 45 trackers of the small build and 125 of the
+large build can be held at once. The small build therefore sustains about
+45 lines in 100 cycles, which meets its 45% target with little margin, and
+the large build does not run out of trackers on this traffic.

@@ -1,0 +1,158 @@
+Design review
+=============
+
+The slice architecture was reviewed before any RTL was written, by working
+concrete cases through it: operations that meet on one line or resource,
+full queues, errors and resets in mid-operation, and the budgets. Each row
+below is a case that broke the plan as first written, the fix that was made
+and the test or run that covers it. Rows DR-1 to DR-11 come from the first
+review of the architecture and rows R2-1 to R2-5 from a second review of the
+amended plan. Tests are top-level tests (``+TEST=<name>``), described in
+:doc:`testplan`. A test marked as not built covers a feature that this
+release does not contain yet. Its rule is in the specification and its case
+is in the test plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 38 8 30 17
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - An Atomic's operand was written to the line slot as requester data,
+       so the memory line filled only the other bytes and the ALU read its
+       own operand as the old value (add 3 to 5 returned 3 and wrote 6).
+     - high
+     - Operands go to the atomic operand buffer and never to the slot.
+       DataReq is sent at lookup once an operand entry is reserved.
+     - ``dr1_atomic_operand`` (not built)
+   * - DR-2
+     - An Evict from an E owner crossed SnpSharedFwd, which left the owner
+       in O. The Evict then changed nothing, so the filter kept an owner
+       that no longer held the line.
+     - high
+     - An Evict from the recorded owner removes it in E or O (E to I, O to
+       S). Memory is current because only a clean line is evicted.
+     - ``rows_wb``, ``wb_cross_fwd``
+   * - DR-3
+     - A partial write to an uncached line was posted with strobes, and a
+       later read forwarded from that buffer entry got undefined bytes.
+     - high
+     - Only full-line entries forward. A read whose newest match is partial
+       waits for its B response and then reads memory.
+     - ``dr3_partial_wbb`` (not built)
+   * - DR-4
+     - A ReadUnique on an S line got its memory data back early and sent
+       unique CompData while an invalidation ack was outstanding, so a
+       sharer still read the old value after the new owner wrote.
+     - high
+     - R data goes straight to the requester only when the grant condition
+       already holds. Otherwise it waits in the slot.
+     - ``dr4_bypass``
+   * - DR-5
+     - A stale WriteBack, or a transaction awaiting snoop responses, freed
+       its tracker early. The tracker was reused and took the late
+       WriteData or ack of the old transaction.
+     - high
+     - A transaction completes only when everything owed to it has
+       arrived, and a unique grant waits for every invalidation ack.
+     - ``dr5_owed``
+   * - DR-6
+     - An agent being offboarded had a retried request waiting. After it
+       was powered down its class's reserved tracker was granted to it and
+       never used, so the class could starve.
+     - medium
+     - Offboarding waits until the agent has no waiting retry and no
+       outstanding grant, and its reads are answered with the error flag
+       instead of RetryAck.
+     - ``offboard_retry`` (not built)
+   * - DR-7
+     - The large layout slice came to about 130,000 cells, about twice what
+       routes in the available memory, and the small slice had little
+       margin.
+     - high
+     - Tracker request fields, writeback buffer data and byte masks go to
+       register-file macros. The large slice is placed unit by unit if it
+       still does not route.
+     - ``make synth``, ``make pnr``
+   * - DR-8
+     - The tracker hold budget left out the CompAck and resend round trips.
+       Once every tracker was held, reads were retried and R-channel use
+       fell to about 50%, and the small build sat at 45% to 47%.
+     - high
+     - A tracker is granted to a waiting requester once it waits only for
+       CompAck. Budgets count usable trackers per class, and the fabric hop
+       latency of the performance tests is fixed.
+     - ``perf_stream``, ``retry_grant``
+   * - DR-9
+     - The first AR and snoop of a decision passed the tracker table's
+       arbiter, giving 9 cycles to AR and 10 to a snoop.
+     - high
+     - S4 pushes the first AR and snoop job into flow-through queues, and
+       the writeback buffer compare runs in S2 and S3 (7 and 8 cycles).
+     - ``lat_ar``, ``lat_snp``
+   * - DR-10
+     - S4 held the decision, sharer update, SECDED encode and placement,
+       about 2.2 ns against 1.667 ns.
+     - medium
+     - Stage S5 does placement, encode and the write queue load. The
+       same-set hold covers S1 to S5.
+     - ``make synth`` timing at 600 MHz
+   * - DR-11
+     - The error list promised to detect duplicate snoop responses, which a
+       response count cannot see while other responses are outstanding.
+     - medium
+     - Only responses to idle trackers, with none outstanding, or of the
+       wrong type or source are detected. Agent rule 1 and the exact-once
+       proof exclude duplicates.
+     - ``proto_err``, ``make formal``
+   * - R2-1
+     - In coarse mode a group bit covering the owner sent it SnpInv, which
+       destroyed the only dirty copy in the first phase of a ReadUnique on
+       O.
+     - high
+     - The fan-out never includes the requester and never sends SnpInv to
+       the recorded owner. The response count follows the same mask.
+     - ``coarse_owner``
+   * - R2-2
+     - Offboarding reported done while a transaction that had looked up
+       before the sweep still had to snoop the departing agent for its
+       data.
+     - high
+     - After the sweep, offboarding waits for every tracker and eviction
+       entry active at that time, and reports done only when every snoop
+       sent to the agent has been answered.
+     - ``offboard_inflight`` (not built)
+   * - R2-3
+     - A sharer dropped its copy silently while its CleanUnique waited. The
+       dirty owner was then invalidated and the requester got Comp without
+       data, so the line was lost.
+     - high
+     - The requester keeps its copy from CleanUnique until Comp or CompData
+       and gives it up only to a snoop.
+     - ``cu_keep``
+   * - R2-4
+     - Requiring Evict for every clean E line cost a second request and
+       filter operation per streaming read and held R-channel use near
+       50%.
+     - high
+     - Clean E lines may be dropped silently. A forwarding snoop that finds
+       the line gone is answered without data and the home serves the
+       requester from memory.
+     - ``silent_e``, ``perf_stream``
+   * - R2-5
+     - An Atomic whose memory read returned an error wrote the line it had
+       computed from bad data back to memory as good.
+     - high
+     - The memory write is cancelled, CompData carries the error flag and
+       the line is released.
+     - ``atomic_rresp`` (not built)
+
+Protocol model
+--------------
+
+Findings of the protocol model check will be added here, one row each, in
+the same form.

@@ -1,0 +1,662 @@
+Interface
+=========
+
+The home node is placed as ``shn_top``, which holds ``NumSlices`` slices
+(``shn_slice``), a reset synchronizer and an APB splitter. Each slice is the
+home of the lines that the slice hash assigns to it, and it has its own
+fabric link and its own AXI4 master port. The slices share nothing but the
+clock, the reset, the APB port and the interrupt output. This page describes
+what you see at those ports. The coherence protocol that the home runs over
+them is in :doc:`protocol`.
+
+Two builds are delivered, chosen by the file list (``rtl/shn_large.f`` or
+``rtl/shn_small.f``). Widths on this page that differ between builds are
+given for both.
+
+================================= ============ ============
+Build parameter                   Large build  Small build
+================================= ============ ============
+Caching agents (``NumCaching``)   64           8
+I/O agents                        1            1
+Trackers per slice (``NumTrk``)   128          48
+Filter sets x ways per slice      8,192 x 16   1,024 x 16
+Sharer format                     pointers or  precise
+                                  coarse       vector
+QoS classes                       4            4
+Writeback buffer entries          16           8
+================================= ============ ============
+
+Ports
+-----
+
+The ports of ``shn_top`` other than the clock, the reset and APB are
+vectors with one element per slice. Element ``s`` belongs to slice ``s``.
+Types are defined in ``shn_pkg``.
+
+================= ===== =============================== ==========================================
+Port              Dir   Width or type                   Meaning
+================= ===== =============================== ==========================================
+``clk_i``         in    1                               the one clock of the home
+``rst_ni``        in    1                               active-low asynchronous reset
+``req_valid_i``   in    ``NumSlices``                   REQ flit valid, agent to home
+``req_flit_i``    in    ``req_flit_t`` x ``NumSlices``  REQ flit
+``req_credit_o``  out   ``NumSlices``                   REQ credit returned to the agents
+``rsp_valid_i``   in    ``NumSlices``                   RSP flit valid, agent to home
+``rsp_flit_i``    in    ``rsp_flit_t`` x ``NumSlices``  RSP flit
+``rsp_credit_o``  out   ``NumSlices``                   RSP credit returned to the agents
+``dat_valid_i``   in    ``NumSlices``                   DAT flit valid, agent to home
+``dat_flit_i``    in    ``dat_flit_t`` x ``NumSlices``  DAT flit
+``dat_credit_o``  out   ``NumSlices``                   DAT credit returned to the agents
+``snp_valid_o``   out   ``NumSlices``                   SNP flit valid, home to agent
+``snp_flit_o``    out   ``snp_flit_t`` x ``NumSlices``  SNP flit
+``snp_credit_i``  in    ``NumSlices``                   SNP credit returned by the agents
+``rsp_valid_o``   out   ``NumSlices``                   RSP flit valid, home to agent
+``rsp_flit_o``    out   ``rsp_flit_t`` x ``NumSlices``  RSP flit
+``rsp_credit_i``  in    ``NumSlices``                   RSP credit returned by the agents
+``dat_valid_o``   out   ``NumSlices``                   DAT flit valid, home to agent
+``dat_flit_o``    out   ``dat_flit_t`` x ``NumSlices``  DAT flit
+``dat_credit_i``  in    ``NumSlices``                   DAT credit returned by the agents
+``aw_valid_o``    out   ``NumSlices``                   AXI AWVALID
+``aw_o``          out   ``axi_ax_t`` x ``NumSlices``    AXI AW payload
+``aw_ready_i``    in    ``NumSlices``                   AXI AWREADY
+``w_valid_o``     out   ``NumSlices``                   AXI WVALID
+``w_o``           out   ``axi_w_t`` x ``NumSlices``     AXI W payload
+``w_ready_i``     in    ``NumSlices``                   AXI WREADY
+``b_valid_i``     in    ``NumSlices``                   AXI BVALID
+``b_i``           in    ``axi_b_t`` x ``NumSlices``     AXI B payload
+``b_ready_o``     out   ``NumSlices``                   AXI BREADY
+``ar_valid_o``    out   ``NumSlices``                   AXI ARVALID
+``ar_o``          out   ``axi_ax_t`` x ``NumSlices``    AXI AR payload
+``ar_ready_i``    in    ``NumSlices``                   AXI ARREADY
+``r_valid_i``     in    ``NumSlices``                   AXI RVALID
+``r_i``           in    ``axi_r_t`` x ``NumSlices``     AXI R payload
+``r_ready_o``     out   ``NumSlices``                   AXI RREADY
+``psel_i``        in    1                               APB PSEL
+``penable_i``     in    1                               APB PENABLE
+``pwrite_i``      in    1                               APB PWRITE
+``paddr_i``       in    15                              APB PADDR, bits 14..12 select the slice
+``pwdata_i``      in    32                              APB PWDATA
+``prdata_o``      out   32                              APB PRDATA
+``pready_o``      out   1                               APB PREADY
+``pslverr_o``     out   1                               APB PSLVERR
+``irq_o``         out   1                               interrupt, OR of the slice interrupts
+================= ===== =============================== ==========================================
+
+``shn_top`` has one parameter, ``NumSlices``, from 1 to 8.
+
+``shn_slice`` has the ports of one slice. Its parameters are ``NumSlices``
+and ``SliceId`` (0 to ``NumSlices - 1``). The fabric and AXI ports have one
+element of the types above, and the ports below differ from ``shn_top``.
+
+============= ===== ====== =====================================================
+Port          Dir   Width  Meaning
+============= ===== ====== =====================================================
+``rst_ni``    in    1      active-low reset, already released on a clock edge
+``psel_i``    in    1      APB PSEL, decoded for this slice
+``paddr_i``   in    12     register offset within the slice's window
+``irq_o``     out   1      interrupt of this slice
+============= ===== ====== =====================================================
+
+``shn_top`` drives the slice reset from its synchronizer. When you place
+``shn_slice`` alone in a testbench, release its reset on a clock edge.
+
+Fabric links
+------------
+
+Node identifiers
+~~~~~~~~~~~~~~~~
+
+A flit names its source (``src``) and target (``tgt``) node. A slice
+routes nothing and ignores ``tgt`` on inbound flits, because the fabric has
+already delivered them.
+
+================================ =================== ===================
+Node                             Large build         Small build
+================================ =================== ===================
+Node ID width (``NodeW``)        7                   5
+Caching agent ``a``              ``a`` (0 to 63)     ``a`` (0 to 7)
+I/O agent (``IoNode``)           64                  8
+Home slice ``s`` (``home_node``) 120 + ``s``         24 + ``s``
+================================ =================== ===================
+
+Other node IDs are undefined, and a request from one of them is an error.
+
+Link credits
+~~~~~~~~~~~~
+
+Each of the four channels in each direction is a ``valid`` pulse, one cycle
+long, per flit, and a ``credit`` pulse, one cycle long, in the other
+direction per receive buffer entry that the receiver has freed. A ``valid``
+and a ``credit`` pulse are independent and can fall in any cycle.
+
+The sender holds no credit after reset. It sends a flit only while it holds
+a credit and spends one per flit. The receiver returns its buffer depth as
+credits, one a cycle, once it can take flits, and afterwards one credit per
+flit that leaves its buffer. A credit can be spent in the cycle after its
+pulse.
+
+The home receives REQ, RSP and DAT with 4 entries each, so it returns 4
+credits on each of ``req_credit_o``, ``rsp_credit_o`` and ``dat_credit_o``
+after the initialization sweep. It returns none before, so no flit can
+reach it while its filter is being cleared. When you act as the agents, you
+may return from 1 to 15 credits on each of ``snp_credit_i``,
+``rsp_credit_i`` and ``dat_credit_i``, starting in the cycle after the
+home leaves reset (see Reset).
+
+The home takes each RSP and DAT flit without waiting for a request-side
+resource, because each expected response has its place reserved when the
+transaction starts. The credit for an inbound RSP or DAT flit therefore
+returns within 8 cycles of the flit, whatever the REQ channel and the
+outbound credits are doing. The credit for a REQ flit can be held back,
+for example while a resend waits at the head of the buffer for its tracker
+or while a RetryAck waits for an outbound RSP credit.
+
+Flit formats
+~~~~~~~~~~~~
+
+Flits are packed structures. Fields are listed from the most significant
+end.
+
+REQ flit (``req_flit_t``, 85 bits large, 81 bits small):
+
+=============== ====== ====== ==================================================
+Field           Large  Small  Meaning
+=============== ====== ====== ==================================================
+``op``          4      4      request opcode (``req_op_e``)
+``src``         7      5      requester node
+``tgt``         7      5      home node of the line's slice
+``txn``         8      8      requester transaction ID
+``addr``        42     42     line address (byte address bits 47..6)
+``offset``      6      6      byte offset in the line, used by Atomic
+``qos``         2      2      QoS class, 3 is the highest
+``allow_retry`` 1      1      set on a first send, clear on a resend after
+                              CreditGrant
+``stream``      4      4      I/O write stream (WriteFull, WritePartial)
+``aop``         3      3      atomic operation (``atomic_op_e``)
+``asize``       1      1      atomic operand size (0 for 32 bits, 1 for 64 bits)
+=============== ====== ====== ==================================================
+
+SNP flit (``snp_flit_t``, 82 bits large, 76 bits small):
+
+=============== ====== ====== ==================================================
+Field           Large  Small  Meaning
+=============== ====== ====== ==================================================
+``op``          3      3      snoop opcode (``snp_op_e``)
+``src``         7      5      home node
+``tgt``         7      5      snooped agent
+``txn``         8      8      home transaction ID
+``addr``        42     42     line address
+``fwd_node``    7      5      requester, for a forwarding snoop
+``fwd_txn``     8      8      requester transaction ID, for a forwarding snoop
+=============== ====== ====== ==================================================
+
+RSP flit (``rsp_flit_t``, 40 bits large, 36 bits small):
+
+=============== ====== ====== ==================================================
+Field           Large  Small  Meaning
+=============== ====== ====== ==================================================
+``op``          3      3      response opcode (``rsp_op_e``)
+``src``         7      5      sending node
+``tgt``         7      5      receiving node
+``txn``         8      8      transaction ID of the receiver
+``dbid``        8      8      home transaction ID, carried back in CompAck or
+                              WriteData
+``state``       3      3      cache state (``cstate_e``)
+``fwd``         1      1      the snooped agent forwarded the line
+``err``         1      1      error flag
+``qos``         2      2      QoS class of RetryAck and CreditGrant
+=============== ====== ====== ==================================================
+
+DAT flit (``dat_flit_t``, 613 bits large, 609 bits small), a header
+(``dat_hdr_t``, 37 bits large, 33 bits small) followed by the byte mask and
+the line:
+
+=============== ====== ====== ==================================================
+Field           Large  Small  Meaning
+=============== ====== ====== ==================================================
+``op``          2      2      data opcode (``dat_op_e``)
+``src``         7      5      sending node
+``tgt``         7      5      receiving node
+``txn``         8      8      transaction ID of the receiver
+``dbid``        8      8      home transaction ID, carried back in CompAck
+``state``       3      3      cache state (``cstate_e``)
+``dirty``       1      1      the line differs from memory
+``err``         1      1      error flag
+``be``          64     64     byte mask, bit ``i`` for byte ``i``
+``data``        512    512    the line, byte ``i`` in bits ``8i+7`` to ``8i``
+=============== ====== ====== ==================================================
+
+The home transaction ID is the tracker index, zero-extended to 8 bits. The
+eviction engine will use IDs with bit 7 set (large) or bit 6 set (small),
+followed by its entry index.
+
+Encodings
+~~~~~~~~~
+
+=================== ================================================================
+Type                Values
+=================== ================================================================
+``req_op_e``        ReadShared 0, ReadUnique 1, CleanUnique 2, ReadOnce 3,
+                    WriteBack 4, Evict 5, WriteFull 6, WritePartial 7, Atomic 8
+``snp_op_e``        SnpSharedFwd 0, SnpUniqueFwd 1, SnpOnceFwd 2, SnpInv 3,
+                    SnpCleanInv 4
+``rsp_op_e``        RetryAck 0, CreditGrant 1, DataReq 2, Comp 3, SnpResp 4,
+                    CompAck 5
+``dat_op_e``        CompData 0, WriteData 1, SnpRespData 2
+``cstate_e``        I 0, S 1, E 2, O 3, M 4
+``atomic_op_e``     add 0, swap 1, compare-and-swap 2, signed minimum 3,
+                    signed maximum 4, unsigned minimum 5, unsigned maximum 6
+=================== ================================================================
+
+Request opcodes 9 to 15, snoop opcodes 5 to 7, response opcodes 6 and 7 and
+data opcode 3 are undefined.
+
+Messages
+~~~~~~~~
+
+The table lists the fields that each message uses. A field that is not
+listed is undefined, and the receiver must ignore it. All messages carry
+``op``, ``src`` and ``tgt``.
+
+================ ============= =========================================================
+Message          Channel       Fields
+================ ============= =========================================================
+request          REQ in        ``txn`` chosen by the requester, ``addr``, ``qos``,
+                               ``allow_retry``, and for its opcode ``stream``,
+                               ``offset``, ``aop`` and ``asize``
+forwarding snoop SNP out       ``txn`` (home), ``addr``, ``fwd_node``, ``fwd_txn``
+other snoop      SNP out       ``txn`` (home), ``addr``
+RetryAck         RSP out       ``txn`` of the request, ``qos`` of the request
+CreditGrant      RSP out       ``qos`` of the class granted
+DataReq          RSP out       ``txn`` of the request, ``dbid``
+Comp             RSP out       ``txn`` of the request, ``dbid``, ``state`` granted,
+                               ``err``
+CompData (home)  DAT out       ``txn`` of the request, ``dbid``, ``state`` granted,
+                               ``err``, ``data``, ``be`` all ones, ``dirty`` clear
+SnpResp          RSP in        ``txn`` of the snoop, ``state`` after the snoop, ``fwd``
+CompAck          RSP in        ``txn`` equal to the ``dbid`` received
+WriteData        DAT in        ``txn`` equal to the DataReq's ``dbid``, ``be``,
+                               ``data``
+SnpRespData      DAT in        ``txn`` of the snoop, ``state`` after the snoop,
+                               ``dirty``, ``be`` all ones, ``data``
+================ ============= =========================================================
+
+A forwarded CompData goes from the snooped agent straight to the requester
+and never passes the home. It carries ``txn`` equal to the snoop's
+``fwd_txn``, ``dbid`` equal to the snoop's ``txn`` (so that the requester
+can send CompAck to the home), the granted ``state`` and the line.
+
+The requester chooses ``txn`` and must keep it unique among its own
+outstanding requests to one slice. The home returns it unchanged in
+RetryAck, DataReq, Comp and CompData and never interprets it.
+
+The state granted to a requester is:
+
+====================================== =========================================
+Request and data source                ``state``
+====================================== =========================================
+ReadShared, from memory on I           E
+ReadShared, from memory on S           S
+ReadShared, after a forwarding snoop   S
+ReadUnique, from memory                E
+ReadUnique, forwarded by SnpUniqueFwd  E, or M when the owner held it dirty
+CleanUnique, Comp                      M
+ReadOnce                               I
+WriteBack, Evict                       I
+any request answered with ``err``      I
+====================================== =========================================
+
+A caching requester sends CompAck for ReadShared, ReadUnique and
+CleanUnique, also when the answer carried ``err``. No other request is
+acknowledged.
+
+Agent rules
+~~~~~~~~~~~
+
+The home relies on the agents to behave as follows. Rules 2, 5 and 8 amend
+the architecture (Fabric interface). Rule 5 lets an agent drop a clean E
+line silently, because a mandatory Evict would cost a second request and a
+second filter operation per streaming read and hold R-channel use near 50%.
+Rule 8 closes a hole in which a dropped copy during an upgrade lost the
+only dirty data.
+
+1. An agent answers every snoop exactly once, and never waits for one of
+   its own requests to finish before it does.
+2. SnpSharedFwd moves an E, M or O holder to O and sends CompData (S) to the
+   requester. SnpUniqueFwd moves the holder to I and sends CompData (E, or M
+   if the line was dirty) to the requester. SnpOnceFwd leaves the holder's
+   state alone and sends a copy (I) to the requester. Each answers the home
+   with SnpResp with ``fwd`` set. An agent that no longer holds the line
+   answers SnpResp I with ``fwd`` clear and forwards nothing.
+3. SnpInv moves the holder to I and never returns data. SnpCleanInv moves
+   the holder to I, and an E, M or O holder returns its line as SnpRespData
+   with ``dirty`` set or clear.
+4. An agent with a WriteBack or Evict outstanding answers snoops for that
+   line from its writeback buffer, in the state it had before the eviction,
+   and keeps the data until the home's Comp for that WriteBack or Evict.
+5. S and E lines may be dropped silently. M and O lines leave only by
+   WriteBack. An E line may also leave by Evict.
+6. An agent never requests a line that it owns (E, M or O) or has a
+   WriteBack or Evict outstanding for. An agent sends WriteData only after
+   DataReq, and always sends it once DataReq has arrived.
+7. An I/O agent issues write N of a stream only after write N-1 of that
+   stream was accepted (answered with anything but RetryAck). Across slices
+   it orders a stream by waiting for Comp.
+8. From sending CleanUnique until Comp or CompData arrives, the requester
+   keeps its copy and gives it up only to a snoop.
+
+Caching agents may send any request opcode. The I/O agent may send
+ReadOnce, WriteFull, WritePartial and Atomic only.
+
+AXI4 memory port
+----------------
+
+Each slice is an AXI4 master with 512-bit data. Each access is one line in
+one beat.
+
+================ ===================================================
+Field            Value
+================ ===================================================
+ARID             tracker index, zero-extended to 8 bits
+AWID             0 for every write, so B responses return in order
+AxADDR           line address followed by six zero bits
+AxLEN            0
+AxSIZE           6 (64 bytes)
+AxBURST          INCR (1)
+AxCACHE          0011 (normal, non-cacheable, bufferable)
+AxPROT           000
+WSTRB            byte-valid mask of the line
+WLAST            1
+================ ===================================================
+
+The AXI payloads are ``axi_ax_t`` (``id`` 8, ``addr`` 48, ``len`` 8, ``size``
+3, ``burst`` 2, ``cache`` 4 and ``prot`` 3 bits), ``axi_w_t`` (``data`` 512,
+``strb`` 64, ``last`` 1), ``axi_b_t`` (``id`` 8, ``resp`` 2) and ``axi_r_t``
+(``id`` 8, ``data`` 512, ``resp`` 2, ``last`` 1), the same in both builds.
+
+Each tracker has at most one read outstanding, so an ARID is never reused
+before its R beat. R beats are accepted in any ID order. Up to
+``NumWbb`` writes (16 large, 8 small) are outstanding. The home may drive
+``r_ready_o`` and ``b_ready_o`` low, and W may be presented before, with or
+after its AW.
+
+A write goes through the writeback buffer, which owns its data until the B
+response. Reads never pass an earlier write to the same line:
+
+* a read of a line whose newest buffered write covers the whole line takes
+  the data from the buffer and issues no AR,
+* a read of a line whose newest buffered write has partial strobes waits for
+  that write's B response and then issues its AR.
+
+As a result no AR to a line is issued between the acceptance of a write to
+that line into the writeback buffer and its B response. Writes to one line
+reach AW in the order in which the home decided them.
+
+APB registers
+-------------
+
+Each slice has a 4 KiB window at ``slice << 12``. Bits 1 and 0 of
+``paddr_i`` are ignored, and the registers are 32 bits wide. The slice
+answers each access without wait states. An access to a slice that is not
+built gets ``pslverr_o`` with zero read data. An offset that is not listed
+reads as zero and ignores writes, without an error.
+
+============================ ====== ====== ==============================================
+Register                     Offset Access Contents
+============================ ====== ====== ==============================================
+``SHN_ID``                   0x000  RO     bits 31..16 0x5348, bits 15..8 version 0x01,
+                                           bits 7..0 slice index
+``SHN_CONFIG``               0x004  RO     build configuration, below
+``SHN_STATUS``               0x008  RO     bit 0 ``INIT_BUSY``, set while the
+                                           initialization sweep runs
+``SHN_ACTIVE_LO``            0x010  RW     active mask of caching agents 31..0
+``SHN_ACTIVE_HI``            0x014  RW     active mask of caching agents 63..32
+``SHN_IRQ_STATUS``           0x020  W1C    bit ``n`` set by an event of error code ``n``
+``SHN_IRQ_ENABLE``           0x024  RW     bit ``n`` enables error code ``n``,
+                                           reset 0x000003FC
+``SHN_ERR_LOG_CODE``         0x030  RW     bit 31 valid, bits 3..0 code of the first
+                                           error since the log was cleared, and
+                                           any write clears the log
+``SHN_ERR_LOG_INFO_LO``      0x034  RO     info bits 31..0 of the logged error
+``SHN_ERR_LOG_INFO_HI``      0x038  RO     info bits 47..32 in bits 15..0
+``SHN_ERR_COUNT(code)``      0x040  RW     bits 15..0 event count of error code
+                             + 4 x         ``code``, saturating at 0xFFFF, and any
+                             code          write clears it
+============================ ====== ====== ==============================================
+
+``SHN_CONFIG`` fields:
+
+=========== ============ ================ ================
+Bits        Field        Large build      Small build
+=========== ============ ================ ================
+7..0        agents       64               8
+15..8       trackers     128              48
+20..16      log2 sets    13               10
+27..24      slices       ``NumSlices``    ``NumSlices``
+28          precise      0                1
+=========== ============ ================ ================
+
+A trackers value of 0 would mean 256. The active mask resets to ones for
+every caching agent that exists. Bits of agents that do not exist read as
+zero and ignore writes. ``irq_o`` is high while any slice has a bit set in
+both ``SHN_IRQ_STATUS`` and ``SHN_IRQ_ENABLE``. Bits 0 and 10 to 31 of
+these two registers read as zero.
+
+When an event and a clearing write fall in the same cycle, the event is
+kept: the status bit stays set, the counter reads 1 and the log holds the
+event. All events are counted. When several events occur in one cycle,
+the log takes the one with the lowest code.
+
+Clear an agent's active bit only when it holds no line and has no request
+in flight. Otherwise coherence of its lines is lost, because snoops skip
+inactive agents. Offboarding will do this safely once it is built.
+
+Reset
+-----
+
+The home has one clock, ``clk_i``, and one active-low reset, ``rst_ni``. The
+reset takes effect asynchronously and is released through a two-stage
+synchronizer, so the home leaves reset at the second rising edge of
+``clk_i`` at which ``rst_ni`` is high. A reset drops all transactions,
+retried requests and grants, clears the error log, counters and
+interrupt status, and loses the contents of the filter. Because the filter
+is lost, you must reset the agents and the memory side together with the
+home. An agent that kept lines across a reset of the home would hold them
+unrecorded, and a memory that still returned R or B beats for the home's
+old IDs would complete transactions that no longer exist.
+
+After reset the filter pipeline runs the initialization sweep, which writes
+every set free in ``SfSets / 4`` cycles (2,048 large, 256 small).
+
+========================= ==================================================
+Port                      First transfer after reset
+========================= ==================================================
+APB                       setup phase in the cycle after the release edge
+Outbound credits          accepted on ``snp_credit_i``, ``rsp_credit_i``
+                          and ``dat_credit_i`` from the cycle after the
+                          release edge
+REQ, RSP and DAT inbound  after the home's first credit on that channel,
+                          which comes after ``INIT_BUSY`` has cleared
+AXI R and B               only for reads and writes issued after reset
+========================= ==================================================
+
+No inbound flit is accepted and no AXI or SNP transfer is started while the
+logic behind the port is in reset. ``SHN_STATUS.INIT_BUSY`` reads 1 from the
+first APB access until the sweep has ended.
+
+Errors
+------
+
+The home answers a request that it cannot serve with the error flag set and
+allocates nothing in the filter. The answer depends only on the opcode:
+
+=========================================== ===============================================
+Request                                     Answer
+=========================================== ===============================================
+ReadShared, ReadUnique, ReadOnce, Atomic    CompData with ``err``, state I, zero data
+any other opcode                            Comp with ``err``, state I
+=========================================== ===============================================
+
+An erroneous request gets no DataReq, and a caching requester still sends
+CompAck for ReadShared, ReadUnique and CleanUnique. A request with
+``allow_retry`` set can receive RetryAck first when no tracker is free, and
+is checked again when it is resent. The request errors are checked in the
+order of the table below, and the first that applies is reported.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 20 35
+
+   * - Request error
+     - Code
+     - Log info
+   * - line hashes to another slice
+     - ``ErrReqSlice`` (5)
+     - bits 7..0 ``txn``, bits 15..8 source node, bits 19..16 opcode
+   * - opcode undefined, or not supported in this release, or a caching
+       opcode from the I/O agent
+     - ``ErrReqOpcode`` (6)
+     - as above
+   * - source neither an active caching agent nor the I/O agent, or a
+       resend (``allow_retry`` clear) without an outstanding grant to its
+       agent and class
+     - ``ErrReqAgent`` (7)
+     - as above
+
+The home also logs these events:
+
+==================================== ======================= ============================
+Event                                Code                    Log info
+==================================== ======================= ============================
+filter single-bit error, corrected   ``ErrSfSec`` (1)        bits 7..0 way, bits 31..8 set
+filter double-bit error              ``ErrSfDed`` (2)        as above
+memory read error (RRESP not OKAY)   ``ErrAxiRresp`` (3)     byte address of the line
+memory write error (BRESP not OKAY)  ``ErrAxiBresp`` (4)     byte address of the line
+response matching no expectation     ``ErrRspUnexpected``    bits 7..0 ``txn``, bits 15..8
+                                     (8)                     source node, bits 18..16
+                                                             opcode, bit 19 set for DAT
+owner of an O entry not forwarding   ``ErrFwdMissing`` (9)   byte address of the line
+==================================== ======================= ============================
+
+A filter lookup that finds correctable errors reports one ``ErrSfSec``
+event, with the lowest way in error, and one that finds an uncorrectable
+error reports one ``ErrSfDed`` event in the same way. The LRU field is
+reported as way 0xFF. A single-bit error is corrected and the set is written
+back corrected. A double-bit error makes the way miss the lookup, and
+coherence of the line it held is lost, so software must treat the event as
+fatal.
+
+An RRESP error sets ``err`` in the requester's CompData and the line is
+still granted, with the data that R returned. A BRESP error is logged and
+raises the interrupt, and no message is sent to an agent, because the write
+was completed to it when it was posted.
+
+A response matches no expectation when it names an idle tracker, a tracker
+that expects no response of its kind, or the wrong type or source. Such a
+flit is dropped and never changes a tracker. Responses are counted rather
+than tracked per agent, so a duplicate snoop response that arrives while
+other responses of the same snoop are still outstanding is counted in their
+place and is not detected. Agent rule 1 and the exact-once proof exclude
+it.
+
+A forwarding snoop answered without forwarding is normal for an entry in E,
+because its owner may have dropped a clean line. The home then reads memory
+and answers the requester itself. For an entry in O it does the same and
+logs ``ErrFwdMissing``.
+
+Latency and throughput
+----------------------
+
+The targets below are measured at the slice ports. A request counts from
+the cycle in which ``req_valid_i`` is high.
+
+=================================================== ==========
+Unloaded case                                       Bound
+=================================================== ==========
+request to ``ar_valid_o`` on a filter miss          8 cycles
+request to ``snp_valid_o`` of a forwarding snoop    9 cycles
+=================================================== ==========
+
+Unloaded means that the sweep has ended, no other transaction is in the
+slice, every outbound credit is held and ``ar_ready_i`` is high. A slice
+accepts one request, makes one filter operation, issues one AR, takes one R
+beat and sends one DAT flit and one SNP flit a cycle.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Requests meeting on
+     - Outcome
+   * - one line in one slice
+     - Served one at a time in the order in which they reached the slice's
+       REQ port (a resend counts when it arrives). A later request waits
+       until the earlier one has completed and is never retried for it.
+   * - one line in two slices
+     - Cannot happen, because the slice hash gives each line one home.
+   * - one set, different lines
+     - Independent. The order is free, except that the lookup order decides
+       the LRU order.
+   * - different lines
+     - Independent. Completion order is free.
+   * - one agent, two requests
+     - Independent unless they are on one line, in which case they are
+       ordered as above.
+   * - a snoop and a request of the snooped agent
+     - The agent answers the snoop while its request waits (agent rule 1).
+       Between CompData or Comp of a request and the arrival of its CompAck
+       at the home, no snoop for that line is sent to the requester.
+   * - a WriteBack or Evict and a forwarding snoop to the writer
+     - The home's order decides, as given in :doc:`protocol` (Ordering and
+       races).
+   * - a read and a buffered write to one line
+     - The read takes the buffered full line or waits for B, and never
+       reads memory past the write.
+   * - one tracker
+     - A tracker is reused only after it has completed. A granted tracker
+       is kept for the resend.
+   * - trackers, within a QoS class
+     - FIFO per class, as given in :doc:`protocol` (Retry and credit
+       grant).
+   * - trackers, across QoS classes
+     - Higher classes get shared trackers first, and each class keeps one
+       reserved tracker, so none starves.
+   * - outbound credits
+     - Shared by all transactions. The order of messages of different
+       transactions is free.
+   * - inbound RSP and DAT
+     - Never wait for a request, a tracker or an outbound credit.
+   * - one I/O write stream
+     - Commits in acceptance order (not built in this release).
+   * - one writeback buffer entry
+     - Held until its B response and until every read that matched it has
+       copied the data.
+   * - APB and fabric traffic
+     - Independent, apart from the effect of the active mask on later
+       requests and snoops.
+
+Known limitations
+-----------------
+
+This release does not build WriteFull, WritePartial and Atomic. They are
+answered with the error flag and ``ErrReqOpcode`` until their units exist,
+so the I/O agent can only read. Their rules are given in :doc:`protocol`.
+The layout of atomic operands in WriteData will be given with the atomic
+unit.
+
+The eviction engine is not built. A slice therefore cannot replace a valid
+filter entry, and you must keep at most 16 lines of one set recorded in the
+filter at a time. A line stays recorded after its holder drops it silently,
+until a WriteBack, Evict or invalidating request removes it.
+
+Set/way flush and offboarding are not built, and they have no registers
+yet.
+
+``ErrFwdMissing`` can be reported without any data loss. If a forwarding
+snoop to the owner of an E entry finds the line dropped, the entry is still
+written O with that owner (the final state is written at lookup). A later
+forwarding snoop to that owner is then answered without data on an entry in
+O and logged, although memory is current.

@@ -1,0 +1,417 @@
+Protocol
+========
+
+Every coherent transaction on a line is ordered at the line's home slice.
+The slice keeps an inclusive snoop filter that records, for each line held
+by a caching agent, which agents may hold it and which one owns it. A
+request is resolved against the filter in one lookup, which also writes the
+filter's final state for the transaction. The home then snoops the agents
+that must act, reads or writes memory, and answers the requester. Forwarded
+data goes from the snooped agent straight to the requester. No response ever
+writes the filter.
+
+The messages and fields used here are defined in :doc:`interface`.
+
+Directory states
+----------------
+
+A filter entry holds a tag, a state, an owner and a sharer field.
+
+======= ==============================================================
+State   Meaning
+======= ==============================================================
+I       entry free
+S       one or more sharers, memory is current
+E       one owner holding E or M, no sharer, memory may be stale
+O       one owner and one or more sharers, memory may be stale
+======= ==============================================================
+
+The owner is always recorded exactly. The sharer field never records the
+owner precisely, although a coarse group bit can cover it. The owner field
+has no meaning in I and S.
+
+Sharer field
+------------
+
+The small build records sharers in a precise 8-bit vector, in which bit
+``a`` stands for caching agent ``a``.
+
+The large build has a 17-bit field with a mode bit on top (bit 16).
+
+* In pointer mode (bit 16 clear) it holds two pointers, each a valid bit and
+  a 6-bit agent number. Pointer 0 is bits 6..0 and pointer 1 is bits 13..7,
+  with the valid bit on top of each. Bits 15 and 14 are zero.
+* In coarse mode (bit 16 set) bits 15..0 are a coarse vector. Bit ``g``
+  stands for the group of agents ``4g`` to ``4g+3``.
+
+A sharer is added to the first free pointer, pointer 0 before pointer 1. A
+third sharer switches the field to coarse mode, with the group bits of all
+three set. In coarse mode a new sharer sets its group bit. A removal clears
+the matching pointer and leaves a coarse field unchanged, because a group
+bit may cover other holders.
+
+An entry returns to pointer mode whenever a transaction leaves it with at
+most one holder. The transactions that invalidate the other holders do
+so (ReadUnique, CleanUnique, WriteFull, WritePartial, Atomic and an
+eviction).
+
+An agent is recorded precisely when it is the owner, a valid pointer or a
+bit of the precise vector. A coarse group bit never records an agent
+precisely.
+
+A group bit snoops all active agents in the group. An agent that does not
+hold the line answers SnpResp I, which is counted like any other response.
+The fan-out never includes the requester, never sends SnpInv to the
+recorded owner and skips agents that are cleared in the active mask. The
+owner receives only the snoop that the transaction table names for it, and
+the number of responses awaited follows the same mask. This amends the
+architecture (Directory state), in which a group bit covering the owner
+would have sent it SnpInv, destroying its dirty data in the first phase of
+a ReadUnique on O or before SnpCleanInv.
+
+Filter entry protection
+-----------------------
+
+Each entry and the LRU field of each set are protected by a separate
+SECDED code, an extended Hamming code over the ``k`` data bits
+``d[k-1:0]``. For an entry the data is ``sf_entry_t`` as a packed vector,
+and for the LRU field it is the field itself, bit 0 being the least
+significant bit in both. The code has ``r`` check bits, where ``r`` is the
+smallest value with ``2^r >= k + r + 1``, and one overall parity bit.
+
+================ ======= ====== ==========
+Protected field  ``k``   ``r``  Code bits
+================ ======= ====== ==========
+entry, large     54      6      7
+entry, small     45      6      7
+LRU field        120     7      8
+================ ======= ====== ==========
+
+Encode as follows.
+
+1. Number the code word positions 1 to ``k + r``. The positions that are
+   powers of two (1, 2, 4 and so on) hold the check bits ``c[0]``, ``c[1]``,
+   ``c[2]`` and so on. The other positions hold the data bits in increasing
+   order (``d[0]`` at position 3, ``d[1]`` at 5, ``d[2]`` at 6, ``d[3]`` at 7,
+   ``d[4]`` at 9).
+2. Set ``c[i]`` to the XOR of every data bit whose position has bit ``i``
+   set.
+3. Set ``p`` to the XOR of all data bits and check bits.
+4. Store ``{p, c[r-1:0]}``, with ``p`` in the most significant bit.
+
+Decode as follows.
+
+1. Compute the syndrome ``s[i]`` as ``c[i]`` XOR the data bits whose
+   position has bit ``i`` set, from the bits as read.
+2. Compute ``q`` as ``p`` XOR all data bits and check bits as read.
+3. With ``s = 0`` and ``q = 0`` there is no error.
+4. With ``q = 1`` there is a single error at position ``s``, which is
+   corrected. ``s = 0`` means that ``p`` itself is in error.
+5. With ``s != 0`` and ``q = 0`` there is a double error, which cannot be
+   corrected.
+
+An all-zero data field has an all-zero code, so an all-zero set word is a
+valid free set. These examples let you check an implementation:
+
+======= ========================== ======
+``k``   Data (hexadecimal)         Code
+======= ========================== ======
+54      0x1                        0x43
+54      0x2                        0x45
+54      0x1_2345_6789_ABCD         0x5D
+54      0x20_0000_0000_0000        0x7C
+54      0x3F_FFFF_FFFF_FFFF        0x03
+45      0x1                        0x43
+45      0x1000_0000_0000           0x73
+45      0x1FFF_FFFF_FFFF           0x7F
+120     0x1                        0x83
+120     0x2                        0x85
+120     0x1_2345_6789_ABCD         0x9D
+120     bit 119 alone              0x7F
+120     all 120 bits set           0xFF
+======= ========================== ======
+
+Set word and banks
+~~~~~~~~~~~~~~~~~~
+
+One RAM word (``sf_set_t``) holds a whole set. Way ``w`` (``sf_way_t``, the
+code above the entry) is placed at the low end, way 0 lowest, followed by
+the LRU field and its code on top.
+
+======================== ===================== =====================
+Part                     Large build (bits)    Small build (bits)
+======================== ===================== =====================
+entry tag                53..25 (29)           44..13 (32)
+entry state              24..23                12..11
+entry owner              22..17                10..8
+entry sharer field       16..0                 7..0
+way code                 60..54                51..45
+way ``w``                ``61w+60`` .. ``61w`` ``52w+51`` .. ``52w``
+LRU field                1095..976             951..832
+LRU code                 1103..1096            959..952
+set word                 1,104 bits            960 bits
+======================== ===================== =====================
+
+The set index is the low ``SetW`` bits of the line address (13 large, 10
+small) and the tag is the rest. The filter is four banks, and set ``x``
+lies in bank ``x[1:0]`` at row ``x >> 2``.
+
+The LRU field is a pairwise order of the 16 ways. For ways ``i < j`` its bit
+``i*(31 - i)/2 + j - i - 1`` is set when way ``i`` was used more recently
+than way ``j``. Using way ``w`` sets the bits of every pair ``(w, j)`` and
+clears the bits of every pair ``(i, w)``. The least recently used way is the
+one that is older than all the others. A lookup that matches an entry uses
+its way, an allocation uses the way it fills, and a lookup that does neither
+leaves the order unchanged. An allocation takes the lowest-numbered free
+way, and only a full set picks the least recently used way as the victim.
+
+Each operation writes its set back, corrected, whether or not the entry
+changed.
+
+Slice hash
+----------
+
+The home slice of a line, for ``n`` slices (1 to 8), is computed as
+follows (``shn_pkg::slice_of``).
+
+1. Zero-extend the 42-bit line address ``a`` to 48 bits.
+2. Fold it to 16 bits as ``f = a[15:0] ^ a[31:16] ^ a[47:32]``.
+3. Multiply ``f`` by ``n`` into a 19-bit product.
+4. The slice is bits 18..16 of the product.
+
+============= ======== ====================================
+Line address  ``f``    Slice for ``n`` = 1 to 8
+============= ======== ====================================
+0x0000000FFFF 0xFFFF   0 1 2 3 4 5 6 7
+0x00080000000 0x8000   0 1 1 2 2 3 3 4
+0x12345678ABC 0xCEF8   0 1 2 3 4 4 5 6
+0x20000002000 0x2200   0 0 0 0 0 0 0 1
+============= ======== ====================================
+
+A slice answers a request whose line hashes elsewhere with the error flag.
+
+Transactions
+------------
+
+In the table, the requester is R and the owner is the recorded owner. The
+other sharers are the agents in the sharer field other than R and the
+owner, after the fan-out rules above. The final state is written at the
+lookup.
+
+================ ===================== ================================= ============================= ==============================
+Request          State at lookup       Snoops                            Requester gets                Final state
+================ ===================== ================================= ============================= ==============================
+ReadShared       I                     none                              CompData E from memory        E, owner R
+ReadShared       S                     none                              CompData S from memory        S, R added
+ReadShared       E or O                SnpSharedFwd to the owner         CompData S from the owner     O, R added
+ReadUnique       I                     none                              CompData E from memory        E, owner R
+ReadUnique       S                     SnpInv to the other sharers       CompData E from memory, after E, owner R
+                                                                         every ack
+ReadUnique       E                     SnpUniqueFwd to the owner         CompData from the owner       E, owner R
+ReadUnique       O                     SnpInv to the other sharers, then CompData from the owner       E, owner R
+                                       SnpUniqueFwd to the owner once
+                                       every ack is in
+CleanUnique      R recorded precisely  SnpInv to every other holder,     Comp M, after every ack       E, owner R
+                                       the owner included
+CleanUnique      otherwise             as ReadUnique                     as ReadUnique                 E, owner R
+ReadOnce         I or S                none                              CompData I from memory        unchanged
+ReadOnce         E or O                SnpOnceFwd to the owner           CompData I from the owner     unchanged
+WriteBack        R is the owner        none                              Comp, after the line is       owner removed (E to I, O to S)
+                                                                         posted to memory
+WriteBack        otherwise             none                              Comp, data dropped            unchanged
+Evict            R is the owner, or a  none                              Comp                          R removed
+                 precise sharer
+Evict            otherwise             none                              Comp                          unchanged
+================ ===================== ================================= ============================= ==============================
+
+A ReadShared, ReadUnique, CleanUnique or ReadOnce from the agent recorded
+as owner is looked up as if that owner were absent. An entry in E is then
+treated as I, and an entry in O as S with the same sharers. WriteBack and
+Evict see the owner as recorded. The agent can only have dropped a clean E line silently,
+so memory is current. This and the silent drop of E lines amend the
+architecture (Fabric interface, rule 5), because a mandatory Evict would
+cost a second request and filter operation per streaming read.
+
+Removing R leaves E as I, O owned by R as S, the last sharer of S as I, and
+the last sharer of O as E.
+
+The data of a WriteBack is posted to the writeback buffer, and a later read
+of the line may be served from there, as described in :doc:`interface`
+(AXI4 memory port). WriteBack gets DataReq as soon as its tracker is
+allocated, and Comp only after its WriteData has arrived.
+
+When a forwarding snoop is answered with SnpResp and ``fwd`` clear, the
+owner had dropped its line. The home then reads memory and sends CompData
+itself, with the state in the table (S for ReadShared, E for ReadUnique, I
+for ReadOnce). Memory is current because only a clean line can be dropped.
+This is normal for an entry found in E, and is logged as ``ErrFwdMissing``
+for an entry found in O.
+
+Completion
+~~~~~~~~~~
+
+A transaction completes, and its tracker and its line are released, only
+when it has sent the messages it owes and everything owed to it has
+arrived:
+
+* each snoop response, SnpResp or SnpRespData,
+* the WriteData of each DataReq sent, even when the data is dropped,
+* CompAck, for ReadShared, ReadUnique and CleanUnique from a caching agent,
+* the posting of its line to the writeback buffer, when it writes memory.
+
+A grant that makes the requester the only holder (CompData for ReadUnique,
+Comp or CompData for CleanUnique) is sent only after all invalidation
+acks have arrived. Memory data that comes back earlier waits in the tracker's
+line slot.
+
+Ordering and races
+------------------
+
+1. **Same line.** A line is busy from the allocation of a transaction until
+   it completes. A later transaction on the line waits in the line's chain,
+   in the order of arrival, and looks up when its predecessor completes. A
+   busy line is never answered with RetryAck. RetryAck is used only when no
+   tracker is free.
+2. **Unique grant and invalidation acks.** A unique grant waits for all
+   invalidation acks, so no stale copy can be read after the new owner
+   writes. For the same reason a ReadUnique on O snoops in two phases.
+3. **Snoop overtaking data.** The line stays busy until CompAck arrives, so
+   no later snoop can reach the requester before its data.
+4. **WriteBack crossing a snoop.** The writer answers the snoop from its
+   writeback buffer (agent rule 4), and its WriteBack is decided at its own
+   lookup by the owner check. After SnpSharedFwd or SnpOnceFwd the writer is
+   still the owner, so its data is written. After SnpUniqueFwd, SnpCleanInv
+   or the SnpInv of a CleanUnique it is no longer the owner, so its data is
+   dropped.
+5. **Evict crossing a snoop.** After SnpSharedFwd the evicting agent owns
+   the entry in O, and its Evict removes it (O to S). Memory is current,
+   because Evict is only sent for a clean line and SnpSharedFwd does not
+   dirty it. After SnpUniqueFwd the agent is no longer recorded and the
+   Evict changes nothing.
+6. **CleanUnique after an invalidation.** A CleanUnique whose requester is
+   no longer recorded precisely gets the line as ReadUnique does, because
+   its copy may have been invalidated by an earlier transaction.
+7. **CleanUnique with a dirty owner.** The requester keeps its copy from
+   sending CleanUnique until Comp or CompData arrives, and gives it up only
+   to a snoop (agent rule 8). The owner is invalidated by SnpInv and the
+   requester's copy, equal to the owner's, becomes the only one, so Comp
+   grants M. This amends the architecture (Fabric interface), because a
+   silent drop during the upgrade would lose the owner's dirty data.
+8. **Silent drop crossing a forwarding snoop.** An E holder that dropped
+   its line answers SnpResp I, and the home serves the requester from
+   memory, as given above.
+9. **Snoop meeting the snooped agent's own request.** The agent answers the
+   snoop at once (agent rule 1). Its own request is ordered after the
+   snooping transaction and sees the state that transaction left.
+10. **Read meeting a buffered write.** A read never takes memory data older
+    than a write that the home has posted to the same line, as described in
+    :doc:`interface` (AXI4 memory port).
+11. **Filter eviction (not built).** A victim leaves the array at once, and
+    its entry moves to the eviction buffer, which counts as part of the
+    filter. Its back-invalidation is placed in the victim line's chain
+    directly behind the transaction that has already looked up, or at the
+    head if none has. Requests still waiting on that line look up after the
+    eviction and miss, including a request from one of the victim's own
+    sharers. An allocation that finds the eviction buffer full is cancelled
+    and looks up again when an entry frees.
+12. **I/O write streams (not built).** Writes of one I/O stream within a
+    slice commit in acceptance order. Commit is posting the data, sending
+    Comp and releasing the line. Ownership, invalidation and data transfer
+    of later writes go ahead in parallel, and only the commit step waits.
+
+Retry and credit grant
+----------------------
+
+A slice has ``NumTrk`` trackers. One is reserved for each of the four QoS
+classes and the rest are shared (124 large, 44 small).
+
+A request with ``allow_retry`` set takes a free shared tracker, else its
+class's reserved tracker if that is free, else it gets RetryAck and its
+class counts one waiting retry for its agent. The home keeps no copy of a
+retried request.
+
+A tracker becomes grantable once its transaction has sent its last data and
+waits only for CompAck, or when it is released without reaching that point.
+A grantable tracker that is the reserved tracker of a class with a waiting
+retry goes to that class. A shared tracker goes to the highest class with a
+waiting retry (class 3 is the highest). A tracker that no class waits for
+is freed as usual.
+
+Within a class, grants follow a FIFO of agents with a count of waiting
+retries for each. The agent at the head gets a CreditGrant for that class,
+its count falls by one, and it returns to the tail while its count is
+non-zero. An agent with one waiting retry is therefore granted in the order
+of its retry.
+
+On CreditGrant the agent resends one of its retried requests of that class,
+with ``allow_retry`` clear. The resend takes the granted tracker. If it
+arrives before that tracker has been released, it waits at the head of the
+REQ buffer until the release. A resend is never retried, so no request is
+retried twice. A resend without an outstanding grant to its agent and class
+is an error (``ErrReqAgent``).
+
+Not built in this release
+-------------------------
+
+The rules below are fixed so that the reference model and the test plan can
+cover them. How this release answers the requests concerned is given in
+:doc:`interface` (Known limitations).
+
+Writes and atomics
+~~~~~~~~~~~~~~~~~~
+
+================ ============= ================================= ================================== ============================
+Request          State         Snoops                            Requester gets                     Final state
+================ ============= ================================= ================================== ============================
+WriteFull        any           SnpInv to every holder            Comp at ordered commit, after      I
+                                                                 every ack
+WritePartial     I or S        SnpInv to every holder            Comp at ordered commit, after      I
+                                                                 every ack, strobed AXI write
+WritePartial     E or O        SnpCleanInv to the owner, SnpInv  Comp at ordered commit, after      I
+                               to the sharers                    every ack, I/O bytes merged over
+                                                                 the owner's line, full-line write
+Atomic           I or S        SnpInv to every holder, memory    CompData with the old value        I, new line written
+                               read                                                                 to memory
+Atomic           E or O        SnpCleanInv to the owner, SnpInv  CompData with the old value        I, new line written
+                               to the sharers                                                       to memory
+================ ============= ================================= ================================== ============================
+
+WriteFull and WritePartial get DataReq when their tracker is allocated. An
+Atomic gets DataReq at its lookup, once an entry of the atomic operand
+buffer is reserved for it, and its operands go to that entry and never to
+the line slot, so that they cannot mask the recalled or memory line.
+Recalled or memory data fills only the bytes that the requester has not
+written.
+
+An Atomic whose memory read returns an error cancels its write to memory,
+answers CompData with the error flag and releases the line. Memory keeps
+its old contents. This amends the architecture (Errors), which would have
+written a line computed from bad data back as good.
+
+Set/way flush
+~~~~~~~~~~~~~
+
+A flush evicts one entry as if it were a victim. The owner gets
+SnpCleanInv, the sharers get SnpInv, and dirty data is written to memory.
+
+Offboarding
+~~~~~~~~~~~
+
+Offboarding removes caching agent A while the other agents keep running.
+
+1. Answer new ReadShared, ReadUnique, CleanUnique, ReadOnce and Atomic from
+   A with the error flag, never with RetryAck. WriteBack and Evict from A
+   are still served.
+2. Wait until no tracker holds a read or upgrade from A, no retry of A is
+   waiting and no grant to A is outstanding. A resend of such a read gets
+   the error flag and frees its tracker.
+3. Sweep all sets at the lowest pipeline priority and flush each entry
+   that records A, as owner, pointer, precise bit or coarse group.
+4. Wait until all trackers and eviction entries that were active when the
+   sweep ended has completed.
+5. Clear A in the active mask, so that snoops skip it from then on.
+6. Report done once every snoop already sent to A has been answered.
+
+Step 4 and the condition of step 6 amend the architecture (Maintenance). A
+transaction that looked up before the sweep can still snoop A for its data,
+and would otherwise find A gone or powered down.
