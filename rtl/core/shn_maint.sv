@@ -4,26 +4,267 @@ module shn_maint
   import shn_cfg_pkg::*;
 #(
     parameter int NumSlices = 1,
-    parameter int SliceId = 0,
+    parameter int SliceId   = 0,
     parameter int NumErrSrc = 6
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
     // APB
-    input  logic                          psel_i,
-    input  logic                          penable_i,
-    input  logic                          pwrite_i,
-    input  logic [11:0]                   paddr_i,
-    input  logic [31:0]                   pwdata_i,
-    output logic [31:0]                   prdata_o,
-    output logic                          pready_o,
-    output logic                          pslverr_o,
+    input  logic                        psel_i,
+    input  logic                        penable_i,
+    input  logic                        pwrite_i,
+    input  logic        [         11:0] paddr_i,
+    input  logic        [         31:0] pwdata_i,
+    output logic        [         31:0] prdata_o,
+    output logic                        pready_o,
+    output logic                        pslverr_o,
     // error events
-    input  logic [NumErrSrc-1:0]          err_valid_i,
-    input  err_evt_t [NumErrSrc-1:0]      err_i,
+    input  logic        [NumErrSrc-1:0] err_valid_i,
+    input  err_evt_t    [NumErrSrc-1:0] err_i,
     // status and control
-    input  logic                          init_busy_i,
-    output agent_mask_t                   active_o,
-    output logic                          irq_o
+    input  logic                        init_busy_i,
+    output agent_mask_t                 active_o,
+    output logic                        irq_o
 );
+
+  `include "shn_assert.svh"
+
+  // register offsets
+  localparam logic [11:0] RegId = 12'h000;
+  localparam logic [11:0] RegConfig = 12'h004;
+  localparam logic [11:0] RegStatus = 12'h008;
+  localparam logic [11:0] RegActiveLo = 12'h010;
+  localparam logic [11:0] RegActiveHi = 12'h014;
+  localparam logic [11:0] RegIrqStatus = 12'h020;
+  localparam logic [11:0] RegIrqEnable = 12'h024;
+  localparam logic [11:0] RegLogCode = 12'h030;
+  localparam logic [11:0] RegLogInfoLo = 12'h034;
+  localparam logic [11:0] RegLogInfoHi = 12'h038;
+  localparam logic [11:0] RegCountBase = 12'h040;
+
+  // identification and reset values
+  localparam logic [15:0] IdMagic = 16'h5348;
+  localparam logic [7:0] IdVersion = 8'h01;
+  localparam int NumCodes = 10;
+  localparam logic [NumCodes-1:0] IrqEnableReset = 10'h3fc;
+  localparam int MaxAgents = 64;
+
+  // Code 0 means no error, so it has no status bit and no counter.
+  localparam logic [NumCodes-1:0] CodeBits = {{(NumCodes - 1) {1'b1}}, 1'b0};
+
+  localparam int CountW = 16;
+  localparam int IncW = $clog2(NumErrSrc + 1);
+  localparam int InfoLoW = 32;
+  localparam int InfoHiW = PaW - InfoLoW;
+
+  typedef logic [CountW-1:0] count_t;
+  typedef logic [IncW-1:0] inc_t;
+
+  if (NumCaching > MaxAgents) begin : gen_agents_check
+    $error("shn_maint: the active mask has room for 64 agents");
+  end
+
+  // ------------------------------------------------------------------
+  // APB decode
+  // ------------------------------------------------------------------
+
+  logic access;
+  logic write;
+  logic addr_hit;
+  logic [31:0] read_data;
+  logic [3:0] count_index;
+  logic count_hit;
+
+  logic [MaxAgents-1:0] active_wide;
+  logic [NumCodes-1:0] irq_status_q;
+  logic [NumCodes-1:0] irq_enable_q;
+  logic log_valid_q;
+  err_code_e log_code_q;
+  logic [PaW-1:0] log_info_q;
+  count_t count_q[NumCodes];
+
+  assign access = psel_i && penable_i;
+  assign write = access && pwrite_i;
+
+  // decode the counter window
+  assign count_index = paddr_i[5:2];
+  assign count_hit = paddr_i[11:6] == RegCountBase[11:6] && paddr_i[1:0] == 2'b00 &&
+      int'(count_index) < NumCodes && CodeBits[count_index];
+
+  always_comb begin
+    addr_hit  = 1'b1;
+    read_data = '0;
+    unique case (paddr_i)
+      RegId: read_data = {IdMagic, IdVersion, 8'(SliceId)};
+      RegConfig: begin
+        read_data[7:0] = 8'(NumCaching);
+        read_data[15:8] = 8'(NumTrk);
+        read_data[20:16] = 5'(SetW);
+        read_data[27:24] = 4'(NumSlices);
+        read_data[28] = SfPrecise;
+      end
+      RegStatus: read_data[0] = init_busy_i;
+      RegActiveLo: read_data = active_wide[31:0];
+      RegActiveHi: read_data = active_wide[63:32];
+      RegIrqStatus: read_data[NumCodes-1:0] = irq_status_q;
+      RegIrqEnable: read_data[NumCodes-1:0] = irq_enable_q;
+      RegLogCode: begin
+        read_data[31]  = log_valid_q;
+        read_data[3:0] = log_code_q;
+      end
+      RegLogInfoLo: read_data = log_info_q[InfoLoW-1:0];
+      RegLogInfoHi: read_data[InfoHiW-1:0] = log_info_q[PaW-1:InfoLoW];
+      default: begin
+        addr_hit = count_hit;
+        if (count_hit) read_data[CountW-1:0] = count_q[count_index];
+      end
+    endcase
+  end
+
+  assign prdata_o  = read_data;
+  assign pready_o  = 1'b1;
+  assign pslverr_o = access && !addr_hit;
+
+  // ------------------------------------------------------------------
+  // Error event decode
+  // ------------------------------------------------------------------
+
+  inc_t evt_inc_q[NumCodes];
+  inc_t evt_inc_d[NumCodes];
+  logic evt_log_valid_q;
+  logic evt_log_valid_d;
+  err_evt_t evt_log_q;
+  err_evt_t evt_log_d;
+
+  // count every source per code and keep the lowest-numbered one for the log
+  always_comb begin
+    for (int c = 0; c < NumCodes; c++) evt_inc_d[c] = '0;
+    evt_log_valid_d = |err_valid_i;
+    evt_log_d = err_i[0];
+    for (int s = NumErrSrc - 1; s >= 0; s--) begin
+      if (err_valid_i[s]) evt_log_d = err_i[s];
+    end
+    for (int s = 0; s < NumErrSrc; s++) begin
+      for (int c = 1; c < NumCodes; c++) begin
+        if (err_valid_i[s] && int'(err_i[s].code) == c) evt_inc_d[c] = evt_inc_d[c] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < NumCodes; c++) evt_inc_q[c] <= '0;
+      evt_log_valid_q <= 1'b0;
+      evt_log_q <= '0;
+    end else begin
+      evt_inc_q <= evt_inc_d;
+      evt_log_valid_q <= evt_log_valid_d;
+      if (evt_log_valid_d) evt_log_q <= evt_log_d;
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Registers
+  // ------------------------------------------------------------------
+
+  logic [NumCodes-1:0] evt_seen;
+  logic [NumCodes-1:0] irq_status_d;
+  logic [NumCodes-1:0] irq_enable_d;
+  agent_mask_t active_d;
+  agent_mask_t active_q;
+  logic log_clear;
+  logic log_valid_d;
+  err_code_e log_code_d;
+  logic [PaW-1:0] log_info_d;
+  count_t count_d[NumCodes];
+  logic irq_q;
+
+  assign active_wide = MaxAgents'(active_q);
+
+  always_comb begin
+    for (int c = 0; c < NumCodes; c++) evt_seen[c] = evt_inc_q[c] != '0;
+  end
+
+  // A write and an event in the same cycle both take effect. The write
+  // goes first, so no event is lost to a clear.
+  always_comb begin
+    active_d = active_q;
+    for (int a = 0; a < NumCaching; a++) begin
+      if (write && paddr_i == ((a < 32) ? RegActiveLo : RegActiveHi)) active_d[a] = pwdata_i[a&31];
+    end
+
+    irq_enable_d = irq_enable_q;
+    if (write && paddr_i == RegIrqEnable) irq_enable_d = pwdata_i[NumCodes-1:0] & CodeBits;
+
+    irq_status_d = irq_status_q;
+    if (write && paddr_i == RegIrqStatus) irq_status_d = irq_status_q & ~pwdata_i[NumCodes-1:0];
+    irq_status_d = irq_status_d | (evt_seen & CodeBits);
+
+    log_clear = write && paddr_i == RegLogCode;
+    log_valid_d = log_valid_q && !log_clear;
+    log_code_d = log_clear ? ErrNone : log_code_q;
+    log_info_d = log_clear ? '0 : log_info_q;
+    if (!log_valid_d && evt_log_valid_q) begin
+      log_valid_d = 1'b1;
+      log_code_d  = evt_log_q.code;
+      log_info_d  = evt_log_q.info;
+    end
+  end
+
+  // saturating counters
+  always_comb begin
+    logic [CountW:0] sum;
+    for (int c = 0; c < NumCodes; c++) begin
+      sum = (write && count_hit && int'(count_index) == c) ? '0 : {1'b0, count_q[c]};
+      sum = sum + (CountW + 1)'(evt_inc_q[c]);
+      count_d[c] = sum[CountW] ? '1 : sum[CountW-1:0];
+      if (!CodeBits[c]) count_d[c] = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q     <= '1;
+      irq_enable_q <= IrqEnableReset;
+      irq_status_q <= '0;
+      log_valid_q  <= 1'b0;
+      log_code_q   <= ErrNone;
+      log_info_q   <= '0;
+      for (int c = 0; c < NumCodes; c++) count_q[c] <= '0;
+      irq_q <= 1'b0;
+    end else begin
+      active_q     <= active_d;
+      irq_enable_q <= irq_enable_d;
+      irq_status_q <= irq_status_d;
+      log_valid_q  <= log_valid_d;
+      log_code_q   <= log_code_d;
+      log_info_q   <= log_info_d;
+      count_q      <= count_d;
+      irq_q        <= |(irq_status_q & irq_enable_q);
+    end
+  end
+
+  assign active_o = active_q;
+  assign irq_o = irq_q;
+
+  // ------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------
+
+  logic [NumErrSrc-1:0] err_code_ok;
+
+  always_comb begin
+    for (int s = 0; s < NumErrSrc; s++) begin
+      err_code_ok[s] = err_i[s].code != ErrNone && int'(err_i[s].code) < NumCodes;
+    end
+  end
+
+  `SHN_ASSERT(err_code_defined_a, (err_valid_i & ~err_code_ok) == '0)
+  `SHN_ASSERT(log_valid_has_code_a, !log_valid_q || log_code_q != ErrNone)
+  `SHN_ASSERT(status_no_code_zero_a, !irq_status_q[0] && !irq_enable_q[0])
+  `SHN_ASSERT(apb_access_follows_setup_a, psel_i && !penable_i |=> psel_i && penable_i && $stable
+                                          ({pwrite_i, paddr_i, pwdata_i}))
+  `SHN_ASSERT_KNOWN(err_valid_known_a, err_valid_i)
+  `SHN_ASSERT_KNOWN(apb_ctrl_known_a, {psel_i, penable_i})
+
 endmodule
