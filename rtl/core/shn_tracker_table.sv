@@ -5,68 +5,571 @@ module shn_tracker_table
 #(
     parameter int SliceId = 0
 ) (
-    input  logic                clk_i,
-    input  logic                rst_ni,
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
     // new tracker
-    input  logic                alloc_valid_i,
-    input  alloc_t              alloc_i,
-    input  logic                alloc_spec_taken_i,
+    input  logic                       alloc_valid_i,
+    input  alloc_t                     alloc_i,
+    input  logic                       alloc_spec_taken_i,
     // hazard unit
-    input  logic                hz_res_valid_i,
-    input  trk_t                hz_res_trk_i,
-    input  logic                hz_res_chained_i,
-    input  logic                wake_valid_i,
-    input  trk_t                wake_trk_i,
-    output logic                release_valid_o,
-    output trk_t                release_trk_o,
+    input  logic                       hz_res_valid_i,
+    input  trk_t                       hz_res_trk_i,
+    input  logic                       hz_res_chained_i,
+    input  logic                       wake_valid_i,
+    input  trk_t                       wake_trk_i,
+    output logic                       release_valid_o,
+    output trk_t                       release_trk_o,
     // ingress
-    output logic                trk_grantable_valid_o,
-    output trk_t                trk_grantable_o,
+    output logic                       trk_grantable_valid_o,
+    output trk_t                       trk_grantable_o,
     // filter pipeline
-    output logic                replay_valid_o,
-    output alloc_t              replay_o,
-    input  logic                replay_ready_i,
-    input  logic                dec_valid_i,
-    input  sf_dec_t             dec_i,
+    output logic                       replay_valid_o,
+    output alloc_t                     replay_o,
+    input  logic                       replay_ready_i,
+    input  logic                       dec_valid_i,
+    input  sf_dec_t                    dec_i,
     // snoop unit
-    output logic                job_valid_o,
-    output snp_job_t            job_o,
-    input  logic                job_ready_i,
-    input  logic                snp_done_valid_i,
-    input  snp_done_t           snp_done_i,
+    output logic                       job_valid_o,
+    output snp_job_t                   job_o,
+    input  logic                       job_ready_i,
+    input  logic                       snp_done_valid_i,
+    input  snp_done_t                  snp_done_i,
     // AXI master
-    output logic                rd_req_valid_o,
-    output rd_req_t             rd_req_o,
-    input  logic                rd_req_ready_i,
-    output logic                wr_req_valid_o,
-    output wr_req_t             wr_req_o,
-    input  logic                wr_req_ready_i,
-    input  logic                rd_done_valid_i,
-    input  rd_done_t            rd_done_i,
-    input  logic                wr_posted_valid_i,
-    input  slot_t               wr_posted_i,
-    input  logic                hdr_req_valid_i,
-    input  trk_t                hdr_req_trk_i,
-    output r_hdr_t              hdr_o,
+    output logic                       rd_req_valid_o,
+    output rd_req_t                    rd_req_o,
+    input  logic                       rd_req_ready_i,
+    output logic                       wr_req_valid_o,
+    output wr_req_t                    wr_req_o,
+    input  logic                       wr_req_ready_i,
+    input  logic                       rd_done_valid_i,
+    input  rd_done_t                   rd_done_i,
+    input  logic                       wr_posted_valid_i,
+    input  slot_t                      wr_posted_i,
+    input  logic                       hdr_req_valid_i,
+    input  trk_t                       hdr_req_trk_i,
+    output r_hdr_t                     hdr_o,
     // inbound responses
-    input  logic                compack_valid_i,
-    input  trk_t                compack_trk_i,
-    input  logic                wdata_valid_i,
-    input  trk_t                wdata_trk_i,
-    output logic [NumTrk-1:0]   ack_exp_o,
-    output logic [NumTrk-1:0]   wdata_exp_o,
+    input  logic                       compack_valid_i,
+    input  trk_t                       compack_trk_i,
+    input  logic                       wdata_valid_i,
+    input  trk_t                       wdata_trk_i,
+    output logic          [NumTrk-1:0] ack_exp_o,
+    output logic          [NumTrk-1:0] wdata_exp_o,
     // egress
-    output logic                rsp_valid_o,
-    output rsp_flit_t           rsp_o,
-    input  logic                rsp_ready_i,
-    output logic                dat_valid_o,
-    output dat_slot_req_t       dat_o,
-    input  logic                dat_ready_i,
+    output logic                       rsp_valid_o,
+    output rsp_flit_t                  rsp_o,
+    input  logic                       rsp_ready_i,
+    output logic                       dat_valid_o,
+    output dat_slot_req_t              dat_o,
+    input  logic                       dat_ready_i,
     // data buffer
-    output logic                buf_clr_valid_o,
-    output slot_t               buf_clr_slot_o,
+    output logic                       buf_clr_valid_o,
+    output slot_t                      buf_clr_slot_o,
     // errors
-    output logic                err_valid_o,
-    output err_evt_t            err_o
+    output logic                       err_valid_o,
+    output err_evt_t                   err_o
 );
+  `include "shn_assert.svh"
+
+  localparam int GroupSize = 16;
+  localparam int RspInfoW = $bits(rsp_op_e) + $bits(cstate_e) + 1;
+  localparam int DatInfoW = $bits(cstate_e) + 1;
+
+  // per-tracker events
+  logic [NumTrk-1:0] alloc_hit;
+  logic [NumTrk-1:0] hz_hit;
+  logic [NumTrk-1:0] wake_hit;
+  logic [NumTrk-1:0] dec_hit;
+  logic [NumTrk-1:0] done_hit;
+  logic [NumTrk-1:0] rd_done_hit;
+  logic [NumTrk-1:0] posted_hit;
+  logic [NumTrk-1:0] compack_hit;
+  logic [NumTrk-1:0] wdata_hit;
+
+  // per-tracker requests and status
+  logic [NumTrk-1:0] replay_req;
+  logic [NumTrk-1:0] job_req;
+  logic [NumTrk-1:0] job_second;
+  logic [NumTrk-1:0] rd_req;
+  logic [NumTrk-1:0] rd_fwd_err;
+  logic [NumTrk-1:0] wr_req;
+  logic [NumTrk-1:0] rsp_req;
+  rsp_op_e [NumTrk-1:0] rsp_op;
+  logic [NumTrk-1:0] dat_req;
+  cstate_e [NumTrk-1:0] msg_state;
+  logic [NumTrk-1:0] msg_err;
+  logic [NumTrk-1:0] grantable_req;
+  logic [NumTrk-1:0] release_req;
+  logic [NumTrk-1:0] busy;
+  logic [NumTrk-1:0] bypass_ok;
+  cstate_e [NumTrk-1:0] grant;
+  logic [NumTrk-1:0][RspInfoW-1:0] rsp_info;
+  logic [NumTrk-1:0][DatInfoW-1:0] dat_info;
+
+  // messages taken at each port
+  logic [NumTrk-1:0] replay_sent;
+  logic [NumTrk-1:0] job_sent;
+  logic [NumTrk-1:0] rd_sent;
+  logic [NumTrk-1:0] wr_sent;
+  logic [NumTrk-1:0] rsp_sent;
+  logic [NumTrk-1:0] dat_sent;
+  logic [NumTrk-1:0] grantable_sent;
+  logic [NumTrk-1:0] release_sent;
+
+  // arbiter winners and field reads
+  logic replay_field_re;
+  trk_t replay_field_trk;
+  trk_t replay_trk;
+  req_flit_t replay_req_field;
+  logic job_field_re;
+  trk_t job_field_trk;
+  trk_t job_trk;
+  logic job_second_out;
+  snp_job_t job_field;
+  snp_op_e job_snp2_op;
+  logic rd_field_re;
+  trk_t rd_field_trk;
+  trk_t rd_trk;
+  logic rd_err_out;
+  line_t rd_addr;
+  logic wr_field_re;
+  trk_t wr_field_trk;
+  trk_t wr_trk;
+  line_t wr_addr;
+  logic rsp_field_re;
+  trk_t rsp_field_trk;
+  trk_t rsp_trk;
+  logic [RspInfoW-1:0] rsp_info_out;
+  node_t rsp_src;
+  txn_t rsp_txn;
+  qos_t rsp_qos;
+  logic dat_field_re;
+  trk_t dat_field_trk;
+  trk_t dat_trk;
+  logic [DatInfoW-1:0] dat_info_out;
+  node_t dat_src;
+  txn_t dat_txn;
+  node_t hdr_src;
+  txn_t hdr_txn;
+  logic [NumTrk-1:0][0:0] no_info;
+  logic unused_replay_info;
+  logic unused_wr_info;
+  logic unused_grantable_field_re;
+  trk_t unused_grantable_field_trk;
+  logic unused_grantable_info;
+  logic unused_release_field_re;
+  trk_t unused_release_field_trk;
+  logic unused_release_info;
+  logic unused_done;
+
+  // CompData header registers
+  trk_t hdr_trk_q;
+  cstate_e hdr_state_q;
+  logic hdr_err_q;
+  logic hdr_bypass_q;
+
+  // error event register
+  logic err_valid_q;
+  line_t err_addr_q;
+
+  // decode events
+  always_comb begin
+    for (int t = 0; t < NumTrk; t++) begin
+      alloc_hit[t] = alloc_valid_i && alloc_i.trk == trk_t'(t);
+      hz_hit[t] = hz_res_valid_i && hz_res_trk_i == trk_t'(t);
+      wake_hit[t] = wake_valid_i && wake_trk_i == trk_t'(t);
+      dec_hit[t] = dec_valid_i && dec_i.trk == trk_t'(t);
+      done_hit[t] = snp_done_valid_i && snp_done_i.htxn == trk_htxn(trk_t'(t));
+      rd_done_hit[t] = rd_done_valid_i && rd_done_i.trk == trk_t'(t);
+      posted_hit[t] = wr_posted_valid_i && wr_posted_i == trk_slot(trk_t'(t));
+      compack_hit[t] = compack_valid_i && compack_trk_i == trk_t'(t);
+      wdata_hit[t] = wdata_valid_i && wdata_trk_i == trk_t'(t);
+    end
+  end
+
+  // trackers
+  for (genvar t = 0; t < NumTrk; t++) begin : gen_trk
+    shn_tracker u_trk (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .alloc_i         (alloc_hit[t]),
+        .alloc_op_i      (alloc_i.req.op),
+        .alloc_caching_i (is_caching(alloc_i.req.src)),
+        .alloc_err_i     (alloc_i.err != ReqOk),
+        .alloc_spec_i    (alloc_spec_taken_i),
+        .hz_res_i        (hz_hit[t]),
+        .hz_chained_i    (hz_res_chained_i),
+        .wake_i          (wake_hit[t]),
+        .dec_i           (dec_hit[t]),
+        .dec_retry_i     (dec_i.retry),
+        .dec_mem_read_i  (dec_i.mem_read),
+        .dec_ar_pushed_i (dec_i.ar_pushed),
+        .dec_snp_wait_i  (dec_i.snp_wait),
+        .dec_snp_pushed_i(dec_i.snp_pushed),
+        .dec_snp2_i      (dec_i.snp2),
+        .dec_fwd_i       (dec_i.fwd),
+        .dec_owned_i     (dec_i.state == SfO),
+        .dec_send_data_i (dec_i.send_data),
+        .dec_grant_i     (dec_i.grant),
+        .dec_wb_post_i   (dec_i.wb_post),
+        .snp_done_i      (done_hit[t]),
+        .snp_fwd_i       (snp_done_i.fwd),
+        .rd_done_i       (rd_done_hit[t]),
+        .rd_err_i        (rd_done_i.err),
+        .rd_bypassed_i   (rd_done_i.bypassed),
+        .wr_posted_i     (posted_hit[t]),
+        .compack_i       (compack_hit[t]),
+        .wdata_i         (wdata_hit[t]),
+        .replay_sent_i   (replay_sent[t]),
+        .job_sent_i      (job_sent[t]),
+        .rd_sent_i       (rd_sent[t]),
+        .wr_sent_i       (wr_sent[t]),
+        .rsp_sent_i      (rsp_sent[t]),
+        .dat_sent_i      (dat_sent[t]),
+        .grantable_sent_i(grantable_sent[t]),
+        .release_sent_i  (release_sent[t]),
+        .replay_req_o    (replay_req[t]),
+        .job_req_o       (job_req[t]),
+        .job_second_o    (job_second[t]),
+        .rd_req_o        (rd_req[t]),
+        .rd_fwd_err_o    (rd_fwd_err[t]),
+        .wr_req_o        (wr_req[t]),
+        .rsp_req_o       (rsp_req[t]),
+        .rsp_op_o        (rsp_op[t]),
+        .dat_req_o       (dat_req[t]),
+        .msg_state_o     (msg_state[t]),
+        .msg_err_o       (msg_err[t]),
+        .grantable_req_o (grantable_req[t]),
+        .release_req_o   (release_req[t]),
+        .busy_o          (busy[t]),
+        .ack_exp_o       (ack_exp_o[t]),
+        .wdata_exp_o     (wdata_exp_o[t]),
+        .bypass_ok_o     (bypass_ok[t]),
+        .grant_o         (grant[t])
+    );
+
+    assign rsp_info[t] = {rsp_op[t], msg_state[t], msg_err[t]};
+    assign dat_info[t] = {msg_state[t], msg_err[t]};
+    assign no_info[t]  = 1'b0;
+  end
+
+  // request and job fields
+  shn_tracker_fields u_fields (
+      .clk_i        (clk_i),
+      .alloc_valid_i(alloc_valid_i),
+      .alloc_trk_i  (alloc_i.trk),
+      .alloc_req_i  (alloc_i.req),
+      .dec_valid_i  (dec_valid_i && !dec_i.retry),
+      .dec_trk_i    (dec_i.trk),
+      .dec_job_i    (dec_i.job),
+      .dec_snp2_op_i(dec_i.snp2_op),
+      .replay_re_i  (replay_field_re),
+      .replay_trk_i (replay_field_trk),
+      .replay_req_o (replay_req_field),
+      .job_re_i     (job_field_re),
+      .job_trk_i    (job_field_trk),
+      .job_o        (job_field),
+      .job_snp2_op_o(job_snp2_op),
+      .rd_re_i      (rd_field_re),
+      .rd_trk_i     (rd_field_trk),
+      .rd_addr_o    (rd_addr),
+      .wr_re_i      (wr_field_re),
+      .wr_trk_i     (wr_field_trk),
+      .wr_addr_o    (wr_addr),
+      .rsp_re_i     (rsp_field_re),
+      .rsp_trk_i    (rsp_field_trk),
+      .rsp_src_o    (rsp_src),
+      .rsp_txn_o    (rsp_txn),
+      .rsp_qos_o    (rsp_qos),
+      .dat_re_i     (dat_field_re),
+      .dat_trk_i    (dat_field_trk),
+      .dat_src_o    (dat_src),
+      .dat_txn_o    (dat_txn),
+      .hdr_re_i     (hdr_req_valid_i),
+      .hdr_trk_i    (hdr_req_trk_i),
+      .hdr_src_o    (hdr_src),
+      .hdr_txn_o    (hdr_txn)
+  );
+
+  // replay port
+  shn_tracker_arb #(
+      .NumReq   (NumTrk),
+      .InfoW    (1),
+      .GroupSize(GroupSize)
+  ) u_replay_arb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (replay_req),
+      .info_i  (no_info),
+      .rd_en_o (replay_field_re),
+      .rd_idx_o(replay_field_trk),
+      .valid_o (replay_valid_o),
+      .idx_o   (replay_trk),
+      .info_o(unused_replay_info),
+      .ready_i (replay_ready_i),
+      .sent_o  (replay_sent)
+  );
+
+  always_comb begin
+    replay_o.trk = replay_trk;
+    replay_o.req = replay_req_field;
+    replay_o.err = ReqOk;
+  end
+
+  // snoop job port
+  shn_tracker_arb #(
+      .NumReq   (NumTrk),
+      .InfoW    (1),
+      .GroupSize(GroupSize)
+  ) u_job_arb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (job_req),
+      .info_i  (job_second),
+      .rd_en_o (job_field_re),
+      .rd_idx_o(job_field_trk),
+      .valid_o (job_valid_o),
+      .idx_o   (job_trk),
+      .info_o  (job_second_out),
+      .ready_i (job_ready_i),
+      .sent_o  (job_sent)
+  );
+
+  // send the second job to the owner alone
+  always_comb begin
+    job_o = job_field;
+    job_o.htxn = trk_htxn(job_trk);
+    if (job_second_out) begin
+      job_o.own_valid = 1'b1;
+      job_o.own_op = job_snp2_op;
+      job_o.shr_valid = 1'b0;
+    end
+  end
+
+  // memory read port
+  shn_tracker_arb #(
+      .NumReq   (NumTrk),
+      .InfoW    (1),
+      .GroupSize(GroupSize)
+  ) u_rd_arb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (rd_req),
+      .info_i  (rd_fwd_err),
+      .rd_en_o (rd_field_re),
+      .rd_idx_o(rd_field_trk),
+      .valid_o (rd_req_valid_o),
+      .idx_o   (rd_trk),
+      .info_o  (rd_err_out),
+      .ready_i (rd_req_ready_i),
+      .sent_o  (rd_sent)
+  );
+
+  always_comb begin
+    rd_req_o.trk  = rd_trk;
+    rd_req_o.addr = rd_addr;
+  end
+
+  // memory write port
+  shn_tracker_arb #(
+      .NumReq   (NumTrk),
+      .InfoW    (1),
+      .GroupSize(GroupSize)
+  ) u_wr_arb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (wr_req),
+      .info_i  (no_info),
+      .rd_en_o (wr_field_re),
+      .rd_idx_o(wr_field_trk),
+      .valid_o (wr_req_valid_o),
+      .idx_o   (wr_trk),
+      .info_o(unused_wr_info),
+      .ready_i (wr_req_ready_i),
+      .sent_o  (wr_sent)
+  );
+
+  always_comb begin
+    wr_req_o.slot = trk_slot(wr_trk);
+    wr_req_o.addr = wr_addr;
+  end
+
+  // response port
+  shn_tracker_arb #(
+      .NumReq   (NumTrk),
+      .InfoW    (RspInfoW),
+      .GroupSize(GroupSize)
+  ) u_rsp_arb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (rsp_req),
+      .info_i  (rsp_info),
+      .rd_en_o (rsp_field_re),
+      .rd_idx_o(rsp_field_trk),
+      .valid_o (rsp_valid_o),
+      .idx_o   (rsp_trk),
+      .info_o  (rsp_info_out),
+      .ready_i (rsp_ready_i),
+      .sent_o  (rsp_sent)
+  );
+
+  always_comb begin
+    rsp_o.op = rsp_op_e'(rsp_info_out[RspInfoW-1-:$bits(rsp_op_e)]);
+    rsp_o.src = home_node(SliceId);
+    rsp_o.tgt = rsp_src;
+    rsp_o.txn = rsp_txn;
+    rsp_o.dbid = txn_t'(rsp_trk);
+    rsp_o.state = cstate_e'(rsp_info_out[1+:$bits(cstate_e)]);
+    rsp_o.fwd = 1'b0;
+    rsp_o.err = rsp_info_out[0];
+    rsp_o.qos = rsp_qos;
+  end
+
+  // data port, egress reads the slot
+  shn_tracker_arb #(
+      .NumReq   (NumTrk),
+      .InfoW    (DatInfoW),
+      .GroupSize(GroupSize)
+  ) u_dat_arb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (dat_req),
+      .info_i  (dat_info),
+      .rd_en_o (dat_field_re),
+      .rd_idx_o(dat_field_trk),
+      .valid_o (dat_valid_o),
+      .idx_o   (dat_trk),
+      .info_o  (dat_info_out),
+      .ready_i (dat_ready_i),
+      .sent_o  (dat_sent)
+  );
+
+  always_comb begin
+    dat_o.hdr.op = DatCompData;
+    dat_o.hdr.src = home_node(SliceId);
+    dat_o.hdr.tgt = dat_src;
+    dat_o.hdr.txn = dat_txn;
+    dat_o.hdr.dbid = txn_t'(dat_trk);
+    dat_o.hdr.state = cstate_e'(dat_info_out[1+:$bits(cstate_e)]);
+    dat_o.hdr.dirty = 1'b0;
+    dat_o.hdr.err = dat_info_out[0];
+    dat_o.slot = trk_slot(dat_trk);
+  end
+
+  // grantable and release events, one tracker a cycle each
+  shn_tracker_arb #(
+      .NumReq   (NumTrk),
+      .InfoW    (1),
+      .GroupSize(GroupSize)
+  ) u_grantable_arb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (grantable_req),
+      .info_i  (no_info),
+      .rd_en_o(unused_grantable_field_re),
+      .rd_idx_o(unused_grantable_field_trk),
+      .valid_o (trk_grantable_valid_o),
+      .idx_o   (trk_grantable_o),
+      .info_o(unused_grantable_info),
+      .ready_i (1'b1),
+      .sent_o  (grantable_sent)
+  );
+
+  shn_tracker_arb #(
+      .NumReq   (NumTrk),
+      .InfoW    (1),
+      .GroupSize(GroupSize)
+  ) u_release_arb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (release_req),
+      .info_i  (no_info),
+      .rd_en_o(unused_release_field_re),
+      .rd_idx_o(unused_release_field_trk),
+      .valid_o (release_valid_o),
+      .idx_o   (release_trk_o),
+      .info_o(unused_release_info),
+      .ready_i (1'b1),
+      .sent_o  (release_sent)
+  );
+
+  // CompData header for memory data, one cycle after the request
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hdr_trk_q    <= '0;
+      hdr_state_q  <= CsI;
+      hdr_err_q    <= 1'b0;
+      hdr_bypass_q <= 1'b0;
+    end else begin
+      hdr_bypass_q <= hdr_req_valid_i && bypass_ok[hdr_req_trk_i];
+      if (hdr_req_valid_i) begin
+        hdr_trk_q   <= hdr_req_trk_i;
+        hdr_state_q <= grant[hdr_req_trk_i];
+        hdr_err_q   <= msg_err[hdr_req_trk_i];
+      end
+    end
+  end
+
+  always_comb begin
+    hdr_o.hdr.op = DatCompData;
+    hdr_o.hdr.src = home_node(SliceId);
+    hdr_o.hdr.tgt = hdr_src;
+    hdr_o.hdr.txn = hdr_txn;
+    hdr_o.hdr.dbid = txn_t'(hdr_trk_q);
+    hdr_o.hdr.state = hdr_state_q;
+    hdr_o.hdr.dirty = 1'b0;
+    hdr_o.hdr.err = hdr_err_q;
+    hdr_o.bypass_ok = hdr_bypass_q;
+  end
+
+  // log a forward that brought no data when the issued read leaves
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_q <= 1'b0;
+      err_addr_q  <= '0;
+    end else begin
+      err_valid_q <= rd_req_valid_o && rd_req_ready_i && rd_err_out;
+      if (rd_req_valid_o && rd_req_ready_i) err_addr_q <= rd_addr;
+    end
+  end
+
+  always_comb begin
+    err_valid_o = err_valid_q;
+    err_o.code  = ErrFwdMissing;
+    err_o.info  = {err_addr_q, OffsetW'(0)};
+  end
+
+  // snoop data is already in the slot
+  assign unused_done = snp_done_i.data ^ snp_done_i.dirty;
+
+  // clear the slot of a new tracker
+  assign buf_clr_valid_o = alloc_valid_i;
+  assign buf_clr_slot_o = trk_slot(alloc_i.trk);
+
+  // port checks
+  `SHN_ASSERT_KNOWN(replay_valid_known_a, replay_valid_o)
+  `SHN_ASSERT_KNOWN(job_valid_known_a, job_valid_o)
+  `SHN_ASSERT_KNOWN(rd_valid_known_a, rd_req_valid_o)
+  `SHN_ASSERT_KNOWN(wr_valid_known_a, wr_req_valid_o)
+  `SHN_ASSERT_KNOWN(rsp_valid_known_a, rsp_valid_o)
+  `SHN_ASSERT_KNOWN(dat_valid_known_a, dat_valid_o)
+  `SHN_ASSERT_KNOWN(release_valid_known_a, release_valid_o)
+  `SHN_ASSERT(replay_payload_known_a, replay_valid_o |-> !$isunknown(replay_o))
+  `SHN_ASSERT(job_payload_known_a, job_valid_o |-> !$isunknown(job_o))
+  `SHN_ASSERT(rd_payload_known_a, rd_req_valid_o |-> !$isunknown(rd_req_o))
+  `SHN_ASSERT(wr_payload_known_a, wr_req_valid_o |-> !$isunknown(wr_req_o))
+  `SHN_ASSERT(rsp_payload_known_a, rsp_valid_o |-> !$isunknown(rsp_o))
+  `SHN_ASSERT(dat_payload_known_a, dat_valid_o |-> !$isunknown(dat_o))
+  `SHN_ASSERT_STABLE(replay_stable_a, replay_valid_o, replay_ready_i, replay_o)
+  `SHN_ASSERT_STABLE(job_stable_a, job_valid_o, job_ready_i, job_o)
+  `SHN_ASSERT_STABLE(rd_stable_a, rd_req_valid_o, rd_req_ready_i, rd_req_o)
+  `SHN_ASSERT_STABLE(wr_stable_a, wr_req_valid_o, wr_req_ready_i, wr_req_o)
+  `SHN_ASSERT_STABLE(rsp_stable_a, rsp_valid_o, rsp_ready_i, rsp_o)
+  `SHN_ASSERT_STABLE(dat_stable_a, dat_valid_o, dat_ready_i, dat_o)
+  `SHN_ASSERT(ack_exp_busy_a, (ack_exp_o & ~busy) == '0)
+  `SHN_ASSERT(wdata_exp_busy_a, (wdata_exp_o & ~busy) == '0)
+  `SHN_ASSERT(release_busy_a, release_valid_o |-> busy[release_trk_o])
+  `SHN_ASSERT(alloc_released_a, alloc_valid_i && release_valid_o |-> alloc_i.trk != release_trk_o)
+  `SHN_ASSERT(hdr_busy_a, hdr_req_valid_i |-> busy[hdr_req_trk_i])
+
 endmodule

@@ -1,0 +1,303 @@
+// Transaction tracker
+module shn_tracker
+  import shn_pkg::*;
+(
+    input  logic    clk_i,
+    input  logic    rst_ni,
+    // allocation
+    input  logic    alloc_i,
+    input  req_op_e alloc_op_i,
+    input  logic    alloc_caching_i,
+    input  logic    alloc_err_i,
+    input  logic    alloc_spec_i,
+    // chain position
+    input  logic    hz_res_i,
+    input  logic    hz_chained_i,
+    input  logic    wake_i,
+    // filter decision
+    input  logic    dec_i,
+    input  logic    dec_retry_i,
+    input  logic    dec_mem_read_i,
+    input  logic    dec_ar_pushed_i,
+    input  logic    dec_snp_wait_i,
+    input  logic    dec_snp_pushed_i,
+    input  logic    dec_snp2_i,
+    input  logic    dec_fwd_i,
+    input  logic    dec_owned_i,
+    input  logic    dec_send_data_i,
+    input  cstate_e dec_grant_i,
+    input  logic    dec_wb_post_i,
+    // arrivals
+    input  logic    snp_done_i,
+    input  logic    snp_fwd_i,
+    input  logic    rd_done_i,
+    input  logic    rd_err_i,
+    input  logic    rd_bypassed_i,
+    input  logic    wr_posted_i,
+    input  logic    compack_i,
+    input  logic    wdata_i,
+    // messages taken at the output ports
+    input  logic    replay_sent_i,
+    input  logic    job_sent_i,
+    input  logic    rd_sent_i,
+    input  logic    wr_sent_i,
+    input  logic    rsp_sent_i,
+    input  logic    dat_sent_i,
+    input  logic    grantable_sent_i,
+    input  logic    release_sent_i,
+    // message requests
+    output logic    replay_req_o,
+    output logic    job_req_o,
+    output logic    job_second_o,
+    output logic    rd_req_o,
+    output logic    rd_fwd_err_o,
+    output logic    wr_req_o,
+    output logic    rsp_req_o,
+    output rsp_op_e rsp_op_o,
+    output logic    dat_req_o,
+    output cstate_e msg_state_o,
+    output logic    msg_err_o,
+    output logic    grantable_req_o,
+    output logic    release_req_o,
+    // status
+    output logic    busy_o,
+    output logic    ack_exp_o,
+    output logic    wdata_exp_o,
+    output logic    bypass_ok_o,
+    output cstate_e grant_o
+);
+
+  `include "shn_assert.svh"
+
+  typedef struct packed {
+    logic    busy;
+    req_op_e op;
+    logic    caching;
+    logic    err;
+    // lookup
+    logic    head;
+    logic    lookup_pending;
+    logic    lookup_done;
+    // decision
+    logic    snp_wait;
+    logic    snp2;
+    logic    fwd;
+    logic    was_owned;
+    logic    send_data;
+    cstate_e grant;
+    logic    wb_post;
+    // snoop jobs
+    logic    first_sent;
+    logic    first_done;
+    logic    second_sent;
+    logic    second_done;
+    logic    fwd_missing;
+    // memory
+    logic    rd_need;
+    logic    rd_sent;
+    logic    rd_in;
+    logic    rd_err;
+    logic    wr_sent;
+    logic    posted;
+    // requester
+    logic    datareq_sent;
+    logic    wdata_in;
+    logic    final_sent;
+    logic    ack_in;
+    logic    grantable_sent;
+  } trk_state_t;
+
+  trk_state_t state_q;
+  trk_state_t state_d;
+
+  logic datareq_owed;
+  logic ack_owed;
+  logic ready_to_answer;
+  logic jobs_done;
+  logic memory_done;
+  logic post_done;
+  logic wdata_done;
+  logic datareq_req;
+  logic final_req;
+  logic settled;
+  logic job_outstanding;
+  logic nothing_owed;
+
+  // requests that owe a DataReq at allocation
+  function automatic logic write_op(input req_op_e op);
+    return op inside {ReqWriteBack, ReqWriteFull, ReqWritePartial};
+  endfunction
+
+  // requests answered with CompData
+  function automatic logic data_op(input req_op_e op);
+    return op inside {ReqReadShared, ReqReadUnique, ReqReadOnce, ReqAtomic};
+  endfunction
+
+  // requests whose caching requester owes CompAck
+  function automatic logic ack_op(input req_op_e op);
+    return op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique};
+  endfunction
+
+  // owed and done terms
+  assign datareq_owed = write_op(state_q.op) && !state_q.err;
+  assign ack_owed = state_q.caching && ack_op(state_q.op);
+  assign ready_to_answer = state_q.lookup_done || state_q.err;
+  assign jobs_done = (!state_q.snp_wait || state_q.first_done) &&
+                     (!state_q.snp2 || state_q.second_done);
+  assign memory_done = !state_q.rd_need || state_q.rd_in;
+  assign post_done = !state_q.wb_post || state_q.posted;
+  assign wdata_done = !datareq_owed || state_q.wdata_in;
+  assign settled = jobs_done && memory_done && post_done && wdata_done && !state_q.lookup_pending;
+
+  // next state
+  always_comb begin
+    state_d = state_q;
+
+    // take a new request
+    if (alloc_i) begin
+      state_d = '0;
+      state_d.busy = 1'b1;
+      state_d.op = alloc_op_i;
+      state_d.caching = alloc_caching_i;
+      state_d.err = alloc_err_i;
+      state_d.lookup_pending = alloc_spec_i;
+      state_d.send_data = alloc_err_i && data_op(alloc_op_i);
+      state_d.grant = CsI;
+    end
+
+    // track the chain head; a wake wins over a late chained result
+    if (hz_res_i) state_d.head = !hz_chained_i;
+    if (wake_i) state_d.head = 1'b1;
+
+    // replay and decision
+    if (replay_sent_i) state_d.lookup_pending = 1'b1;
+    if (dec_i) begin
+      state_d.lookup_pending = 1'b0;
+      if (!dec_retry_i && !state_q.err) begin
+        state_d.lookup_done = 1'b1;
+        state_d.rd_need = dec_mem_read_i;
+        state_d.rd_sent = dec_mem_read_i && dec_ar_pushed_i;
+        state_d.snp_wait = dec_snp_wait_i;
+        state_d.first_sent = dec_snp_wait_i && dec_snp_pushed_i;
+        state_d.snp2 = dec_snp2_i;
+        state_d.fwd = dec_fwd_i;
+        state_d.was_owned = dec_owned_i;
+        state_d.send_data = dec_send_data_i;
+        state_d.grant = dec_grant_i;
+        state_d.wb_post = dec_wb_post_i;
+      end
+    end
+
+    // snoop jobs
+    if (job_sent_i) begin
+      if (state_q.first_sent) state_d.second_sent = 1'b1;
+      else state_d.first_sent = 1'b1;
+    end
+    if (snp_done_i) begin
+      if (state_q.first_done) state_d.second_done = 1'b1;
+      else state_d.first_done = 1'b1;
+
+      // settle a forwarding job once its last response is in
+      if (state_q.fwd && (state_q.first_done || !state_q.snp2)) begin
+        if (snp_fwd_i) begin
+          state_d.final_sent = 1'b1;
+        end else begin
+          state_d.fwd_missing = 1'b1;
+          state_d.rd_need = 1'b1;
+        end
+      end
+    end
+
+    // memory
+    if (rd_sent_i) state_d.rd_sent = 1'b1;
+    if (rd_done_i) begin
+      state_d.rd_in  = 1'b1;
+      state_d.rd_err = rd_err_i;
+      if (rd_bypassed_i) state_d.final_sent = 1'b1;
+    end
+    if (wr_sent_i) state_d.wr_sent = 1'b1;
+    if (wr_posted_i) state_d.posted = 1'b1;
+
+    // requester messages
+    if (rsp_sent_i) begin
+      if (datareq_owed && !state_q.datareq_sent) state_d.datareq_sent = 1'b1;
+      else state_d.final_sent = 1'b1;
+    end
+    if (dat_sent_i) state_d.final_sent = 1'b1;
+    if (wdata_i) state_d.wdata_in = 1'b1;
+    if (compack_i) state_d.ack_in = 1'b1;
+    if (grantable_sent_i) state_d.grantable_sent = 1'b1;
+
+    // free
+    if (release_sent_i) state_d.busy = 1'b0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) state_q <= '0;
+    else state_q <= state_d;
+  end
+
+  // lookup requests
+  assign replay_req_o = state_q.busy && !state_q.err && state_q.head &&
+                        !state_q.lookup_pending && !state_q.lookup_done;
+
+  // second job only after the first is done
+  assign job_req_o = state_q.busy && state_q.lookup_done &&
+                     ((state_q.snp_wait && !state_q.first_sent) ||
+                      (state_q.snp2 && state_q.first_done && !state_q.second_sent));
+  assign job_second_o = state_q.first_sent;
+
+  // memory requests
+  assign rd_req_o = state_q.busy && state_q.rd_need && !state_q.rd_sent;
+  assign rd_fwd_err_o = state_q.fwd_missing && state_q.was_owned;
+  assign wr_req_o = state_q.busy && state_q.lookup_done && state_q.wb_post &&
+                    state_q.wdata_in && jobs_done && !state_q.wr_sent;
+
+  // DataReq first, then the answer once every invalidation is in
+  assign datareq_req = state_q.busy && datareq_owed && !state_q.datareq_sent;
+  assign final_req = state_q.busy && ready_to_answer && !state_q.final_sent &&
+                     jobs_done && memory_done && post_done;
+  assign rsp_req_o = datareq_req || (final_req && !state_q.send_data);
+  assign rsp_op_o = datareq_req ? RspDataReq : RspComp;
+  assign dat_req_o = final_req && state_q.send_data && !datareq_req;
+  assign msg_state_o = datareq_req ? CsI : state_q.grant;
+  assign msg_err_o = state_q.err || state_q.rd_err;
+
+  // grantable before release, so that ingress never sees them reversed
+  assign grantable_req_o = state_q.busy && ack_owed && state_q.final_sent &&
+                           settled && !state_q.grantable_sent;
+  assign release_req_o = state_q.busy && state_q.final_sent && settled &&
+                         (!ack_owed || (state_q.ack_in && state_q.grantable_sent));
+
+  // status
+  assign busy_o = state_q.busy;
+  assign ack_exp_o = state_q.busy && ack_owed && state_q.final_sent && !state_q.ack_in;
+  assign wdata_exp_o = state_q.busy && state_q.datareq_sent && !state_q.wdata_in;
+  assign grant_o = state_q.grant;
+
+  // An atomic line always goes through the slot for the ALU.
+  assign bypass_ok_o = state_q.busy && !state_q.err && state_q.send_data &&
+                       state_q.op != ReqAtomic && state_q.rd_need && state_q.rd_sent &&
+                       !state_q.rd_in && jobs_done && !state_q.final_sent;
+
+  // protocol checks
+  assign job_outstanding = (state_q.first_sent && !state_q.first_done) ||
+                           (state_q.second_sent && !state_q.second_done);
+  assign nothing_owed = state_q.final_sent && !state_q.lookup_pending && !job_outstanding &&
+                        (!state_q.rd_sent || state_q.rd_in) &&
+                        (!state_q.wr_sent || state_q.posted) &&
+                        (!state_q.datareq_sent || state_q.wdata_in) &&
+                        (!ack_owed || state_q.ack_in);
+
+  `SHN_ASSERT(alloc_idle_a, alloc_i |-> !state_q.busy)
+  `SHN_ASSERT(dec_pending_a, dec_i |-> state_q.busy && state_q.lookup_pending)
+  `SHN_ASSERT(dec_read_or_fwd_a, dec_i && !dec_retry_i |-> !(dec_mem_read_i && dec_fwd_i))
+  `SHN_ASSERT(one_job_a, job_sent_i |-> !job_outstanding)
+  `SHN_ASSERT(done_expected_a, snp_done_i |-> state_q.busy && job_outstanding)
+  `SHN_ASSERT(rd_done_expected_a, rd_done_i |-> state_q.busy && state_q.rd_sent && !state_q.rd_in)
+  `SHN_ASSERT(posted_expected_a, wr_posted_i |-> state_q.busy && state_q.wr_sent && !state_q.posted)
+  `SHN_ASSERT(compack_expected_a, compack_i |-> ack_exp_o)
+  `SHN_ASSERT(wdata_expected_a, wdata_i |-> wdata_exp_o)
+  `SHN_ASSERT(release_clean_a, release_sent_i |-> state_q.busy && nothing_owed)
+
+endmodule
