@@ -3,32 +3,588 @@ module shn_hazard
   import shn_pkg::*;
   import shn_cfg_pkg::*;
 (
-    input  logic              clk_i,
-    input  logic              rst_ni,
+    input  logic                clk_i,
+    input  logic                rst_ni,
     // new tracker
-    input  logic              alloc_valid_i,
-    input  alloc_t            alloc_i,
+    input  logic                alloc_valid_i,
+    input  alloc_t              alloc_i,
     // filter lookup acted on
-    input  logic              lookup_valid_i,
-    input  trk_t              lookup_trk_i,
+    input  logic                lookup_valid_i,
+    input  trk_t                lookup_trk_i,
     // tracker completion
-    input  logic              release_valid_i,
-    input  trk_t              release_trk_i,
+    input  logic                release_valid_i,
+    input  trk_t                release_trk_i,
     // chain place of each new tracker
-    output logic              hz_res_valid_o,
-    output trk_t              hz_res_trk_o,
-    output logic              hz_res_chained_o,
-    output logic [NumTrk-1:0] hz_chained_o,
+    output logic                hz_res_valid_o,
+    output trk_t                hz_res_trk_o,
+    output logic                hz_res_chained_o,
+    output logic   [NumTrk-1:0] hz_chained_o,
     // head of a chain handed to the next tracker
-    output logic              wake_valid_o,
-    output trk_t              wake_trk_o,
+    output logic                wake_valid_o,
+    output trk_t                wake_trk_o,
     // eviction entries
-    input  logic              evict_ins_valid_i,
-    input  evict_t            evict_ins_idx_i,
-    input  line_t             evict_ins_addr_i,
-    input  logic              evict_release_valid_i,
-    input  evict_t            evict_release_idx_i,
-    output logic              evict_wake_valid_o,
-    output evict_t            evict_wake_idx_o
+    input  logic                evict_ins_valid_i,
+    input  evict_t              evict_ins_idx_i,
+    input  line_t               evict_ins_addr_i,
+    input  logic                evict_release_valid_i,
+    input  evict_t              evict_release_idx_i,
+    output logic                evict_wake_valid_o,
+    output evict_t              evict_wake_idx_o
 );
+
+  `include "shn_assert.svh"
+
+  localparam int NumEntries = NumTrk + NumEvict;
+  localparam int EntryIdxW = $clog2(NumEntries);
+
+  typedef logic [EntryIdxW-1:0] entry_idx_t;
+  typedef logic [NumEntries-1:0] entry_vec_t;
+
+  function automatic entry_idx_t trk_entry(input trk_t trk);
+    return entry_idx_t'(trk);
+  endfunction
+
+  function automatic entry_idx_t evict_entry(input evict_t idx);
+    return entry_idx_t'(NumTrk) + entry_idx_t'(idx);
+  endfunction
+
+  // index of a one-hot vector
+  function automatic entry_idx_t onehot_index(input entry_vec_t vec);
+    entry_idx_t idx;
+    idx = '0;
+    for (int i = 0; i < NumEntries; i++) begin
+      if (vec[i]) idx = idx | entry_idx_t'(i);
+    end
+    return idx;
+  endfunction
+
+  // lowest set bit above the last pick, else the lowest set bit
+  function automatic trk_t pick_trk(input logic [NumTrk-1:0] candidates, input trk_t last);
+    trk_t first;
+    trk_t next;
+    logic above;
+    first = '0;
+    next  = '0;
+    above = 1'b0;
+    for (int i = NumTrk - 1; i >= 0; i--) begin
+      if (candidates[i]) first = trk_t'(i);
+      if (candidates[i] && i > int'(last)) begin
+        next  = trk_t'(i);
+        above = 1'b1;
+      end
+    end
+    return above ? next : first;
+  endfunction
+
+  function automatic evict_t pick_evict(input logic [NumEvict-1:0] candidates);
+    evict_t idx;
+    idx = '0;
+    for (int i = NumEvict - 1; i >= 0; i--) begin
+      if (candidates[i]) idx = evict_t'(i);
+    end
+    return idx;
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Entry state
+  // ------------------------------------------------------------------
+
+  // An entry that waits names the entry ahead of it in waits_on, and a valid
+  // entry that does not wait is the head of its line. Trackers come first,
+  // eviction entries follow from NumTrk.
+  entry_vec_t valid_q;
+  entry_vec_t valid_d;
+  entry_vec_t waiting_q;
+  entry_vec_t waiting_d;
+  entry_vec_t tail_q;
+  entry_vec_t tail_d;
+  entry_idx_t [NumEntries-1:0] waits_on_q;
+  entry_idx_t [NumEntries-1:0] waits_on_d;
+  line_t trk_addr_q[NumTrk];
+  line_t evict_addr_q[NumEvict];
+  line_t addr[NumEntries];
+  logic [NumTrk-1:0] looked_q;
+  logic [NumTrk-1:0] looked_d;
+  logic [NumTrk-1:0] chained_q;
+  logic [NumTrk-1:0] chained_d;
+
+  // ------------------------------------------------------------------
+  // Compare stage
+  // ------------------------------------------------------------------
+
+  logic alloc_ok;
+  entry_idx_t alloc_entry;
+  entry_idx_t evict_new_entry;
+  entry_vec_t pending_evict;
+  entry_vec_t alloc_match;
+  entry_vec_t evict_match;
+
+  logic alloc_ins_valid_q;
+  trk_t alloc_ins_trk_q;
+  entry_vec_t alloc_ins_match_q;
+  logic evict_ins_valid_q;
+  evict_t evict_ins_idx_q;
+  entry_vec_t evict_ins_match_q;
+
+  assign alloc_ok = alloc_valid_i && alloc_i.err == ReqOk;
+  assign alloc_entry = trk_entry(alloc_i.trk);
+  assign evict_new_entry = evict_entry(evict_ins_idx_i);
+
+  // An eviction entry in its insert stage is not valid yet, but an
+  // allocation compared in that cycle must still see it.
+  always_comb begin
+    pending_evict = '0;
+    if (evict_ins_valid_q) pending_evict[evict_entry(evict_ins_idx_q)] = 1'b1;
+  end
+
+  // Compare the new line against every held line. An eviction inserted in
+  // the same cycle goes ahead of the allocation, so it is compared too.
+  always_comb begin
+    for (int i = 0; i < NumEntries; i++) begin
+      alloc_match[i] = (valid_q[i] || pending_evict[i]) && addr[i] == alloc_i.req.addr;
+      evict_match[i] = valid_q[i] && addr[i] == evict_ins_addr_i;
+    end
+    if (evict_ins_valid_i && evict_ins_addr_i == alloc_i.req.addr) begin
+      alloc_match[evict_new_entry] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_ins_valid_q <= 1'b0;
+      alloc_ins_trk_q   <= '0;
+      alloc_ins_match_q <= '0;
+      evict_ins_valid_q <= 1'b0;
+      evict_ins_idx_q   <= '0;
+      evict_ins_match_q <= '0;
+    end else begin
+      alloc_ins_valid_q <= alloc_ok;
+      evict_ins_valid_q <= evict_ins_valid_i;
+      if (alloc_ok) begin
+        alloc_ins_trk_q   <= alloc_i.trk;
+        alloc_ins_match_q <= alloc_match;
+      end
+      if (evict_ins_valid_i) begin
+        evict_ins_idx_q   <= evict_ins_idx_i;
+        evict_ins_match_q <= evict_match;
+      end
+    end
+  end
+
+  // Keep tracker and eviction lines apart, so that each has one write port.
+  // Line addresses need no reset.
+  always_ff @(posedge clk_i) begin
+    if (alloc_ok) trk_addr_q[alloc_i.trk] <= alloc_i.req.addr;
+    if (evict_ins_valid_i) evict_addr_q[evict_ins_idx_i] <= evict_ins_addr_i;
+  end
+
+  always_comb begin
+    for (int t = 0; t < NumTrk; t++) addr[t] = trk_addr_q[t];
+    for (int e = 0; e < NumEvict; e++) addr[NumTrk+e] = evict_addr_q[e];
+  end
+
+  // ------------------------------------------------------------------
+  // Releases
+  // ------------------------------------------------------------------
+
+  entry_idx_t release_trk_entry;
+  entry_idx_t release_evict_entry;
+  logic trk_released;
+  logic evict_released;
+  entry_vec_t release_vec;
+  entry_vec_t looked_vec;
+
+  assign release_trk_entry = trk_entry(release_trk_i);
+  assign release_evict_entry = evict_entry(evict_release_idx_i);
+
+  // A tracker whose request had an error never entered the unit, and its
+  // release is ignored.
+  assign trk_released = release_valid_i && valid_q[release_trk_entry];
+  assign evict_released = evict_release_valid_i;
+
+  always_comb begin
+    release_vec = '0;
+    if (trk_released) release_vec[release_trk_entry] = 1'b1;
+    if (evict_released) release_vec[release_evict_entry] = 1'b1;
+  end
+
+  // Treat an eviction entry as looked up, and count a lookup of this cycle.
+  always_comb begin
+    looked_vec = '1;
+    looked_vec[NumTrk-1:0] = looked_q;
+    if (lookup_valid_i) looked_vec[trk_entry(lookup_trk_i)] = 1'b1;
+  end
+
+  // ------------------------------------------------------------------
+  // Eviction insert stage
+  // ------------------------------------------------------------------
+
+  entry_idx_t evict_ins_entry;
+  entry_vec_t evict_head_vec;
+  entry_idx_t evict_head;
+  logic evict_found;
+  logic evict_head_looked;
+  logic evict_head_tail;
+  logic evict_head_released;
+  logic evict_behind;
+  logic evict_ahead;
+  logic evict_is_head;
+  logic evict_is_tail;
+
+  assign evict_ins_entry = evict_entry(evict_ins_idx_q);
+  assign evict_head_vec = evict_ins_valid_q ? evict_ins_match_q & valid_q & ~waiting_q : '0;
+  assign evict_head = onehot_index(evict_head_vec);
+  assign evict_found = |evict_head_vec;
+  assign evict_head_looked = |(evict_head_vec & looked_vec);
+  assign evict_head_tail = |(evict_head_vec & tail_q);
+  assign evict_head_released = |(evict_head_vec & release_vec);
+
+  // Go behind a head that has looked up, else at the head.
+  assign evict_behind = evict_found && evict_head_looked;
+  assign evict_ahead = evict_found && !evict_head_looked;
+  assign evict_is_head = evict_ins_valid_q && (!evict_found || evict_ahead || evict_head_released);
+  assign evict_is_tail = evict_ins_valid_q && (!evict_found || (evict_behind && evict_head_tail));
+
+  // ------------------------------------------------------------------
+  // Allocation insert stage
+  // ------------------------------------------------------------------
+
+  entry_idx_t alloc_ins_entry;
+  entry_vec_t alloc_tail_vec;
+  entry_idx_t alloc_tail;
+  logic alloc_found;
+  logic alloc_tail_released;
+  logic alloc_same_evict;
+  logic alloc_behind_evict;
+  entry_idx_t alloc_waits_on;
+  logic alloc_waiting;
+
+  assign alloc_ins_entry = trk_entry(alloc_ins_trk_q);
+  assign alloc_tail_vec = alloc_ins_valid_q ? alloc_ins_match_q & valid_q & tail_q : '0;
+  assign alloc_tail = onehot_index(alloc_tail_vec);
+  assign alloc_found = |alloc_tail_vec;
+  assign alloc_tail_released = |(alloc_tail_vec & release_vec);
+
+  // An eviction compared in the same cycle as this allocation is inserted
+  // first. Link behind it when it has just become the tail of the line.
+  assign alloc_same_evict = evict_ins_valid_q && alloc_ins_match_q[evict_ins_entry];
+  assign alloc_behind_evict = alloc_same_evict && evict_is_tail;
+  assign alloc_waits_on = alloc_behind_evict ? evict_ins_entry : alloc_tail;
+
+  // A predecessor released in this cycle leaves the new tracker at the head
+  // with no wake owed.
+  assign alloc_waiting = alloc_ins_valid_q && (alloc_behind_evict || (alloc_found && !alloc_tail_released));
+
+  // ------------------------------------------------------------------
+  // Wake and re-report bookkeeping
+  // ------------------------------------------------------------------
+
+  logic [NumTrk-1:0] wake_pending_q;
+  logic [NumTrk-1:0] wake_pending_d;
+  logic [NumTrk-1:0] wake_set;
+  logic [NumTrk-1:0] wake_kill;
+  logic [NumEvict-1:0] evict_wake_pending_q;
+  logic [NumEvict-1:0] evict_wake_pending_d;
+  logic [NumEvict-1:0] evict_wake_set;
+  logic [NumTrk-1:0] rereport_pending_q;
+  logic [NumTrk-1:0] rereport_pending_d;
+  logic [NumTrk-1:0] rereport_set;
+
+  // ------------------------------------------------------------------
+  // Successors of released entries
+  // ------------------------------------------------------------------
+
+  // An eviction placed behind a released head in the same cycle takes the
+  // head instead, and the old successor stays waiting on it.
+  entry_vec_t woken;
+
+  always_comb begin
+    for (int s = 0; s < NumEntries; s++) begin
+      woken[s] = waiting_q[s] && !(evict_behind && waits_on_q[s] == evict_head)
+          && ((trk_released && waits_on_q[s] == release_trk_entry)
+          || (evict_released && waits_on_q[s] == release_evict_entry));
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Next state
+  // ------------------------------------------------------------------
+
+  always_comb begin
+    waits_on_d = waits_on_q;
+    wake_kill = '0;
+    rereport_set = '0;
+
+    // free released entries
+    valid_d   = valid_q & ~release_vec;
+    waiting_d = waiting_q & ~release_vec;
+    tail_d    = tail_q & ~release_vec;
+    looked_d  = looked_q & ~release_vec[NumTrk-1:0];
+    chained_d = chained_q & ~release_vec[NumTrk-1:0];
+
+    // hand each released line to its successor
+    waiting_d = waiting_d & ~woken;
+    wake_set = woken[NumTrk-1:0];
+    evict_wake_set = woken[NumEntries-1:NumTrk];
+
+    // insert an eviction entry
+    if (evict_ins_valid_q) begin
+      valid_d[evict_ins_entry]   = 1'b1;
+      waiting_d[evict_ins_entry] = !evict_is_head;
+      tail_d[evict_ins_entry]    = evict_is_tail;
+      waits_on_d[evict_ins_entry]    = evict_head;
+      if (evict_is_head) evict_wake_set[evict_ins_idx_q] = 1'b1;
+
+      // behind a looked-up head: take over its successor
+      if (evict_behind) begin
+        if (evict_head_tail) tail_d = tail_d & ~evict_head_vec;
+        for (int s = 0; s < NumEntries; s++) begin
+          if (waiting_q[s] && waits_on_q[s] == evict_head) waits_on_d[s] = evict_ins_entry;
+        end
+      end
+
+      // Ahead of a head that has not looked up: that tracker waits again
+      // and is told so. A wake still queued for it is dropped, because the
+      // eviction entry now owes it.
+      if (evict_ahead) begin
+        waiting_d = waiting_d | evict_head_vec;
+        for (int t = 0; t < NumTrk; t++) begin
+          if (evict_head_vec[t]) waits_on_d[t] = evict_ins_entry;
+        end
+        chained_d = chained_d | evict_head_vec[NumTrk-1:0];
+        rereport_set = evict_head_vec[NumTrk-1:0];
+        wake_kill = evict_head_vec[NumTrk-1:0];
+      end
+    end
+
+    // link a new tracker behind the tail of its line
+    if (alloc_ins_valid_q) begin
+      waiting_d[alloc_ins_entry] = alloc_waiting;
+      waits_on_d[alloc_ins_entry] = alloc_waits_on;
+      chained_d[alloc_ins_trk_q] = alloc_waiting;
+      tail_d = tail_d & ~(alloc_behind_evict ? pending_evict : alloc_tail_vec);
+    end
+
+    // claim an entry for a new tracker
+    if (alloc_ok) begin
+      valid_d[alloc_entry]   = 1'b1;
+      waiting_d[alloc_entry] = 1'b0;
+      tail_d[alloc_entry]    = 1'b1;
+      looked_d[alloc_i.trk]  = 1'b0;
+      chained_d[alloc_i.trk] = 1'b0;
+    end
+
+    // mark lookups acted on
+    if (lookup_valid_i) looked_d[lookup_trk_i] = 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q   <= '0;
+      waiting_q <= '0;
+      tail_q    <= '0;
+      waits_on_q    <= '0;
+      looked_q  <= '0;
+      chained_q <= '0;
+    end else begin
+      valid_q   <= valid_d;
+      waiting_q <= waiting_d;
+      tail_q    <= tail_d;
+      waits_on_q    <= waits_on_d;
+      looked_q  <= looked_d;
+      chained_q <= chained_d;
+    end
+  end
+
+  assign hz_chained_o = chained_q;
+
+  // ------------------------------------------------------------------
+  // Result port
+  // ------------------------------------------------------------------
+
+  // An allocation result is due two cycles after allocation and always
+  // takes the port. A tracker displaced from the head by an eviction is
+  // re-reported in the next free cycle, and displacements that meet a
+  // re-report still queued share it.
+  logic result_valid_q;
+  trk_t result_trk_q;
+  logic result_chained_q;
+  logic rereport_fire;
+  trk_t rereport_pick;
+  trk_t rereport_last_q;
+
+  assign rereport_pick = pick_trk(rereport_pending_q, rereport_last_q);
+  assign rereport_fire = !alloc_ins_valid_q && |rereport_pending_q;
+
+  always_comb begin
+    rereport_pending_d = rereport_pending_q | rereport_set;
+    if (rereport_fire) rereport_pending_d[rereport_pick] = 1'b0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_valid_q     <= 1'b0;
+      result_trk_q       <= '0;
+      result_chained_q   <= 1'b0;
+      rereport_pending_q <= '0;
+      rereport_last_q    <= '0;
+    end else begin
+      result_valid_q     <= alloc_ins_valid_q || rereport_fire;
+      rereport_pending_q <= rereport_pending_d;
+      if (alloc_ins_valid_q) begin
+        result_trk_q     <= alloc_ins_trk_q;
+        result_chained_q <= alloc_waiting;
+      end else if (rereport_fire) begin
+        result_trk_q     <= rereport_pick;
+        result_chained_q <= 1'b1;
+        rereport_last_q  <= rereport_pick;
+      end
+    end
+  end
+
+  assign hz_res_valid_o   = result_valid_q;
+  assign hz_res_trk_o     = result_trk_q;
+  assign hz_res_chained_o = result_chained_q;
+
+  // ------------------------------------------------------------------
+  // Wake ports
+  // ------------------------------------------------------------------
+
+  // Hold a wake back while the same tracker still has a re-report queued,
+  // so the tracker table never sees them reversed.
+  logic [NumTrk-1:0] wake_candidates;
+  trk_t wake_pick;
+  logic wake_fire;
+  trk_t wake_last_q;
+  logic wake_valid_q;
+  trk_t wake_trk_q;
+  evict_t evict_wake_pick;
+  logic evict_wake_fire;
+  logic evict_wake_valid_q;
+  evict_t evict_wake_idx_q;
+
+  assign wake_candidates = wake_pending_q & ~rereport_pending_q;
+  assign wake_pick = pick_trk(wake_candidates, wake_last_q);
+  assign wake_fire = |wake_candidates && !wake_kill[wake_pick];
+
+  always_comb begin
+    wake_pending_d = (wake_pending_q | wake_set) & ~wake_kill;
+    if (wake_fire) wake_pending_d[wake_pick] = 1'b0;
+  end
+
+  assign evict_wake_pick = pick_evict(evict_wake_pending_q);
+  assign evict_wake_fire = |evict_wake_pending_q;
+
+  always_comb begin
+    evict_wake_pending_d = evict_wake_pending_q | evict_wake_set;
+    if (evict_wake_fire) evict_wake_pending_d[evict_wake_pick] = 1'b0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wake_pending_q       <= '0;
+      wake_last_q          <= '0;
+      wake_valid_q         <= 1'b0;
+      wake_trk_q           <= '0;
+      evict_wake_pending_q <= '0;
+      evict_wake_valid_q   <= 1'b0;
+      evict_wake_idx_q     <= '0;
+    end else begin
+      wake_pending_q       <= wake_pending_d;
+      wake_valid_q         <= wake_fire;
+      evict_wake_pending_q <= evict_wake_pending_d;
+      evict_wake_valid_q   <= evict_wake_fire;
+      if (wake_fire) begin
+        wake_trk_q  <= wake_pick;
+        wake_last_q <= wake_pick;
+      end
+      if (evict_wake_fire) evict_wake_idx_q <= evict_wake_pick;
+    end
+  end
+
+  assign wake_valid_o       = wake_valid_q;
+  assign wake_trk_o         = wake_trk_q;
+  assign evict_wake_valid_o = evict_wake_valid_q;
+  assign evict_wake_idx_o   = evict_wake_idx_q;
+
+  // ------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // Walk every chain from its tail to its head. Each walk must stay on one
+  // line, end at a valid head and cover every entry of that line, and the
+  // walks together must cover every entry. A second head, a second tail, a
+  // cycle or a stray entry on a line breaks one of these. The bound is a
+  // variable so that the simulator keeps the walk as a loop.
+  int walk_limit;
+  initial walk_limit = NumEntries;
+
+  function automatic logic chains_ok();
+    entry_vec_t settled;
+    int covered;
+    int on_line;
+    int steps;
+    int cur;
+    logic done;
+    logic ok;
+    settled = valid_q;
+    if (alloc_ins_valid_q) settled[alloc_ins_entry] = 1'b0;
+    ok = 1'b1;
+    covered = 0;
+    for (int i = 0; i < walk_limit; i++) begin
+      if (settled[i] && tail_q[i]) begin
+        on_line = 0;
+        for (int j = 0; j < walk_limit; j++) begin
+          if (settled[j] && addr[j] == addr[i]) on_line++;
+        end
+        steps = 0;
+        cur   = i;
+        done  = 1'b0;
+        while (!done && steps < walk_limit) begin
+          steps++;
+          if (!settled[cur] || addr[cur] != addr[i]) begin
+            ok   = 1'b0;
+            done = 1'b1;
+          end else if (!waiting_q[cur]) begin
+            done = 1'b1;
+          end else begin
+            cur = int'(waits_on_q[cur]);
+          end
+        end
+        if (!done || steps != on_line) ok = 1'b0;
+        covered += steps;
+      end
+    end
+    if (covered != $countones(settled)) ok = 1'b0;
+    return ok;
+  endfunction
+
+  `SHN_ASSERT(chains_acyclic_a, chains_ok())
+  `SHN_ASSERT(waiting_owes_wake_a, (wake_pending_q & waiting_q[NumTrk-1:0]) == '0)
+  `SHN_ASSERT(waiting_tracker_chained_a, (waiting_q[NumTrk-1:0] & ~chained_q) == '0)
+`endif
+
+  `SHN_ASSERT_ONEHOT0(one_tail_a, alloc_tail_vec)
+  `SHN_ASSERT_ONEHOT0(one_head_a, evict_head_vec)
+  `SHN_ASSERT(alloc_free_a, alloc_ok |-> !valid_q[alloc_entry])
+  `SHN_ASSERT(evict_ins_free_a,
+              evict_ins_valid_i |-> !valid_q[evict_new_entry] && !pending_evict[evict_new_entry])
+  `SHN_ASSERT(evict_ins_line_a,
+              evict_ins_valid_i && evict_ins_valid_q |-> evict_ins_addr_i != addr[evict_ins_entry])
+  `SHN_ASSERT(
+      release_head_a,
+      trk_released |-> !waiting_q[release_trk_entry] && looked_q[release_trk_i] && !(alloc_ins_valid_q && alloc_ins_trk_q == release_trk_i))
+  `SHN_ASSERT(release_not_new_a, release_valid_i && alloc_ok |-> release_trk_i != alloc_i.trk)
+  `SHN_ASSERT(
+      evict_release_head_a,
+      evict_released |-> valid_q[release_evict_entry] && !waiting_q[release_evict_entry] && !evict_wake_pending_q[evict_release_idx_i])
+  `SHN_ASSERT(lookup_head_a, lookup_valid_i |-> valid_q[trk_entry(lookup_trk_i
+                             )] && !waiting_q[trk_entry(lookup_trk_i)])
+  `SHN_ASSERT(ahead_not_released_a, evict_ahead |-> !evict_head_released)
+  `SHN_ASSERT(wake_live_a, wake_valid_o |-> valid_q[trk_entry(wake_trk_o)])
+  `SHN_ASSERT(chained_live_a, (hz_chained_o & ~valid_q[NumTrk-1:0]) == '0)
+  `SHN_ASSERT_KNOWN(res_known_a, {hz_res_valid_o, wake_valid_o, evict_wake_valid_o})
+  `SHN_ASSERT_KNOWN(res_trk_known_a, hz_res_valid_o ? hz_res_trk_o : '0)
+
 endmodule
