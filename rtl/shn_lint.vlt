@@ -2,3 +2,14 @@
 // One configuration package per build, each named shn_cfg_pkg, so the
 // package name cannot match every file name.
 lint_off -rule DECLFILENAME -file "*/shn_cfg_pkg_*.sv"
+// The build packages carry parameters for units that read them only in
+// some builds.
+lint_off -rule UNUSEDPARAM -file "*/shn_cfg_pkg_*.sv"
+// Sharer-field and hash temporaries are wider than any one build uses, so
+// that every branch elaborates in every build.
+lint_off -rule UNUSEDSIGNAL -file "*/shn_pkg.sv"
+// The eviction engine is not built yet, so its outputs from the hazard and
+// snoop units are left open in the slice.
+lint_off -rule PINCONNECTEMPTY -file "*/shn_slice.sv"
+// The synchronizer output is the asynchronous reset of the slice by design.
+lint_off -rule SYNCASYNCNET -file "*/shn_rst_sync.sv"

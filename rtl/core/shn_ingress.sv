@@ -4,7 +4,7 @@ module shn_ingress
   import shn_cfg_pkg::*;
 #(
     parameter int NumSlices = 1,
-    parameter int SliceId = 0
+    parameter int SliceId   = 0
 ) (
     input  logic        clk_i,
     input  logic        rst_ni,
@@ -30,4 +30,538 @@ module shn_ingress
     output logic        err_valid_o,
     output err_evt_t    err_o
 );
+
+  `include "shn_assert.svh"
+
+  // Waiters are kept per agent, and the I/O node is agent NumCaching.
+  localparam int NumAgents = NumCaching + 1;
+  localparam int AgentIdxW = $clog2(NumAgents);
+  localparam int ClassW = (NumQos > 1) ? $clog2(NumQos) : 1;
+  localparam int BufPtrW = $clog2(ReqBufDepth);
+  localparam int BufCountW = $clog2(ReqBufDepth + 1);
+  localparam int WaitPtrW = $clog2(NumAgents);
+  localparam int WaitCountW = $clog2(NumAgents + 1);
+  localparam int RetryCountW = TxnW;
+  localparam int RspDepth = 4;
+  localparam int RspPtrW = $clog2(RspDepth);
+  localparam int RspCountW = $clog2(RspDepth + 1);
+
+  typedef logic [AgentIdxW-1:0] agent_idx_t;
+  typedef logic [ClassW-1:0] class_t;
+  typedef logic [NumTrk-1:0] trk_mask_t;
+  typedef logic [NumQos-1:0] class_mask_t;
+  typedef logic [RetryCountW-1:0] retry_count_t;
+  typedef logic [WaitPtrW-1:0] wait_ptr_t;
+
+  localparam trk_mask_t ReservedMask = trk_mask_t'((1 << NumQos) - 1);
+  localparam trk_mask_t SharedMask = ~ReservedMask;
+
+  // receive buffer entry, with its checks already made
+  typedef struct packed {
+    req_flit_t  flit;
+    req_err_e   err;
+    class_t     qos_class;
+    agent_idx_t agent;
+    logic       queueable;
+    logic       resend;
+    trk_t       trk;
+    logic       trk_freed;
+  } entry_t;
+
+  function automatic class_t class_of(input qos_t qos);
+    if (int'(qos) >= NumQos) return class_t'(NumQos - 1);
+    return class_t'(qos);
+  endfunction
+
+  function automatic trk_t lowest_trk(input trk_mask_t mask);
+    trk_t index;
+    index = '0;
+    for (int t = NumTrk - 1; t >= 0; t--) begin
+      if (mask[t]) index = trk_t'(t);
+    end
+    return index;
+  endfunction
+
+  function automatic class_t lowest_class(input class_mask_t mask);
+    class_t index;
+    index = '0;
+    for (int k = NumQos - 1; k >= 0; k--) begin
+      if (mask[k]) index = class_t'(k);
+    end
+    return index;
+  endfunction
+
+  function automatic class_t highest_class(input class_mask_t mask);
+    class_t index;
+    index = '0;
+    for (int k = 0; k < NumQos; k++) begin
+      if (mask[k]) index = class_t'(k);
+    end
+    return index;
+  endfunction
+
+  function automatic logic [BufPtrW-1:0] buf_ptr_next(input logic [BufPtrW-1:0] ptr);
+    return (int'(ptr) == ReqBufDepth - 1) ? '0 : ptr + 1'b1;
+  endfunction
+
+  function automatic wait_ptr_t wait_ptr_add(input wait_ptr_t ptr, input int step);
+    int sum;
+    sum = int'(ptr) + step;
+    if (sum >= NumAgents) sum -= NumAgents;
+    return wait_ptr_t'(sum);
+  endfunction
+
+  // ------------------------------------------------------------------
+  // State
+  // ------------------------------------------------------------------
+
+  entry_t [ReqBufDepth-1:0] buf_q;
+  logic [BufPtrW-1:0] buf_wr_q;
+  logic [BufPtrW-1:0] buf_rd_q;
+  logic [BufCountW-1:0] buf_count_q;
+  logic [BufCountW-1:0] owed_q;
+  logic credit_q;
+
+  trk_mask_t free_q;
+  trk_mask_t busy_q;
+  trk_mask_t hold_q;
+  trk_mask_t claim_q;
+  trk_mask_t grantable_q;
+  agent_idx_t hold_agent_q[NumTrk];
+  class_t hold_class_q[NumTrk];
+
+  agent_idx_t wait_mem_q[NumQos][NumAgents];
+  agent_idx_t [NumQos-1:0] wait_head_q;
+  wait_ptr_t [NumQos-1:0] wait_rd_q;
+  wait_ptr_t [NumQos-1:0] wait_wr_q;
+  logic [NumQos-1:0][WaitCountW-1:0] wait_count_q;
+  retry_count_t retry_count_q[NumQos][NumAgents];
+
+  rsp_flit_t [RspDepth-1:0] rsp_mem_q;
+  logic [RspPtrW-1:0] rsp_rd_q;
+  logic [RspPtrW-1:0] rsp_wr_q;
+  logic [RspCountW-1:0] rsp_count_q;
+
+  logic err_valid_q;
+  err_evt_t err_q;
+
+  // ------------------------------------------------------------------
+  // Checks on the incoming flit
+  // ------------------------------------------------------------------
+
+  logic [SliceW-1:0] in_slice;
+  logic in_caching;
+  logic in_io;
+  logic in_active;
+  logic in_op_ok;
+  class_t in_class;
+  agent_idx_t in_agent;
+  trk_mask_t in_match;
+  trk_mask_t in_freed;
+  logic in_resend;
+  trk_t in_trk;
+  logic in_trk_freed;
+  entry_t in_entry;
+
+  shn_slice_hash #(
+      .NumSlices(NumSlices)
+  ) u_slice_hash (
+      .line_i (req_flit_i.addr),
+      .slice_o(in_slice)
+  );
+
+  always_comb begin
+    in_caching = is_caching(req_flit_i.src);
+    in_io = req_flit_i.src == node_t'(IoNode);
+    in_active = in_caching && active_i[req_flit_i.src[AgentW-1:0]];
+    in_class = class_of(req_flit_i.qos);
+    in_agent = req_flit_i.src[AgentIdxW-1:0];
+
+    // classify the opcode
+    unique case (req_flit_i.op)
+      ReqReadShared, ReqReadUnique, ReqCleanUnique, ReqWriteBack, ReqEvict: in_op_ok = !in_io;
+      ReqReadOnce: in_op_ok = 1'b1;
+      default: in_op_ok = 1'b0;
+    endcase
+
+    // find a granted tracker for a resend
+    for (int t = 0; t < NumTrk; t++) begin
+      in_match[t] = hold_q[t] && !claim_q[t] && hold_agent_q[t] == in_agent &&
+                    hold_class_q[t] == in_class;
+    end
+    // prefer a granted tracker that has already been freed
+    in_freed = in_match & ~busy_q;
+    if (trk_free_valid_i) in_freed[trk_free_i] = in_match[trk_free_i];
+    in_resend = !req_flit_i.allow_retry && (in_caching || in_io) && |in_match;
+    in_trk_freed = |in_freed;
+    in_trk = in_trk_freed ? lowest_trk(in_freed) : lowest_trk(in_match);
+
+    // build the entry
+    in_entry = '0;
+    in_entry.flit = req_flit_i;
+    in_entry.qos_class = in_class;
+    in_entry.agent = in_agent;
+    in_entry.queueable = in_caching || in_io;
+    in_entry.resend = in_resend;
+    in_entry.trk = in_trk;
+    in_entry.trk_freed = in_trk_freed;
+    if (int'(in_slice) != SliceId) in_entry.err = ReqErrSlice;
+    else if (!in_op_ok) in_entry.err = ReqErrOpcode;
+    else if (!(in_active || in_io) || (!req_flit_i.allow_retry && !in_resend))
+      in_entry.err = ReqErrAgent;
+    else in_entry.err = ReqOk;
+  end
+
+  // ------------------------------------------------------------------
+  // Head of the receive buffer
+  // ------------------------------------------------------------------
+
+  entry_t head;
+  logic head_valid;
+  class_mask_t waiting;
+  logic any_waiting;
+  trk_mask_t shared_free;
+  logic shared_ok;
+  logic reserved_ok;
+  logic rsp_room_one;
+  logic rsp_room_two;
+  logic retry;
+  logic retry_queue;
+  logic pop;
+
+  always_comb begin
+    head = buf_q[buf_rd_q];
+    head_valid = buf_count_q != '0;
+    for (int k = 0; k < NumQos; k++) waiting[k] = wait_count_q[k] != '0;
+    any_waiting = |waiting;
+    // A RetryAck leaves a slot free for a CreditGrant, because a steady stream
+    // of retries would otherwise keep every grant out of the queue.
+    rsp_room_one = int'(rsp_count_q) <= RspDepth - 1;
+    rsp_room_two = int'(rsp_count_q) <= RspDepth - 2;
+
+    // A waiting class has first claim on every free tracker it may use, so a
+    // new request takes a shared tracker only while no class waits.
+    shared_free = free_q & SharedMask;
+    shared_ok = |shared_free && !any_waiting;
+    reserved_ok = free_q[trk_t'(head.qos_class)] && !waiting[head.qos_class];
+
+    alloc_valid_o = 1'b0;
+    alloc_o = '0;
+    alloc_o.req = head.flit;
+    alloc_o.err = head.err;
+    retry = 1'b0;
+    if (head_valid && head.resend) begin
+      alloc_valid_o = head.trk_freed;
+      alloc_o.trk   = head.trk;
+    end else if (head_valid) begin
+      alloc_valid_o = shared_ok || reserved_ok;
+      alloc_o.trk = shared_ok ? lowest_trk(shared_free) : trk_t'(head.qos_class);
+      retry = !alloc_valid_o && rsp_room_two;
+    end
+    retry_queue = retry && head.queueable;
+    pop = alloc_valid_o || retry;
+  end
+
+  // ------------------------------------------------------------------
+  // Grant of a tracker to a waiting class
+  // ------------------------------------------------------------------
+
+  trk_mask_t candidate;
+  trk_mask_t shared_candidate;
+  class_mask_t reserved_candidate;
+  retry_count_t head_count[NumQos];
+  logic grant_valid;
+  trk_t grant_trk;
+  class_t grant_class;
+  agent_idx_t grant_agent;
+  retry_count_t grant_count;
+  logic grant_same;
+  logic grant_requeue;
+  retry_count_t retry_old;
+  logic retry_push;
+  class_mask_t wait_pop;
+  class_mask_t wait_requeue;
+  class_mask_t wait_push;
+  wait_ptr_t retry_slot;
+
+  always_comb begin
+    candidate = free_q | (busy_q & grantable_q & ~hold_q);
+    shared_candidate = candidate & SharedMask;
+    for (int k = 0; k < NumQos; k++) reserved_candidate[k] = candidate[k] && waiting[k];
+
+    // pick a shared tracker for the top class, else a reserved one for its own
+    grant_valid = 1'b0;
+    grant_trk   = '0;
+    grant_class = '0;
+    if (rsp_room_one && any_waiting && |shared_candidate) begin
+      grant_valid = 1'b1;
+      grant_trk   = lowest_trk(shared_candidate);
+      grant_class = highest_class(waiting);
+    end else if (rsp_room_one && |reserved_candidate) begin
+      grant_valid = 1'b1;
+      grant_class = lowest_class(reserved_candidate);
+      grant_trk   = trk_t'(grant_class);
+    end
+    for (int k = 0; k < NumQos; k++) head_count[k] = retry_count_q[k][wait_head_q[k]];
+    grant_agent = wait_head_q[grant_class];
+    grant_count = head_count[grant_class];
+
+    // A retry of the agent just granted cancels the decrement, and the
+    // agent stays queued behind every other waiter of the class.
+    retry_old = retry_count_q[head.qos_class][head.agent];
+    grant_same = grant_valid && retry_queue && grant_class == head.qos_class &&
+                 grant_agent == head.agent;
+    grant_requeue = grant_valid && (grant_same || grant_count != retry_count_t'(1));
+    retry_push = retry_queue && retry_old == '0;
+
+    // steer the queue updates to their class
+    for (int k = 0; k < NumQos; k++) begin
+      wait_pop[k] = grant_valid && grant_class == class_t'(k);
+      wait_requeue[k] = grant_requeue && grant_class == class_t'(k);
+      wait_push[k] = retry_push && head.qos_class == class_t'(k);
+    end
+    retry_slot = wait_ptr_add(wait_wr_q[head.qos_class], int'(wait_requeue[head.qos_class]));
+  end
+
+  // ------------------------------------------------------------------
+  // Receive buffer and link credits
+  // ------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buf_wr_q <= '0;
+      buf_rd_q <= '0;
+      buf_count_q <= '0;
+      owed_q <= BufCountW'(ReqBufDepth);
+      credit_q <= 1'b0;
+    end else begin
+      if (req_valid_i) buf_wr_q <= buf_ptr_next(buf_wr_q);
+      if (pop) buf_rd_q <= buf_ptr_next(buf_rd_q);
+      buf_count_q <= buf_count_q + BufCountW'(req_valid_i) - BufCountW'(pop);
+
+      // return the buffer depth once the sweep ends, then one per flit taken
+      credit_q <= !init_busy_i && owed_q != '0;
+      owed_q <= owed_q + BufCountW'(pop) - BufCountW'(!init_busy_i && owed_q != '0);
+    end
+  end
+
+  // store flits and track the freeing of granted trackers
+  always_ff @(posedge clk_i) begin
+    for (int e = 0; e < ReqBufDepth; e++) begin
+      if (trk_free_valid_i && trk_free_i == buf_q[e].trk) buf_q[e].trk_freed <= 1'b1;
+    end
+    if (req_valid_i) buf_q[buf_wr_q] <= in_entry;
+  end
+
+  assign req_credit_o = credit_q;
+
+  // ------------------------------------------------------------------
+  // Tracker states
+  // ------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q <= '1;
+      busy_q <= '0;
+      hold_q <= '0;
+      claim_q <= '0;
+      grantable_q <= '0;
+    end else begin
+      for (int t = 0; t < NumTrk; t++) begin
+        if (alloc_valid_o && alloc_o.trk == trk_t'(t)) begin
+          free_q[t] <= 1'b0;
+          busy_q[t] <= 1'b1;
+          hold_q[t] <= 1'b0;
+          claim_q[t] <= 1'b0;
+          grantable_q[t] <= 1'b0;
+        end
+        if (grant_valid && grant_trk == trk_t'(t)) begin
+          free_q[t] <= 1'b0;
+          hold_q[t] <= 1'b1;
+        end
+        if (req_valid_i && in_resend && in_trk == trk_t'(t)) claim_q[t] <= 1'b1;
+        if (trk_grantable_valid_i && trk_grantable_i == trk_t'(t)) grantable_q[t] <= 1'b1;
+        if (trk_free_valid_i && trk_free_i == trk_t'(t)) begin
+          busy_q[t] <= 1'b0;
+          grantable_q[t] <= 1'b0;
+          if (!hold_q[t] && !(grant_valid && grant_trk == trk_t'(t))) free_q[t] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // record whom a held tracker is for
+  always_ff @(posedge clk_i) begin
+    if (grant_valid) begin
+      hold_agent_q[grant_trk] <= grant_agent;
+      hold_class_q[grant_trk] <= grant_class;
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Waiters per class
+  // ------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_rd_q <= '0;
+      wait_wr_q <= '0;
+      wait_count_q <= '0;
+      for (int k = 0; k < NumQos; k++) begin
+        for (int a = 0; a < NumAgents; a++) retry_count_q[k][a] <= '0;
+      end
+    end else begin
+      for (int k = 0; k < NumQos; k++) begin
+        if (wait_pop[k]) wait_rd_q[k] <= wait_ptr_add(wait_rd_q[k], 1);
+        wait_wr_q[k] <= wait_ptr_add(wait_wr_q[k], int'(wait_requeue[k]) + int'(wait_push[k]));
+        wait_count_q[k] <= wait_count_q[k] - WaitCountW'(wait_pop[k]) +
+                           WaitCountW'(wait_requeue[k]) + WaitCountW'(wait_push[k]);
+      end
+
+      // count retries still owed a grant
+      if (grant_valid && !grant_same) retry_count_q[grant_class][grant_agent] <= grant_count - 1'b1;
+      if (retry_queue && !grant_same) retry_count_q[head.qos_class][head.agent] <= retry_old + 1'b1;
+    end
+  end
+
+  // The agent granted goes back in before a new waiter of the same cycle,
+  // because the grant was decided on the state before that retry.
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < NumQos; k++) begin
+      if (wait_pop[k] && int'(wait_count_q[k]) >= 2) begin
+        wait_head_q[k] <= wait_mem_q[k][wait_ptr_add(wait_rd_q[k], 1)];
+      end else if (wait_pop[k] || wait_count_q[k] == '0) begin
+        if (wait_requeue[k]) wait_head_q[k] <= grant_agent;
+        else if (wait_push[k]) wait_head_q[k] <= head.agent;
+      end
+    end
+    if (grant_requeue) wait_mem_q[grant_class][wait_wr_q[grant_class]] <= grant_agent;
+    if (retry_push) wait_mem_q[head.qos_class][retry_slot] <= head.agent;
+  end
+
+  // ------------------------------------------------------------------
+  // RetryAck and CreditGrant queue
+  // ------------------------------------------------------------------
+
+  rsp_flit_t grant_flit;
+  rsp_flit_t retry_flit;
+  logic rsp_pop;
+
+  always_comb begin
+    grant_flit = '0;
+    grant_flit.op = RspCreditGrant;
+    grant_flit.src = home_node(SliceId);
+    grant_flit.tgt = node_t'(grant_agent);
+    grant_flit.qos = qos_t'(grant_class);
+
+    retry_flit = '0;
+    retry_flit.op = RspRetryAck;
+    retry_flit.src = home_node(SliceId);
+    retry_flit.tgt = head.flit.src;
+    retry_flit.txn = head.flit.txn;
+    retry_flit.qos = qos_t'(head.qos_class);
+
+    rsp_pop = rsp_valid_o && rsp_ready_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_rd_q <= '0;
+      rsp_wr_q <= '0;
+      rsp_count_q <= '0;
+    end else begin
+      if (rsp_pop) rsp_rd_q <= rsp_rd_q + 1'b1;
+      rsp_wr_q <= rsp_wr_q + RspPtrW'(grant_valid) + RspPtrW'(retry);
+      rsp_count_q <= rsp_count_q + RspCountW'(grant_valid) + RspCountW'(retry) -
+                     RspCountW'(rsp_pop);
+    end
+  end
+
+  // queue a grant ahead of a retry decided in the same cycle
+  always_ff @(posedge clk_i) begin
+    if (grant_valid) rsp_mem_q[rsp_wr_q] <= grant_flit;
+    if (retry) rsp_mem_q[rsp_wr_q+RspPtrW'(grant_valid)] <= retry_flit;
+  end
+
+  assign rsp_valid_o = rsp_count_q != '0;
+  assign rsp_o = rsp_mem_q[rsp_rd_q];
+
+  // ------------------------------------------------------------------
+  // Error report
+  // ------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_q <= 1'b0;
+    end else begin
+      err_valid_q <= alloc_valid_o && alloc_o.err != ReqOk;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_valid_o) begin
+      unique case (alloc_o.err)
+        ReqErrSlice: err_q.code <= ErrReqSlice;
+        ReqErrOpcode: err_q.code <= ErrReqOpcode;
+        ReqErrAgent: err_q.code <= ErrReqAgent;
+        default: err_q.code <= ErrNone;
+      endcase
+      err_q.info <= '0;
+      err_q.info[7:0] <= head.flit.txn;
+      err_q.info[15:8] <= 8'(head.flit.src);
+      err_q.info[19:16] <= head.flit.op;
+    end
+  end
+
+  assign err_valid_o = err_valid_q;
+  assign err_o = err_q;
+
+  // ------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // Credits held by the sender are counted here only to check the link.
+  logic [BufCountW:0] sender_q;
+  logic head_holds_trk;
+
+  assign head_holds_trk = head.resend && hold_agent_q[alloc_o.trk] == head.agent &&
+                          hold_class_q[alloc_o.trk] == head.qos_class;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) sender_q <= '0;
+    else sender_q <= sender_q + (BufCountW + 1)'(credit_q) - (BufCountW + 1)'(req_valid_i);
+  end
+
+  `SHN_ASSERT(req_with_credit_a, req_valid_i |-> sender_q != '0)
+  `SHN_ASSERT(credit_bound_a, int'(sender_q) <= ReqBufDepth)
+  `SHN_ASSERT(credit_conserved_a,
+              int'(sender_q) + int'(credit_q) + int'(buf_count_q) + int'(owed_q) == ReqBufDepth)
+  `SHN_ASSERT(buf_no_overflow_a, !(req_valid_i && int'(buf_count_q) == ReqBufDepth))
+  `SHN_ASSERT(alloc_not_busy_a, alloc_valid_o |-> !busy_q[alloc_o.trk])
+  `SHN_ASSERT(alloc_free_or_held_a, alloc_valid_o |-> free_q[alloc_o.trk] || hold_q[alloc_o.trk])
+  `SHN_ASSERT(alloc_held_owner_a, alloc_valid_o && hold_q[alloc_o.trk] |-> head_holds_trk)
+  `SHN_ASSERT(reserved_own_class_a,
+              alloc_valid_o && ReservedMask[alloc_o.trk] |-> alloc_o.trk == trk_t'(head.qos_class))
+  `SHN_ASSERT(grant_not_alloc_a, !(grant_valid && alloc_valid_o && grant_trk == alloc_o.trk))
+  `SHN_ASSERT(grant_has_waiter_a, grant_valid |-> waiting[grant_class] && grant_count != '0)
+  `SHN_ASSERT(grant_head_a,
+              grant_valid |-> grant_agent == wait_mem_q[grant_class][wait_rd_q[grant_class]])
+  `SHN_ASSERT(resend_never_retried_a, !(retry && head.resend))
+  `SHN_ASSERT(free_busy_disjoint_a, (free_q & (busy_q | hold_q)) == '0)
+  `SHN_ASSERT(trk_count_a, $countones(free_q) + $countones(busy_q) + $countones(hold_q & ~busy_q)
+              == NumTrk)
+  `SHN_ASSERT(free_when_busy_a, trk_free_valid_i |-> busy_q[trk_free_i])
+  `SHN_ASSERT(grantable_when_busy_a, trk_grantable_valid_i |-> busy_q[trk_grantable_i])
+  `SHN_ASSERT(retry_count_bound_a, !(retry_queue && !grant_same && retry_old == '1))
+  `SHN_ASSERT(rsp_no_overflow_a, int'(rsp_count_q) <= RspDepth)
+  `SHN_ASSERT_STABLE(rsp_stable_a, rsp_valid_o, rsp_ready_i, rsp_o)
+  `SHN_ASSERT_KNOWN(alloc_valid_known_a, alloc_valid_o)
+  `SHN_ASSERT_KNOWN(rsp_valid_known_a, rsp_valid_o)
+
+  for (genvar k = 0; k < NumQos; k++) begin : gen_wait_check
+    `SHN_ASSERT(wait_no_overflow_a, int'(wait_count_q[k]) <= NumAgents)
+  end
+`endif
+
 endmodule

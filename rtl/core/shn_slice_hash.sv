@@ -5,6 +5,13 @@ module shn_slice_hash
     parameter int NumSlices = 1
 ) (
     input  line_t              line_i,
-    output logic [SliceW-1:0]  slice_o
+    output logic  [SliceW-1:0] slice_o
 );
+
+  assign slice_o = slice_of(line_i, NumSlices);
+
+  if (NumSlices < 1 || NumSlices > MaxSlices) begin : gen_bad_count
+    $error("shn_slice_hash: NumSlices out of range");
+  end
+
 endmodule

@@ -37,7 +37,6 @@ package shn_pkg;
   localparam int QosW = 2;
   localparam int StreamW = 4;
   localparam int AxiIdW = 8;
-  localparam int ReservedTrk = NumQos;
 
   // snoop filter geometry
   localparam int SfBanks = 4;
@@ -56,9 +55,10 @@ package shn_pkg;
   localparam int PtrW = AgentW + 1;
   localparam int ShrW = SfPrecise ? NumCaching : 1 + ((CoarseW > 2 * PtrW) ? CoarseW : 2 * PtrW);
 
-  // link buffers, in flits
-  localparam int ReqBufDepth = 4;
-  localparam int RspInDepth = 4;
+  // link buffers, in flits; REQ and RSP cover a credit round trip of
+  // two 4-cycle fabric hops so that one flit a cycle can flow
+  localparam int ReqBufDepth = 12;
+  localparam int RspInDepth = 12;
   localparam int DatInDepth = 4;
 
   // data buffer read latency, request to data
