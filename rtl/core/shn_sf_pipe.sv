@@ -3,35 +3,458 @@ module shn_sf_pipe
   import shn_pkg::*;
   import shn_cfg_pkg::*;
 (
-    input  logic              clk_i,
-    input  logic              rst_ni,
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
     // new request, looked up speculatively
-    input  logic              alloc_valid_i,
-    input  alloc_t            alloc_i,
-    output logic              alloc_spec_taken_o,
-    input  logic [NumTrk-1:0] hz_chained_i,
+    input  logic                    alloc_valid_i,
+    input  alloc_t                  alloc_i,
+    output logic                    alloc_spec_taken_o,
+    input  logic       [NumTrk-1:0] hz_chained_i,
     // replay from the tracker table
-    input  logic              replay_valid_i,
-    input  alloc_t            replay_i,
-    output logic              replay_ready_o,
+    input  logic                    replay_valid_i,
+    input  alloc_t                  replay_i,
+    output logic                    replay_ready_o,
     // decision at S4
-    output logic              dec_valid_o,
-    output sf_dec_t           dec_o,
+    output logic                    dec_valid_o,
+    output sf_dec_t                 dec_o,
     // first memory read
-    output logic              ar_valid_o,
-    output sf_ar_t            ar_o,
-    input  logic              ar_ready_i,
+    output logic                    ar_valid_o,
+    output sf_ar_t                  ar_o,
+    input  logic                    ar_ready_i,
     // writeback-buffer compare, S2 request and S3 result
-    output logic              wbb_cmp_valid_o,
-    output line_t             wbb_cmp_addr_o,
-    input  wbb_match_t        wbb_cmp_i,
+    output logic                    wbb_cmp_valid_o,
+    output line_t                   wbb_cmp_addr_o,
+    input  wbb_match_t              wbb_cmp_i,
     // first snoop job
-    output logic              job_valid_o,
-    output snp_job_t          job_o,
-    input  logic              job_ready_i,
+    output logic                    job_valid_o,
+    output snp_job_t                job_o,
+    input  logic                    job_ready_i,
     // status and errors
-    output logic              init_busy_o,
-    output logic              err_valid_o,
-    output err_evt_t          err_o
+    output logic                    init_busy_o,
+    output logic                    err_valid_o,
+    output err_evt_t                err_o
 );
+
+  `include "shn_assert.svh"
+
+  localparam int RowW = (BankSetW > 0) ? BankSetW : 1;
+  localparam int HoldStages = 5;
+
+  // Lookup carried down the pipeline
+  typedef struct packed {
+    alloc_t op;
+    logic   spec;
+  } sf_op_t;
+
+  function automatic logic [RowW-1:0] row_of(input logic [SetW-1:0] set);
+    return RowW'({{RowW{1'b0}}, set} >> BankW);
+  endfunction
+
+  function automatic logic is_read(input req_op_e op);
+    return op == ReqReadShared || op == ReqReadUnique || op == ReqCleanUnique ||
+        op == ReqReadOnce || op == ReqAtomic;
+  endfunction
+
+  // Run the initialization sweep
+  logic            init_busy_q;
+  logic [RowW-1:0] init_row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_busy_q <= 1'b1;
+      init_row_q  <= '0;
+    end else if (init_busy_q) begin
+      if (int'(init_row_q) == BankSets - 1) init_busy_q <= 1'b0;
+      else init_row_q <= init_row_q + 1'b1;
+    end
+  end
+
+  assign init_busy_o = init_busy_q;
+
+  // Declare the stage registers
+  logic                    s1_valid_q;
+  sf_op_t                  s1_op_q;
+  logic                    s2_valid_q;
+  sf_op_t                  s2_op_q;
+  sf_set_t                 s2_word_q;
+  logic                    s3_valid_q;
+  sf_op_t                  s3_op_q;
+  sf_way_t    [SfWays-1:0] s3_ways_q;
+  logic       [  LruW-1:0] s3_lru_q;
+  logic       [SfWays-1:0] s3_ded_q;
+  logic                    s4_valid_q;
+  sf_op_t                  s4_op_q;
+  sf_way_t    [SfWays-1:0] s4_ways_q;
+  logic       [  LruW-1:0] s4_lru_q;
+  logic       [SfWays-1:0] s4_ded_q;
+  logic                    s4_hit_q;
+  logic       [  WayW-1:0] s4_hit_way_q;
+  sf_state_e               s4_state_q;
+  agent_t                  s4_owner_q;
+  shr_t                    s4_sharers_q;
+  logic                    s4_has_free_q;
+  logic       [  WayW-1:0] s4_free_way_q;
+  wbb_match_t              s4_wbb_q;
+  logic                    s5_valid_q;
+  logic       [  SetW-1:0] s5_set_q;
+  sf_way_t    [SfWays-1:0] s5_ways_q;
+  logic       [  LruW-1:0] s5_lru_q;
+  logic       [SfWays-1:0] s5_ded_q;
+  logic                    s5_place_q;
+  logic       [  WayW-1:0] s5_way_q;
+  sf_entry_t               s5_entry_q;
+  logic                    err_valid_q;
+  err_evt_t                err_q;
+  logic       [  SetW-1:0] s1_set;
+  logic       [  SetW-1:0] s2_set;
+  logic       [  SetW-1:0] s3_set;
+  logic       [  SetW-1:0] s4_set;
+
+  // Extract the set of each lookup in flight
+  assign s1_set = s1_op_q.op.req.addr[SetW-1:0];
+  assign s2_set = s2_op_q.op.req.addr[SetW-1:0];
+  assign s3_set = s3_op_q.op.req.addr[SetW-1:0];
+  assign s4_set = s4_op_q.op.req.addr[SetW-1:0];
+
+  // S0: arbitrate
+  logic                    wq_full;
+  logic   [   SfBanks-1:0] wq_bank_held;
+  logic   [HoldStages-1:0] hold_valid;
+  logic   [      SetW-1:0] hold_set     [HoldStages];
+  logic   [      SetW-1:0] replay_set;
+  logic   [      SetW-1:0] alloc_set;
+  logic                    replay_held;
+  logic                    alloc_held;
+  logic                    replay_ok;
+  logic                    alloc_ok;
+  logic                    s0_valid;
+  sf_op_t                  s0_op;
+  logic   [      SetW-1:0] s0_set;
+
+  // Collect the sets held by S1 to S5
+  assign hold_valid  = {s5_valid_q, s4_valid_q, s3_valid_q, s2_valid_q, s1_valid_q};
+  assign hold_set[0] = s1_set;
+  assign hold_set[1] = s2_set;
+  assign hold_set[2] = s3_set;
+  assign hold_set[3] = s4_set;
+  assign hold_set[4] = s5_set_q;
+
+  assign replay_set  = replay_i.req.addr[SetW-1:0];
+  assign alloc_set   = alloc_i.req.addr[SetW-1:0];
+
+  always_comb begin
+    replay_held = 1'b0;
+    alloc_held  = 1'b0;
+    for (int i = 0; i < HoldStages; i++) begin
+      if (hold_valid[i] && hold_set[i] == replay_set) replay_held = 1'b1;
+      if (hold_valid[i] && hold_set[i] == alloc_set) alloc_held = 1'b1;
+    end
+  end
+
+  // A full write queue must drain, so reads of every bank it holds wait.
+  assign replay_ok = replay_valid_i && !init_busy_q && !replay_held &&
+      !(wq_full && wq_bank_held[replay_set[BankW-1:0]]);
+  assign alloc_ok = alloc_valid_i && alloc_i.err == ReqOk && !init_busy_q && !alloc_held &&
+      !(wq_full && wq_bank_held[alloc_set[BankW-1:0]]);
+
+  // Take replays first, then the new request
+  assign replay_ready_o = replay_ok;
+  assign alloc_spec_taken_o = alloc_ok && !replay_ok;
+  assign s0_valid = replay_ok || alloc_ok;
+  assign s0_op.op = replay_ok ? replay_i : alloc_i;
+  assign s0_op.spec = !replay_ok;
+  assign s0_set = s0_op.op.req.addr[SetW-1:0];
+
+  // Connect the banks and the write queue
+  logic                  wq_push;
+  sf_set_t               wq_push_word;
+  logic                  wq_fwd_hit;
+  sf_set_t               wq_fwd_word;
+  logic                  wq_wr_valid;
+  logic    [   SetW-1:0] wq_wr_set;
+  sf_set_t               wq_wr_word;
+  logic    [SfBanks-1:0] ram_req;
+  logic    [SfBanks-1:0] ram_we;
+  logic    [   RowW-1:0] ram_addr     [SfBanks];
+  sf_set_t               ram_wdata    [SfBanks];
+  sf_set_t               ram_rdata    [SfBanks];
+
+  shn_sf_wq #(
+      .Depth(4)
+  ) u_wq (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (wq_push),
+      .push_set_i (s5_set_q),
+      .push_word_i(wq_push_word),
+      .fwd_set_i  (s1_set),
+      .fwd_hit_o  (wq_fwd_hit),
+      .fwd_word_o (wq_fwd_word),
+      .rd_valid_i (s0_valid),
+      .rd_bank_i  (s0_set[BankW-1:0]),
+      .wr_valid_o (wq_wr_valid),
+      .wr_set_o   (wq_wr_set),
+      .wr_word_o  (wq_wr_word),
+      .full_o     (wq_full),
+      .bank_held_o(wq_bank_held)
+  );
+
+  // Drive each bank: sweep, else the S0 read, else a queued write
+  always_comb begin
+    for (int b = 0; b < SfBanks; b++) begin
+      ram_req[b]   = 1'b0;
+      ram_we[b]    = 1'b0;
+      ram_addr[b]  = row_of(s0_set);
+      ram_wdata[b] = wq_wr_word;
+      if (init_busy_q) begin
+        ram_req[b]   = 1'b1;
+        ram_we[b]    = 1'b1;
+        ram_addr[b]  = init_row_q;
+        ram_wdata[b] = '0;
+      end else if (s0_valid && int'(s0_set[BankW-1:0]) == b) begin
+        ram_req[b] = 1'b1;
+      end else if (wq_wr_valid && int'(wq_wr_set[BankW-1:0]) == b) begin
+        ram_req[b]  = 1'b1;
+        ram_we[b]   = 1'b1;
+        ram_addr[b] = row_of(wq_wr_set);
+      end
+    end
+  end
+
+  for (genvar b = 0; b < SfBanks; b++) begin : g_bank
+    shn_ram_1p #(
+        .Width(SetWordW),
+        .Depth(BankSets)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .req_i  (ram_req[b]),
+        .we_i   (ram_we[b]),
+        .addr_i (ram_addr[b]),
+        .wdata_i(ram_wdata[b]),
+        .rdata_o(ram_rdata[b])
+    );
+  end
+
+  // S1: take the newest image of the set
+  sf_set_t s1_word;
+
+  assign s1_word = wq_fwd_hit ? wq_fwd_word : ram_rdata[s1_set[BankW-1:0]];
+
+  // S2: check and correct
+  sf_way_t   [SfWays-1:0] s2_ways;
+  logic      [  LruW-1:0] s2_lru;
+  logic      [SfWays-1:0] s2_ded;
+  logic                   s2_err_valid;
+  err_code_e              s2_err_code;
+  logic      [       7:0] s2_err_way;
+
+  shn_sf_check u_check (
+      .word_i     (s2_word_q),
+      .ways_o     (s2_ways),
+      .lru_o      (s2_lru),
+      .ded_o      (s2_ded),
+      .err_valid_o(s2_err_valid),
+      .err_code_o (s2_err_code),
+      .err_way_o  (s2_err_way)
+  );
+
+  assign wbb_cmp_valid_o = s2_valid_q && is_read(s2_op_q.op.req.op);
+  assign wbb_cmp_addr_o  = s2_op_q.op.req.addr;
+
+  // S3: match the tag and select a way
+  logic [SfWays-1:0] s3_match;
+  logic [SfWays-1:0] s3_free;
+  logic [  WayW-1:0] s3_hit_way;
+  logic [  WayW-1:0] s3_victim;
+
+  always_comb begin
+    s3_hit_way = '0;
+    for (int w = 0; w < SfWays; w++) begin
+      s3_free[w]  = s3_ded_q[w] || s3_ways_q[w].entry.state == SfI;
+      s3_match[w] = !s3_free[w] && s3_ways_q[w].entry.tag == s3_op_q.op.req.addr[LineW-1:SetW];
+      if (s3_match[w]) s3_hit_way = WayW'(w);
+    end
+  end
+
+  // Pick the least recently used free way, or any way when none is free
+  shn_sf_victim u_victim (
+      .lru_i (s3_lru_q),
+      .cand_i((|s3_free) ? s3_free : '1),
+      .way_o (s3_victim)
+  );
+
+  // S4: decide
+  logic      s4_full_retry;
+  sf_dec_t   s4_dec;
+  logic      s4_place;
+  logic      s4_use_free;
+  sf_entry_t s4_next;
+  logic      s4_retry;
+
+  shn_sf_decide u_decide (
+      .trk_i       (s4_op_q.op.trk),
+      .op_i        (s4_op_q.op.req.op),
+      .src_i       (s4_op_q.op.req.src),
+      .txn_i       (s4_op_q.op.req.txn),
+      .addr_i      (s4_op_q.op.req.addr),
+      .hit_i       (s4_hit_q),
+      .state_i     (s4_state_q),
+      .owner_i     (s4_owner_q),
+      .sharers_i   (s4_sharers_q),
+      .has_free_i  (s4_has_free_q),
+      .full_retry_o(s4_full_retry),
+      .dec_o       (s4_dec),
+      .place_o     (s4_place),
+      .use_free_o  (s4_use_free),
+      .next_o      (s4_next)
+  );
+
+  // A speculative lookup of a chained tracker is cancelled and writes nothing.
+  assign s4_retry = s4_full_retry || (s4_op_q.spec && hz_chained_i[s4_op_q.op.trk]);
+
+  always_comb begin
+    dec_o = s4_dec;
+    if (s4_retry) begin
+      dec_o       = '0;
+      dec_o.trk   = s4_dec.trk;
+      dec_o.state = s4_dec.state;
+      dec_o.retry = 1'b1;
+    end else begin
+      dec_o.ar_pushed  = s4_dec.mem_read && ar_ready_i;
+      dec_o.snp_pushed = s4_dec.snp_wait && job_ready_i;
+    end
+  end
+
+  assign dec_valid_o = s4_valid_q;
+
+  // Push the first memory read and the first snoop job
+  assign ar_valid_o  = s4_valid_q && !s4_retry && s4_dec.mem_read && ar_ready_i;
+  assign ar_o.trk    = s4_op_q.op.trk;
+  assign ar_o.addr   = s4_op_q.op.req.addr;
+  assign ar_o.wbb    = s4_wbb_q;
+  assign job_valid_o = s4_valid_q && !s4_retry && s4_dec.snp_wait && job_ready_i;
+  assign job_o       = s4_dec.job;
+
+  // S5: place, encode and queue
+  sf_set_t                 s5_placed;
+  logic    [     LruW-1:0] s5_lru;
+  logic    [EntryEccW-1:0] s5_ecc    [SfWays];
+
+  for (genvar w = 0; w < SfWays; w++) begin : g_place
+    logic placed;
+
+    assign placed = s5_place_q && int'(s5_way_q) == w;
+    assign s5_placed.ways[w].entry = placed ? s5_entry_q : s5_ways_q[w].entry;
+
+    shn_secded_enc #(
+        .DataW(EntryW)
+    ) u_enc (
+        .data_i(s5_placed.ways[w].entry),
+        .ecc_o (s5_ecc[w])
+    );
+
+    // An uncorrectable way keeps its stored check bits, so the error stays visible.
+    assign s5_placed.ways[w].ecc = (s5_ded_q[w] && !placed) ? s5_ways_q[w].ecc : s5_ecc[w];
+  end
+
+  shn_sf_lru u_lru (
+      .lru_i  (s5_lru_q),
+      .touch_i(s5_place_q),
+      .way_i  (s5_way_q),
+      .lru_o  (s5_lru)
+  );
+
+  assign s5_placed.lru = s5_lru;
+
+  shn_secded_enc #(
+      .DataW(LruW)
+  ) u_lru_enc (
+      .data_i(s5_lru),
+      .ecc_o (s5_placed.lru_ecc)
+  );
+
+  assign wq_push      = s5_valid_q;
+  assign wq_push_word = s5_placed;
+
+  // Advance the pipeline
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q  <= 1'b0;
+      s2_valid_q  <= 1'b0;
+      s3_valid_q  <= 1'b0;
+      s4_valid_q  <= 1'b0;
+      s5_valid_q  <= 1'b0;
+      err_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q  <= s0_valid;
+      s2_valid_q  <= s1_valid_q;
+      s3_valid_q  <= s2_valid_q;
+      s4_valid_q  <= s3_valid_q;
+      s5_valid_q  <= s4_valid_q && !s4_retry;
+      err_valid_q <= s2_valid_q && s2_err_valid;
+    end
+  end
+
+  // Move the payload, which has no reset
+  always_ff @(posedge clk_i) begin
+    s1_op_q       <= s0_op;
+    s2_op_q       <= s1_op_q;
+    s2_word_q     <= s1_word;
+    s3_op_q       <= s2_op_q;
+    s3_ways_q     <= s2_ways;
+    s3_lru_q      <= s2_lru;
+    s3_ded_q      <= s2_ded;
+    s4_op_q       <= s3_op_q;
+    s4_ways_q     <= s3_ways_q;
+    s4_lru_q      <= s3_lru_q;
+    s4_ded_q      <= s3_ded_q;
+    s4_hit_q      <= |s3_match;
+    s4_hit_way_q  <= s3_hit_way;
+    s4_state_q    <= s3_ways_q[s3_hit_way].entry.state;
+    s4_owner_q    <= s3_ways_q[s3_hit_way].entry.owner;
+    s4_sharers_q  <= s3_ways_q[s3_hit_way].entry.sharers;
+    s4_has_free_q <= |s3_free;
+    s4_free_way_q <= s3_victim;
+    s4_wbb_q      <= wbb_cmp_i;
+    s5_set_q      <= s4_set;
+    s5_ways_q     <= s4_ways_q;
+    s5_lru_q      <= s4_lru_q;
+    s5_ded_q      <= s4_ded_q;
+    s5_place_q    <= s4_place;
+    s5_way_q      <= s4_use_free ? s4_free_way_q : s4_hit_way_q;
+    s5_entry_q    <= s4_next;
+    err_q.code    <= s2_err_code;
+    err_q.info    <= {(PaW - 32)'(0), 24'(s2_set), s2_err_way};
+  end
+
+  assign err_valid_o = err_valid_q;
+  assign err_o       = err_q;
+
+  // Check the invariants
+  logic set_twice;
+
+  // Flag two lookups of one set in S1 to S5
+  always_comb begin
+    set_twice = 1'b0;
+    for (int i = 0; i < HoldStages; i++) begin
+      for (int j = i + 1; j < HoldStages; j++) begin
+        if (hold_valid[i] && hold_valid[j] && hold_set[i] == hold_set[j]) set_twice = 1'b1;
+      end
+    end
+  end
+
+  `SHN_ASSERT(one_lookup_per_set_a, !set_twice)
+  `SHN_ASSERT(one_taker_a, !(replay_ready_o && alloc_spec_taken_o))
+  `SHN_ASSERT(spec_only_ok_a, !alloc_spec_taken_o || alloc_i.err == ReqOk)
+  `SHN_ASSERT(ar_push_ready_a, !ar_valid_o || ar_ready_i)
+  `SHN_ASSERT(job_push_ready_a, !job_valid_o || job_ready_i)
+  `SHN_ASSERT(sweep_no_write_a, !init_busy_q || (wq_bank_held == '0 && !s0_valid))
+  `SHN_ASSERT(no_retry_leak_a, !(dec_valid_o && dec_o.retry) || !(ar_valid_o || job_valid_o))
+  `SHN_ASSERT_ONEHOT0(match_onehot_a, s3_valid_q ? s3_match : '0)
+  `SHN_ASSERT_KNOWN(dec_valid_known_a, dec_valid_o)
+  `SHN_ASSERT_KNOWN(ar_valid_known_a, ar_valid_o)
+  `SHN_ASSERT_KNOWN(job_valid_known_a, job_valid_o)
+  `SHN_ASSERT_KNOWN(take_known_a, {replay_ready_o, alloc_spec_taken_o, init_busy_o, err_valid_o})
+  `SHN_ASSERT_KNOWN(dec_known_a, dec_valid_o ? dec_o : '0)
+
 endmodule

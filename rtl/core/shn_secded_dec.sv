@@ -1,0 +1,60 @@
+// SECDED decoder
+module shn_secded_dec #(
+    parameter  int DataW = 8,
+    localparam int EccW  = shn_pkg::secded_bits(DataW),
+    localparam int ChkW  = EccW - 1
+) (
+    input  logic [DataW-1:0] data_i,
+    input  logic [ EccW-1:0] ecc_i,
+    output logic [DataW-1:0] data_o,
+    output logic             sec_o,
+    output logic             ded_o
+);
+
+  `include "shn_assert.svh"
+
+  // Place data bit d in the codeword, skipping the powers of two
+  function automatic int data_pos(input int d);
+    int pos;
+    int count;
+    pos   = 0;
+    count = -1;
+    while (count < d) begin
+      pos++;
+      if ((pos & (pos - 1)) != 0) count++;
+    end
+    return pos;
+  endfunction
+
+  // Select the data bits covered by check bit i
+  function automatic logic [DataW-1:0] check_mask(input int i);
+    logic [DataW-1:0] mask;
+    int pos;
+    for (int d = 0; d < DataW; d++) begin
+      pos = data_pos(d);
+      mask[d] = ((pos >> i) & 1) != 0;
+    end
+    return mask;
+  endfunction
+
+  logic [ChkW-1:0] syndrome;
+  logic            parity;
+
+  // Compute the syndrome and overall parity
+  for (genvar i = 0; i < ChkW; i++) begin : g_syndrome
+    localparam logic [DataW-1:0] Mask = check_mask(i);
+    assign syndrome[i] = ecc_i[i] ^ (^(data_i & Mask));
+  end
+
+  assign parity = (^data_i) ^ (^ecc_i);
+
+  // Flip the data bit named by the syndrome
+  for (genvar d = 0; d < DataW; d++) begin : g_fix
+    localparam logic [ChkW-1:0] Pos = ChkW'(data_pos(d));
+    assign data_o[d] = data_i[d] ^ (parity && syndrome == Pos);
+  end
+
+  assign sec_o = parity;
+  assign ded_o = !parity && syndrome != '0;
+
+endmodule
