@@ -60,4 +60,544 @@ module shn_axi_master
     output logic       err_valid_o,
     output err_evt_t   err_o
 );
+
+  `include "shn_assert.svh"
+
+  localparam int ArDepth = 8;
+  localparam int FwdDepth = 4;
+  localparam int WaitDepth = 4;
+  localparam int ArCountW = $clog2(ArDepth + 1);
+  localparam int FwdCountW = $clog2(FwdDepth + 1);
+  localparam int WaitCountW = $clog2(WaitDepth + 1);
+
+  typedef enum logic [1:0] {
+    DestAr   = 2'd0,
+    DestFwd  = 2'd1,
+    DestWait = 2'd2
+  } dest_e;
+
+  // a read held against a writeback-buffer entry
+  typedef struct packed {
+    trk_t  trk;
+    line_t addr;
+    wbb_t  idx;
+  } rd_held_t;
+
+  typedef struct packed {
+    trk_t trk;
+    wbb_t idx;
+  } rd_fwd_t;
+
+  // ------------------------------------------------------------------
+  // Writeback buffer
+  // ------------------------------------------------------------------
+
+  logic [NumWbb-1:0] ent_valid;
+  logic [NumWbb-1:0] ent_newest;
+  logic [NumWbb-1:0] ent_full;
+  line_t [NumWbb-1:0] ent_line;
+  logic wbb_alloc;
+  wbb_t wbb_alloc_idx;
+  line_t wbb_alloc_line;
+  logic pin_valid;
+  wbb_t pin_idx;
+  logic fwd_rd_valid;
+  wbb_t fwd_rd_idx;
+  data_t fwd_data;
+  logic berr_valid;
+  line_t berr_line;
+  logic berr_ready;
+
+  shn_axi_wbb u_wbb (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .wr_req_valid_i     (wr_req_valid_i),
+      .wr_req_i           (wr_req_i),
+      .wr_req_ready_o     (wr_req_ready_o),
+      .wr_posted_valid_o  (wr_posted_valid_o),
+      .wr_posted_o        (wr_posted_o),
+      .buf_rd_valid_o     (buf_rd_valid_o),
+      .buf_rd_slot_o      (buf_rd_slot_o),
+      .buf_rd_ready_i     (buf_rd_ready_i),
+      .buf_rd_data_valid_i(buf_rd_data_valid_i),
+      .buf_rd_data_i      (buf_rd_data_i),
+      .ent_valid_o        (ent_valid),
+      .ent_newest_o       (ent_newest),
+      .ent_full_o         (ent_full),
+      .ent_line_o         (ent_line),
+      .alloc_valid_o      (wbb_alloc),
+      .alloc_idx_o        (wbb_alloc_idx),
+      .alloc_line_o       (wbb_alloc_line),
+      .pin_valid_i        (pin_valid),
+      .pin_idx_i          (pin_idx),
+      .fwd_rd_valid_i     (fwd_rd_valid),
+      .fwd_rd_idx_i       (fwd_rd_idx),
+      .fwd_data_o         (fwd_data),
+      .aw_valid_o         (aw_valid_o),
+      .aw_o               (aw_o),
+      .aw_ready_i         (aw_ready_i),
+      .w_valid_o          (w_valid_o),
+      .w_o                (w_o),
+      .w_ready_i          (w_ready_i),
+      .b_valid_i          (b_valid_i),
+      .b_i                (b_i),
+      .b_ready_o          (b_ready_o),
+      .berr_valid_o       (berr_valid),
+      .berr_line_o        (berr_line),
+      .berr_ready_i       (berr_ready)
+  );
+
+  // Find the newest entry of a line, counting one allocated this cycle
+  function automatic wbb_match_t wbb_lookup(
+      input line_t addr, input logic [NumWbb-1:0] valid, input logic [NumWbb-1:0] newest,
+      input logic [NumWbb-1:0] full, input line_t [NumWbb-1:0] line, input logic alloc,
+      input wbb_t alloc_idx, input line_t alloc_line);
+    wbb_match_t match;
+    match = '0;
+    for (int i = 0; i < NumWbb; i++) begin
+      if (valid[i] && newest[i] && line[i] == addr) begin
+        match.hit  = 1'b1;
+        match.full = full[i];
+        match.idx  = wbb_t'(i);
+      end
+    end
+    if (alloc && alloc_line == addr) begin
+      match.hit  = 1'b1;
+      match.full = 1'b0;
+      match.idx  = alloc_idx;
+    end
+    return match;
+  endfunction
+
+  // Route a read by the entry it matched, if that entry still holds the line
+  function automatic dest_e read_dest(input logic hit, input wbb_t idx, input line_t addr,
+                                      input logic [NumWbb-1:0] valid, input logic [NumWbb-1:0] full,
+                                      input line_t [NumWbb-1:0] line);
+    if (!hit || !valid[idx] || line[idx] != addr) return DestAr;
+    if (full[idx]) return DestFwd;
+    return DestWait;
+  endfunction
+
+  // Compare for the filter pipeline
+  wbb_match_t wbb_cmp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wbb_cmp_q <= '0;
+    end else if (wbb_cmp_valid_i) begin
+      wbb_cmp_q <= wbb_lookup(
+          wbb_cmp_addr_i,
+          ent_valid,
+          ent_newest,
+          ent_full,
+          ent_line,
+          wbb_alloc,
+          wbb_alloc_idx,
+          wbb_alloc_line
+      );
+    end
+  end
+
+  assign wbb_cmp_o = wbb_cmp_q;
+
+  // ------------------------------------------------------------------
+  // Read intake and dispatch
+  // ------------------------------------------------------------------
+
+  logic live_q;
+  logic rd_valid_q;
+  rd_req_t rd_q;
+  wbb_match_t rd_match_q;
+  logic sf_ar_ready_q;
+  logic sf_take;
+  dest_e sf_dest;
+  dest_e rd_dest;
+  rd_held_t wait_head;
+  logic wait_empty;
+  logic wait_full;
+  logic [WaitCountW-1:0] wait_count;
+  logic wait_release;
+  logic fwd_full;
+  logic fwd_empty;
+  logic [FwdCountW-1:0] fwd_count;
+  rd_fwd_t fwd_head;
+  logic fwd_pop;
+  logic ar_full;
+  logic [ArCountW-1:0] ar_count;
+  logic ar_fifo_push;
+  logic ar_fifo_pop;
+  logic rd_room;
+  logic go;
+  dest_e go_dest;
+  rd_held_t go_rd;
+  logic take_release;
+  logic take_rd;
+  logic lower_blocked;
+  logic [ArCountW:0] ar_count_next;
+  logic [FwdCountW:0] fwd_count_next;
+  logic [WaitCountW:0] wait_count_next;
+
+  assign sf_take = sf_ar_valid_i && sf_ar_ready_q;
+  assign sf_dest = read_dest(
+      sf_ar_i.wbb.hit, sf_ar_i.wbb.idx, sf_ar_i.addr, ent_valid, ent_full, ent_line
+  );
+  assign rd_dest = read_dest(
+      rd_match_q.hit, rd_match_q.idx, rd_q.addr, ent_valid, ent_full, ent_line
+  );
+
+  // Release a waiting read once its entry has been freed by B
+  assign wait_release = !wait_empty
+                      && (!ent_valid[wait_head.idx] || ent_line[wait_head.idx] != wait_head.addr);
+
+  always_comb begin
+    case (rd_dest)
+      DestFwd:  rd_room = !fwd_full;
+      DestWait: rd_room = !wait_full;
+      default:  rd_room = !ar_full;
+    endcase
+  end
+
+  // Dispatch one read a cycle: filter pipeline, released reads, tracker reads
+  always_comb begin
+    go = 1'b0;
+    go_dest = DestAr;
+    go_rd = '{trk: rd_q.trk, addr: rd_q.addr, idx: rd_match_q.idx};
+    take_release = 1'b0;
+    take_rd = 1'b0;
+    if (sf_take) begin
+      go = 1'b1;
+      go_dest = sf_dest;
+      go_rd = '{trk: sf_ar_i.trk, addr: sf_ar_i.addr, idx: sf_ar_i.wbb.idx};
+    end else if (wait_release && !ar_full) begin
+      go = 1'b1;
+      go_rd = wait_head;
+      take_release = 1'b1;
+    end else if (rd_valid_q && rd_room) begin
+      go = 1'b1;
+      go_dest = rd_dest;
+      take_rd = 1'b1;
+    end
+  end
+
+  // Withdraw the filter pipeline's ready for a cycle after it has blocked
+  // a lower source, so that waiting reads cannot starve behind S4.
+  assign lower_blocked  = sf_take && (wait_release || rd_valid_q);
+
+  assign rd_req_ready_o = live_q && (!rd_valid_q || take_rd);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_valid_q <= 1'b0;
+      rd_q       <= '0;
+      rd_match_q <= '0;
+    end else if (rd_req_ready_o) begin
+      rd_valid_q <= rd_req_valid_i;
+      if (rd_req_valid_i) begin
+        rd_q <= rd_req_i;
+        rd_match_q <= wbb_lookup(
+            rd_req_i.addr,
+            ent_valid,
+            ent_newest,
+            ent_full,
+            ent_line,
+            wbb_alloc,
+            wbb_alloc_idx,
+            wbb_alloc_line
+        );
+      end
+    end
+  end
+
+  // Hold forwarded entries until the read has copied them
+  assign pin_valid = go && go_dest == DestFwd;
+  assign pin_idx   = go_rd.idx;
+
+  shn_fifo #(
+      .T    (rd_fwd_t),
+      .Depth(FwdDepth)
+  ) u_fwd_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (go && go_dest == DestFwd),
+      .data_i ('{trk: go_rd.trk, idx: go_rd.idx}),
+      .pop_i  (fwd_pop),
+      .data_o (fwd_head),
+      .empty_o(fwd_empty),
+      .full_o (fwd_full),
+      .count_o(fwd_count)
+  );
+
+  shn_fifo #(
+      .T    (rd_held_t),
+      .Depth(WaitDepth)
+  ) u_wait_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (go && go_dest == DestWait),
+      .data_i (go_rd),
+      .pop_i  (take_release),
+      .data_o (wait_head),
+      .empty_o(wait_empty),
+      .full_o (wait_full),
+      .count_o(wait_count)
+  );
+
+  // Promise room for next cycle's push from the filter pipeline
+  assign ar_count_next = (ArCountW + 1)'(ar_count) + (ArCountW + 1)'(ar_fifo_push)
+                       - (ArCountW + 1)'(ar_fifo_pop);
+  assign fwd_count_next = (FwdCountW + 1)'(fwd_count)
+                        + (FwdCountW + 1)'(go && go_dest == DestFwd) - (FwdCountW + 1)'(fwd_pop);
+  assign wait_count_next = (WaitCountW + 1)'(wait_count)
+                         + (WaitCountW + 1)'(go && go_dest == DestWait)
+                         - (WaitCountW + 1)'(take_release);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q        <= 1'b0;
+      sf_ar_ready_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+      sf_ar_ready_q <= int'(ar_count_next) < ArDepth && int'(fwd_count_next) < FwdDepth
+                     && int'(wait_count_next) < WaitDepth && !lower_blocked;
+    end
+  end
+
+  assign sf_ar_ready_o = sf_ar_ready_q;
+
+  // ------------------------------------------------------------------
+  // AR
+  // ------------------------------------------------------------------
+
+  logic ar_push;
+  logic ar_head_free;
+  logic ar_fifo_empty;
+  rd_req_t ar_fifo_head;
+  logic ar_load;
+  rd_req_t ar_next;
+  logic ar_valid_q;
+  axi_ax_t ar_q;
+  trk_t ar_trk_q;
+  logic ar_take;
+  logic [NumTrk-1:0] outstanding_q;
+
+  // Load the AR register straight from dispatch when nothing is queued
+  assign ar_push = go && go_dest == DestAr;
+  assign ar_head_free = !ar_valid_q || ar_ready_i;
+  assign ar_fifo_pop = ar_head_free && !ar_fifo_empty;
+  assign ar_fifo_push = ar_push && !(ar_head_free && ar_fifo_empty);
+  assign ar_load = ar_head_free && (!ar_fifo_empty || ar_push);
+  assign ar_next = ar_fifo_empty ? rd_req_t'{trk: go_rd.trk, addr: go_rd.addr} : ar_fifo_head;
+  assign ar_take = ar_valid_q && ar_ready_i;
+
+  shn_fifo #(
+      .T    (rd_req_t),
+      .Depth(ArDepth)
+  ) u_ar_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (ar_fifo_push),
+      .data_i ('{trk: go_rd.trk, addr: go_rd.addr}),
+      .pop_i  (ar_fifo_pop),
+      .data_o (ar_fifo_head),
+      .empty_o(ar_fifo_empty),
+      .full_o (ar_full),
+      .count_o(ar_count)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q <= 1'b0;
+      ar_q       <= '0;
+      ar_trk_q   <= '0;
+    end else if (ar_load) begin
+      ar_valid_q <= 1'b1;
+      ar_trk_q   <= ar_next.trk;
+      ar_q.id    <= axi_id_t'(ar_next.trk);
+      ar_q.addr  <= {ar_next.addr, OffsetW'(0)};
+      ar_q.len   <= '0;
+      ar_q.size  <= 3'(OffsetW);
+      ar_q.burst <= 2'b01;
+      ar_q.cache <= 4'b0011;
+      ar_q.prot  <= '0;
+    end else if (ar_take) begin
+      ar_valid_q <= 1'b0;
+    end
+  end
+
+  assign ar_valid_o = ar_valid_q;
+  assign ar_o = ar_q;
+
+  // ------------------------------------------------------------------
+  // R and forwarded lines
+  // ------------------------------------------------------------------
+
+  logic p1_valid_q;
+  logic p1_first_q;
+  logic p1_ram_q;
+  logic p1_err_q;
+  trk_t p1_trk_q;
+  data_t p1_data_q;
+  data_t p1_data;
+  logic p1_free;
+  logic p1_leave;
+  logic byp_take;
+  logic buf_take;
+  logic take_fwd;
+  logic take_r;
+  logic r_block;
+  trk_t r_trk;
+  line_t r_line;
+  logic rd_done_valid_q;
+  rd_done_t rd_done_q;
+  logic rerr_valid_q;
+  line_t rerr_line_q;
+
+  // Forwarded lines go first, and R waits while a read error is unlogged
+  assign r_trk = trk_t'(r_i.id);
+  assign p1_free = !p1_valid_q || p1_leave;
+  assign take_fwd = !fwd_empty && p1_free;
+  assign r_block = rerr_valid_q || (p1_valid_q && p1_first_q && p1_err_q);
+  assign r_ready_o = live_q && p1_free && fwd_empty && !r_block;
+  assign take_r = r_valid_i && r_ready_o;
+  assign fwd_pop = take_fwd;
+  assign fwd_rd_valid = take_fwd;
+  assign fwd_rd_idx = fwd_head.idx;
+
+  // Ask for the CompData header as the beat enters
+  assign hdr_req_valid_o = take_fwd || take_r;
+  assign hdr_req_trk_o = take_fwd ? fwd_head.trk : r_trk;
+
+  // Keep each read's line for the error log
+  shn_ram_1r1w #(
+      .Width(LineW),
+      .Depth(NumTrk)
+  ) u_addr_ram (
+      .clk_i  (clk_i),
+      .we_i   (ar_take),
+      .waddr_i(ar_trk_q),
+      .wdata_i(ar_q.addr[PaW-1:OffsetW]),
+      .wmask_i('1),
+      .re_i   (take_r),
+      .raddr_i(r_trk),
+      .rdata_o(r_line)
+  );
+
+  // Bypass in the first cycle only, else write the slot
+  assign p1_data = p1_ram_q ? fwd_data : p1_data_q;
+  assign byp_valid_o = p1_valid_q && p1_first_q && hdr_i.bypass_ok;
+  assign byp_take = byp_valid_o && byp_ready_i;
+  assign buf_wr_valid_o = p1_valid_q && !byp_take;
+  assign buf_take = buf_wr_valid_o && buf_wr_ready_i;
+  assign p1_leave = byp_take || buf_take;
+
+  always_comb begin
+    byp_o = '0;
+    byp_o.hdr = hdr_i.hdr;
+    byp_o.hdr.err = hdr_i.hdr.err || p1_err_q;
+    byp_o.be = '1;
+    byp_o.data = p1_data;
+  end
+
+  assign buf_wr_o = '{slot: trk_slot(p1_trk_q), fill: 1'b1, be: '1, data: p1_data};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p1_valid_q <= 1'b0;
+      p1_first_q <= 1'b0;
+      p1_ram_q   <= 1'b0;
+      p1_err_q   <= 1'b0;
+      p1_trk_q   <= '0;
+    end else if (take_fwd || take_r) begin
+      p1_valid_q <= 1'b1;
+      p1_first_q <= 1'b1;
+      p1_ram_q   <= take_fwd;
+      p1_err_q   <= take_r && r_i.resp[1];
+      p1_trk_q   <= take_fwd ? fwd_head.trk : r_trk;
+    end else if (p1_leave) begin
+      p1_valid_q <= 1'b0;
+      p1_ram_q   <= 1'b0;
+    end else if (p1_valid_q) begin
+      p1_first_q <= 1'b0;
+      p1_ram_q   <= 1'b0;
+    end
+  end
+
+  // Copy a stalled forwarded line out of the buffer's read register,
+  // because W prefetch reuses that read port from the next cycle.
+  always_ff @(posedge clk_i) begin
+    if (take_r) p1_data_q <= r_i.data;
+    else if (p1_valid_q && p1_ram_q && !p1_leave) p1_data_q <= fwd_data;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_done_valid_q <= 1'b0;
+      rd_done_q       <= '0;
+      outstanding_q   <= '0;
+    end else begin
+      rd_done_valid_q <= p1_leave;
+      if (p1_leave) rd_done_q <= '{trk: p1_trk_q, err: p1_err_q, bypassed: byp_take};
+
+      if (ar_take) outstanding_q[ar_trk_q] <= 1'b1;
+      if (take_r) outstanding_q[r_trk] <= 1'b0;
+    end
+  end
+
+  assign rd_done_valid_o = rd_done_valid_q;
+  assign rd_done_o = rd_done_q;
+
+  // ------------------------------------------------------------------
+  // Error log, one event a cycle
+  // ------------------------------------------------------------------
+
+  logic err_turn_q;
+  logic pick_b;
+
+  assign pick_b = berr_valid && (!rerr_valid_q || err_turn_q);
+  assign berr_ready = pick_b;
+  assign err_valid_o = rerr_valid_q || berr_valid;
+  assign err_o = '{
+          code: pick_b ? ErrAxiBresp : ErrAxiRresp,
+          info: {pick_b ? berr_line : rerr_line_q, OffsetW'(0)}
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rerr_valid_q <= 1'b0;
+      rerr_line_q  <= '0;
+      err_turn_q   <= 1'b0;
+    end else begin
+      if (p1_valid_q && p1_first_q && p1_err_q) begin
+        rerr_valid_q <= 1'b1;
+        rerr_line_q  <= r_line;
+      end else if (rerr_valid_q && !pick_b) begin
+        rerr_valid_q <= 1'b0;
+      end
+      if (err_valid_o) err_turn_q <= !pick_b;
+    end
+  end
+
+  logic unused_in;
+  assign unused_in = ^{sf_ar_i.wbb.full, rd_match_q.full, r_i.last, r_i.resp[0]};
+
+  // ------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------
+
+  `SHN_ASSERT_STABLE(ar_stable_a, ar_valid_o, ar_ready_i, ar_o)
+  `SHN_ASSERT_STABLE(buf_wr_stable_a, buf_wr_valid_o, buf_wr_ready_i, buf_wr_o)
+  `SHN_ASSERT_STABLE(r_stable_a, r_valid_i, r_ready_o, r_i)
+  `SHN_ASSERT(ar_id_unique_a, !ar_take || !outstanding_q[ar_trk_q])
+  `SHN_ASSERT(r_id_outstanding_a, !r_valid_i || (int'(r_i.id) < NumTrk && outstanding_q[r_trk]))
+  `SHN_ASSERT(r_single_beat_a, !r_valid_i || r_i.last)
+  `SHN_ASSERT(rerr_free_a, !(p1_valid_q && p1_first_q && p1_err_q) || !rerr_valid_q)
+  `SHN_ASSERT(p1_enter_free_a, !(take_fwd || take_r) || p1_free)
+  `SHN_ASSERT(ar_fifo_room_a, !ar_fifo_push || !ar_full || ar_fifo_pop)
+  `SHN_ASSERT(
+      sf_dest_room_a,
+      !sf_take || (sf_dest == DestFwd ? !fwd_full : sf_dest == DestWait ? !wait_full : 1'b1))
+  `SHN_ASSERT_KNOWN(ar_valid_known_a, ar_valid_o)
+  `SHN_ASSERT_KNOWN(r_ready_known_a, r_ready_o)
+  `SHN_ASSERT_KNOWN(rd_done_known_a, rd_done_valid_o)
+
 endmodule

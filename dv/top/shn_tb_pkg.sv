@@ -1,0 +1,2205 @@
+// Top-level testbench classes
+package shn_tb_pkg;
+  import shn_pkg::*;
+  import shn_cfg_pkg::*;
+
+  localparam int TbSlices = 2;
+  localparam int OutDepth = 8;
+  localparam int GroupSize = SfPrecise ? 1 : NumCaching / CoarseW;
+  localparam int MaxOutstanding = 16;
+
+  localparam int ChReq = 0;
+  localparam int ChRsp = 1;
+  localparam int ChDat = 2;
+  localparam int ChSnp = 0;
+
+  // run-wide results
+  int unsigned errors = 0;
+  int unsigned completed = 0;
+  longint cycle = 0;
+
+  int unsigned seen_msgs[string];
+
+  // print each distinct message a few times
+  function automatic void fail(string msg);
+    errors++;
+    seen_msgs[msg] = seen_msgs.exists(msg) ? seen_msgs[msg] + 1 : 1;
+    if (seen_msgs[msg] <= 2 && seen_msgs.size() <= 60) $display("[%0d] ERROR: %s", cycle, msg);
+  endfunction
+
+  function automatic void note(string msg);
+    $display("[%0d] %s", cycle, msg);
+  endfunction
+
+  function automatic data_t init_data(line_t line);
+    data_t d;
+    for (int w = 0; w < 8; w++) d[w*64+:64] = {16'h5a00 | 16'(w), 48'(line)};
+    return d;
+  endfunction
+
+  function automatic data_t random_data();
+    data_t d;
+    for (int w = 0; w < 16; w++) d[w*32+:32] = $urandom;
+    return d;
+  endfunction
+
+  function automatic int home_slice(line_t line);
+    return int'(slice_of(line, TbSlices));
+  endfunction
+
+  function automatic int percent(int p);
+    return ($urandom_range(99, 0) < p) ? 1 : 0;
+  endfunction
+
+  function automatic string hex_line(line_t line);
+    return $sformatf("0x%0h", {line, 6'b0});
+  endfunction
+
+  function automatic logic is_fwd_snoop(snp_op_e op);
+    return op == SnpSharedFwd || op == SnpUniqueFwd || op == SnpOnceFwd;
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Test knobs
+  // ------------------------------------------------------------------
+
+  class tb_cfg;
+    int hop = 4;
+    int jitter = 0;
+    int fwd_hop = 8;
+    bit mem_fixed = 1'b0;
+    int mem_lat = 80;
+    int mem_lat_min = 20;
+    int mem_lat_max = 120;
+    int b_lat = 80;
+    int ar_ready_pct = 100;
+    int aw_ready_pct = 100;
+    int w_ready_pct = 100;
+    int r_stall_pct = 0;
+    int rresp_err_pct = 0;
+    int bresp_err_pct = 0;
+    bit credit_bp = 1'b0;
+    int credit_bp_on = 200;
+    int credit_bp_off = 300;
+
+    // random traffic
+    bit traffic = 1'b0;
+    int num_active = 4;
+    int req_pct = 10;
+    int store_pct = 20;
+    int load_pct = 20;
+    int evict_pct = 5;
+    int silent_pct = 50;
+    int cu_pct = 50;
+    int ru_pct = 30;
+    int ro_pct = 0;
+    int capacity = 4;
+    int snp_rsp_extra = 0;
+    int wdata_extra = 0;
+    int max_out = 4;
+    int qos_mix = 1;
+    line_t lines[$];
+  endclass
+
+  typedef class tb_env;
+
+  // ------------------------------------------------------------------
+  // Directory model, written from the transaction table
+  // ------------------------------------------------------------------
+
+  class tb_dir;
+    sf_state_e st = SfI;
+    int owner = -1;
+    bit [NumCaching-1:0] shr = '0;
+    bit coarse = 1'b0;
+    bit [CoarseW-1:0] groups = '0;
+
+    function automatic bit [NumCaching-1:0] holders(bit [NumCaching-1:0] active);
+      bit [NumCaching-1:0] m;
+      m = '0;
+      if (coarse) begin
+        for (int a = 0; a < NumCaching; a++) m[a] = groups[a/GroupSize] & active[a];
+      end else begin
+        m = shr;
+      end
+      return m;
+    endfunction
+
+    function automatic bit precise(int a);
+      return !coarse && shr[a];
+    endfunction
+
+    function automatic void add(int a);
+      if (SfPrecise) begin
+        shr[a] = 1'b1;
+      end else if (coarse) begin
+        groups[a/GroupSize] = 1'b1;
+      end else if (!shr[a] && $countones(shr) >= 2) begin
+        coarse = 1'b1;
+        groups = '0;
+        for (int b = 0; b < NumCaching; b++) if (shr[b]) groups[b/GroupSize] = 1'b1;
+        groups[a/GroupSize] = 1'b1;
+        shr = '0;
+      end else begin
+        shr[a] = 1'b1;
+      end
+    endfunction
+
+    function automatic void remove(int a);
+      if (!coarse) shr[a] = 1'b0;
+    endfunction
+
+    function automatic bit no_sharers();
+      return coarse ? groups == '0 : shr == '0;
+    endfunction
+
+    function automatic void set_unique(int a);
+      st = SfE;
+      owner = a;
+      shr = '0;
+      coarse = 1'b0;
+      groups = '0;
+    endfunction
+
+    function automatic void clear();
+      st = SfI;
+      owner = -1;
+      shr = '0;
+      coarse = 1'b0;
+      groups = '0;
+    endfunction
+
+    function automatic string show();
+      return $sformatf(
+          "%s owner %0d %s %0h",
+          st.name(),
+          owner,
+          coarse ? "groups" : "sharers",
+          coarse ? NumCaching'(groups) : shr
+      );
+    endfunction
+  endclass
+
+  // ------------------------------------------------------------------
+  // One request as seen at a slice REQ port
+  // ------------------------------------------------------------------
+
+  localparam int StPending = 0;
+  localparam int StAccepted = 1;
+  localparam int StRetried = 2;
+
+  class tb_txn;
+    int id;
+    int slice;
+    req_flit_t req;
+    line_t line;
+    int src;
+    int status = StPending;
+    bit started = 1'b0;
+    bit done = 1'b0;
+    bit is_err = 1'b0;
+    int htxn = -1;
+    longint t_req;
+
+    // expectation at lookup
+    sf_state_e found = SfI;
+    int owner = -1;
+    snp_op_e exp_snp[int];
+    snp_op_e sent_op[int];
+    bit acked[int];
+    int phase2 = -1;
+    snp_op_e phase2_op;
+    int inv_sent = 0;
+    int inv_acked = 0;
+    int snp_sent = 0;
+    int snp_acked = 0;
+    bit expect_data = 1'b0;
+    bit from_owner = 1'b0;
+    bit from_mem = 1'b0;
+    cstate_e grant = CsI;
+    bit grant_any = 1'b0;
+    bit ack_due = 1'b0;
+    bit owner_wb = 1'b0;
+    bit fwd_missing = 1'b0;
+
+    // progress
+    bit got_resp = 1'b0;
+    bit got_ack = 1'b0;
+    bit wdata_seen = 1'b0;
+    data_t wdata;
+    bit err_seen = 1'b0;
+
+    // snoops still owed, for messages
+    function automatic string missing();
+      string s;
+      s = "";
+      foreach (exp_snp[a]) s = {s, $sformatf(" %s to %0d not sent,", exp_snp[a].name(), a)};
+      if (inv_acked < inv_sent) s = {s, $sformatf(" %0d of %0d acks in", inv_acked, inv_sent)};
+      return s;
+    endfunction
+
+    function automatic string name();
+      return $sformatf("%s from %0d txn %0d line %s", req.op.name(), src, req.txn, hex_line(line));
+    endfunction
+  endclass
+
+  // an event held until its line's order is known
+  localparam int EvSnp = 0;
+  localparam int EvRsp = 1;
+  localparam int EvDat = 2;
+  localparam int EvAr = 3;
+  localparam int EvFwd = 4;
+
+  typedef struct {
+    int kind;
+    int slice;
+    snp_flit_t snp;
+    rsp_flit_t rsp;
+    dat_flit_t dat;
+    line_t line;
+  } tb_event_t;
+
+  localparam int EvRspIn = 5;
+
+  typedef struct {
+    line_t line;
+    tb_txn t;
+  } tb_wr_exp_t;
+
+  // ------------------------------------------------------------------
+  // Reference model
+  // ------------------------------------------------------------------
+
+  class tb_ref;
+    tb_env env;
+    tb_dir dir[line_t];
+    tb_txn lineq[line_t][$];
+    tb_event_t held[line_t][$];
+    tb_txn by_key[int];
+    tb_txn by_htxn[TbSlices][int];
+    tb_wr_exp_t wr_exp[line_t][$];
+    int next_id = 0;
+    int retry_pending[NumCaching+1][NumQos];
+    int retry_fifo[NumQos][$];
+    int grant_out[NumCaching+1][NumQos];
+    int grants[NumQos];
+    int retries = 0;
+    int resends = 0;
+    int rerelated = 0;
+    bit rresp_err_lines[line_t];
+
+    // coverage: request type by directory state found
+    int cov_rows[9][4];
+    int cov_fwd_missing = 0;
+    int cov_two_phase = 0;
+    int cov_coarse = 0;
+    int cov_wb_stale = 0;
+    int cov_cu_converted = 0;
+    int cov_owner_req[3];
+    int cov_fwd[3][2];
+
+    function new(tb_env e);
+      env = e;
+      foreach (retry_pending[a, q]) retry_pending[a][q] = 0;
+      foreach (grant_out[a, q]) grant_out[a][q] = 0;
+      foreach (grants[q]) grants[q] = 0;
+      foreach (cov_rows[o, s]) cov_rows[o][s] = 0;
+      foreach (cov_owner_req[o]) cov_owner_req[o] = 0;
+      foreach (cov_fwd[o, f]) cov_fwd[o][f] = 0;
+    endfunction
+
+    function automatic int key(int node, int txn);
+      return node * 256 + txn;
+    endfunction
+
+    function automatic tb_dir get_dir(line_t line);
+      if (!dir.exists(line)) dir[line] = new();
+      return dir[line];
+    endfunction
+
+    // request presented at a slice
+    function automatic void on_req(int slice, req_flit_t f);
+      tb_txn t;
+      t = new();
+      t.id = next_id++;
+      t.slice = slice;
+      t.req = f;
+      t.line = f.addr;
+      t.src = int'(f.src);
+      t.t_req = cycle;
+      if (!f.allow_retry) resends++;
+      t.is_err = is_error_request(slice, f);
+      if (!f.allow_retry && t.src <= NumCaching) begin
+        if (grant_out[t.src][f.qos] > 0) grant_out[t.src][f.qos]--;
+        else t.is_err = 1'b1;
+      end
+      if (by_key.exists(
+              key(t.src, f.txn)
+          ) && !by_key[key(
+              t.src, f.txn
+          )].done && by_key[key(
+              t.src, f.txn
+          )].status != StRetried)
+        fail($sformatf("agent %0d reused txn %0d while outstanding", t.src, f.txn));
+      by_key[key(t.src, f.txn)] = t;
+      if (t.is_err) begin
+        t.ack_due = is_caching(f.src) &&
+            (f.op == ReqReadShared || f.op == ReqReadUnique || f.op == ReqCleanUnique);
+        return;
+      end
+      lineq[t.line].push_back(t);
+    endfunction
+
+    function automatic bit is_error_request(int slice, req_flit_t f);
+      if (slice != home_slice(f.addr)) return 1'b1;
+      if (int'(f.op) > int'(ReqAtomic)) return 1'b1;
+      if (f.op == ReqWriteFull || f.op == ReqWritePartial || f.op == ReqAtomic) return 1'b1;
+      if (int'(f.src) == IoNode && !(f.op inside {ReqReadOnce, ReqWriteFull, ReqWritePartial, ReqAtomic}))
+        return 1'b1;
+      if (int'(f.src) > IoNode) return 1'b1;
+      if (is_caching(f.src) && !env.active[int'(f.src)]) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // first live entry of a line, or null
+    function automatic tb_txn head(line_t line);
+      if (!lineq.exists(line)) return null;
+      while (lineq[line].size() > 0) begin
+        if (lineq[line][0].status == StRetried || lineq[line][0].done)
+          void'(lineq[line].pop_front());
+        else return lineq[line][0];
+      end
+      return null;
+    endfunction
+
+    function automatic bit blocked(line_t line);
+      tb_txn h;
+      h = head(line);
+      return h != null && h.status == StPending;
+    endfunction
+
+    // start the head once it is known to be accepted, then replay held events
+    function automatic void advance(line_t line);
+      tb_txn h;
+      tb_event_t ev;
+      forever begin
+        h = head(line);
+        if (h == null || h.status == StPending) return;
+        if (!h.started) start(h);
+        if (!held.exists(line) || held[line].size() == 0) return;
+        ev = held[line].pop_front();
+        dispatch(ev);
+      end
+    endfunction
+
+    function automatic void accept(tb_txn t);
+      if (t.status == StPending) begin
+        t.status = StAccepted;
+        if (!t.is_err) advance(t.line);
+      end
+    endfunction
+
+    function automatic void bind_htxn(tb_txn t, int htxn);
+      tb_txn old;
+      if (t.htxn == htxn) return;
+      if (t.htxn >= 0) begin
+        fail($sformatf("%s: home txn changed from %0d to %0d", t.name(), t.htxn, htxn));
+        return;
+      end
+      if (by_htxn[t.slice].exists(htxn)) begin
+        old = by_htxn[t.slice][htxn];
+        if (old != t && !old.done)
+          fail($sformatf(
+               "tracker %0d of slice %0d reused by %s before %s completed",
+               htxn,
+               t.slice,
+               t.name(),
+               old.name()
+               ));
+      end
+      t.htxn = htxn;
+      by_htxn[t.slice][htxn] = t;
+    endfunction
+
+    // expectation from the transaction table, final state written at once
+    function automatic void start(tb_txn t);
+      tb_dir d;
+      bit [NumCaching-1:0] hold;
+      bit [NumCaching-1:0] inv;
+      int r;
+      sf_state_e st;
+      int owner;
+      t.started = 1'b1;
+      d = get_dir(t.line);
+      r = t.src;
+      st = d.st;
+      owner = d.owner;
+      if (st == SfO && d.no_sharers()) st = SfE;
+      hold = d.holders(env.active);
+      t.found = st;
+      cov_rows[int'(t.req.op)][int'(st)]++;
+      if (d.coarse) cov_coarse++;
+
+      // as if the recorded owner were absent
+      if (t.req.op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique} && owner == r &&
+          st inside {SfE, SfO}) begin
+        cov_owner_req[int'(t.req.op)]++;
+        st = d.no_sharers() ? SfI : SfS;
+        owner = -1;
+        d.owner = -1;
+        d.st = st;
+      end
+      t.owner = owner;
+      inv = hold;
+      if (r < NumCaching) inv[r] = 1'b0;
+      if (owner >= 0) inv[owner] = 1'b0;
+      for (int a = 0; a < NumCaching; a++) if (!env.active[a]) inv[a] = 1'b0;
+
+      case (t.req.op)
+        ReqReadShared: begin
+          t.expect_data = 1'b1;
+          t.ack_due = 1'b1;
+          if (st == SfI) begin
+            t.from_mem = 1'b1;
+            t.grant = CsE;
+            d.set_unique(r);
+          end else if (st == SfS) begin
+            t.from_mem = 1'b1;
+            t.grant = CsS;
+            d.add(r);
+          end else begin
+            t.exp_snp[owner] = SnpSharedFwd;
+            t.from_owner = 1'b1;
+            t.grant = CsS;
+            d.st = SfO;
+            d.add(r);
+          end
+        end
+        ReqReadUnique, ReqCleanUnique: begin
+          t.ack_due = 1'b1;
+          if (t.req.op == ReqCleanUnique && r < NumCaching && d.precise(r) && st != SfI) begin
+            for (int a = 0; a < NumCaching; a++) if (inv[a]) t.exp_snp[a] = SnpInv;
+            if (owner >= 0) t.exp_snp[owner] = SnpInv;
+            t.grant = CsM;
+          end else begin
+            if (t.req.op == ReqCleanUnique) cov_cu_converted++;
+            t.expect_data = 1'b1;
+            t.grant = CsE;
+            if (st == SfI) begin
+              t.from_mem = 1'b1;
+            end else if (st == SfS) begin
+              for (int a = 0; a < NumCaching; a++) if (inv[a]) t.exp_snp[a] = SnpInv;
+              t.from_mem = 1'b1;
+            end else if (st == SfE) begin
+              t.exp_snp[owner] = SnpUniqueFwd;
+              t.from_owner = 1'b1;
+            end else begin
+              for (int a = 0; a < NumCaching; a++) if (inv[a]) t.exp_snp[a] = SnpInv;
+              if (t.exp_snp.size() > 0) begin
+                t.phase2 = owner;
+                t.phase2_op = SnpUniqueFwd;
+                cov_two_phase++;
+              end else begin
+                t.exp_snp[owner] = SnpUniqueFwd;
+              end
+              t.from_owner = 1'b1;
+            end
+          end
+          d.set_unique(r);
+        end
+        ReqReadOnce: begin
+          t.expect_data = 1'b1;
+          t.grant = CsI;
+          if (st inside {SfE, SfO}) begin
+            t.exp_snp[owner] = SnpOnceFwd;
+            t.from_owner = 1'b1;
+          end else begin
+            t.from_mem = 1'b1;
+          end
+        end
+        ReqWriteBack: begin
+          if (owner == r && st inside {SfE, SfO}) begin
+            t.owner_wb = 1'b1;
+            wr_exp[t.line].push_back('{t.line, t});
+            if (st == SfE) d.clear();
+            else begin
+              d.owner = -1;
+              d.st = SfS;
+            end
+          end else begin
+            cov_wb_stale++;
+          end
+        end
+        ReqEvict: begin
+          if (owner == r && st inside {SfE, SfO}) begin
+            if (st == SfE) d.clear();
+            else begin
+              d.owner = -1;
+              d.st = SfS;
+            end
+          end else if (r < NumCaching && d.precise(r) && st inside {SfS, SfO}) begin
+            d.remove(r);
+            if (st == SfS && d.no_sharers()) d.clear();
+          end
+        end
+        default: ;
+      endcase
+      if (d.st == SfS && d.no_sharers()) d.clear();
+      if (d.st == SfO && d.no_sharers()) d.st = SfE;
+      if (env.verbose)
+        note($sformatf("ref: start %s found %s -> %s", t.name(), t.found.name(), d.show()));
+    endfunction
+
+    // ---------------- observed events ----------------
+
+    function automatic void on_rsp_out(int slice, rsp_flit_t f);
+      tb_txn t;
+      tb_event_t ev;
+      int k;
+      if (f.op == RspCreditGrant) begin
+        on_grant(slice, f);
+        return;
+      end
+      k = key(int'(f.tgt), int'(f.txn));
+      if (!by_key.exists(k)) begin
+        fail($sformatf(
+             "slice %0d sent %s to %0d txn %0d with no request", slice, f.op.name(), f.tgt, f.txn));
+        return;
+      end
+      t = by_key[k];
+      if (t.slice != slice) fail($sformatf("%s answered by slice %0d", t.name(), slice));
+      if (f.op == RspRetryAck) begin
+        if (t.status != StPending)
+          fail($sformatf("RetryAck to %s after it was accepted", t.name()));
+        if (!t.req.allow_retry) fail($sformatf("resent %s retried again", t.name()));
+        if (f.qos != t.req.qos)
+          fail($sformatf("RetryAck to %s carries class %0d", t.name(), f.qos));
+        t.status = StRetried;
+        retries++;
+        if (retry_pending[t.src][t.req.qos] == 0) retry_fifo[t.req.qos].push_back(t.src);
+        retry_pending[t.src][t.req.qos]++;
+        if (!t.is_err) advance(t.line);
+        return;
+      end
+      if (f.op == RspDataReq) begin
+        if (t.is_err) fail($sformatf("DataReq to erroneous %s", t.name()));
+        accept(t);
+        bind_htxn(t, int'(f.dbid));
+        if (t.req.op != ReqWriteBack) fail($sformatf("DataReq for %s", t.name()));
+        return;
+      end
+      if (f.op != RspComp) begin
+        fail($sformatf("home sent %s to an agent", f.op.name()));
+        return;
+      end
+      if (t.is_err) begin
+        if (t.req.op inside {ReqReadShared, ReqReadUnique, ReqReadOnce, ReqAtomic})
+          fail($sformatf("erroneous %s answered by Comp, expected CompData", t.name()));
+        if (f.state != CsI)
+          fail($sformatf("erroneous %s answered with state %s", t.name(), f.state.name()));
+        check_err_resp(t, f.err, int'(f.dbid), slice);
+        return;
+      end
+      accept(t);
+      ev.kind  = EvRsp;
+      ev.slice = slice;
+      ev.rsp   = f;
+      ev.line  = t.line;
+      route(ev);
+    endfunction
+
+    function automatic void check_err_resp(tb_txn t, logic err, int htxn, int slice);
+      if (t.got_resp) fail($sformatf("second response to erroneous %s", t.name()));
+      if (!err) fail($sformatf("erroneous %s answered without the error flag", t.name()));
+      t.got_resp = 1'b1;
+      t.status   = StAccepted;
+      t.err_seen = 1'b1;
+      bind_htxn(t, htxn);
+      try_done(t);
+    endfunction
+
+    function automatic void on_grant(int slice, rsp_flit_t f);
+      int a;
+      int q;
+      a = int'(f.tgt);
+      q = int'(f.qos);
+      grants[q]++;
+      if (a > NumCaching || retry_pending[a][q] == 0) begin
+        fail($sformatf("CreditGrant class %0d to agent %0d without a retried request", q, a));
+        return;
+      end
+      if (retry_fifo[q][0] != a)
+        fail($sformatf(
+             "CreditGrant class %0d to agent %0d, head of the class FIFO is agent %0d",
+             q,
+             a,
+             retry_fifo[q][0]
+             ));
+      foreach (retry_fifo[q][i])
+      if (retry_fifo[q][i] == a) begin
+        retry_fifo[q].delete(i);
+        break;
+      end
+      retry_pending[a][q]--;
+      if (retry_pending[a][q] > 0) retry_fifo[q].push_back(a);
+      grant_out[a][q]++;
+    endfunction
+
+    function automatic void on_dat_out(int slice, dat_flit_t f);
+      tb_txn t;
+      tb_event_t ev;
+      int k;
+      k = key(int'(f.hdr.tgt), int'(f.hdr.txn));
+      if (f.hdr.op != DatCompData) begin
+        fail($sformatf("home sent %s on DAT", f.hdr.op.name()));
+        return;
+      end
+      if (!by_key.exists(k)) begin
+        fail($sformatf(
+             "slice %0d sent CompData to %0d txn %0d with no request", slice, f.hdr.tgt, f.hdr.txn
+             ));
+        return;
+      end
+      t = by_key[k];
+      if (t.is_err) begin
+        if (!(t.req.op inside {ReqReadShared, ReqReadUnique, ReqReadOnce, ReqAtomic}))
+          fail($sformatf("erroneous %s answered by CompData, expected Comp", t.name()));
+        if (f.hdr.state != CsI || f.data != '0)
+          fail($sformatf(
+               "erroneous %s answered with state %s and non-zero data", t.name(), f.hdr.state.name()
+               ));
+        check_err_resp(t, f.hdr.err, int'(f.hdr.dbid), slice);
+        return;
+      end
+      accept(t);
+      ev.kind  = EvDat;
+      ev.slice = slice;
+      ev.dat   = f;
+      ev.line  = t.line;
+      route(ev);
+    endfunction
+
+    // forwarded CompData, agent to agent
+    function automatic void on_fwd(dat_flit_t f);
+      tb_event_t ev;
+      int k;
+      k = key(int'(f.hdr.tgt), int'(f.hdr.txn));
+      if (!by_key.exists(k)) begin
+        fail($sformatf(
+             "agent %0d forwarded to %0d txn %0d with no request", f.hdr.src, f.hdr.tgt, f.hdr.txn
+             ));
+        return;
+      end
+      ev.kind = EvFwd;
+      ev.dat  = f;
+      ev.line = by_key[k].line;
+      accept(by_key[k]);
+      route(ev);
+    endfunction
+
+    function automatic void do_fwd(tb_txn t, tb_event_t ev);
+      dat_flit_t f;
+      f = ev.dat;
+      if (!is_head(t, ev, int'(f.hdr.tgt), int'(f.hdr.txn))) return;
+      if (!t.from_owner) fail($sformatf("%s served by a forward, expected from memory", t.name()));
+      if (int'(f.hdr.src) != t.owner)
+        fail($sformatf("%s forwarded by %0d, owner is %0d", t.name(), f.hdr.src, t.owner));
+      if (t.got_resp) fail($sformatf("%s got a second response", t.name()));
+      if (t.phase2 >= 0 || t.inv_acked < t.inv_sent)
+        fail($sformatf("%s forwarded before its invalidations were acknowledged", t.name()));
+      t.got_resp = 1'b1;
+      try_done(t);
+    endfunction
+
+    function automatic void on_snp(int slice, snp_flit_t f);
+      tb_event_t ev;
+      ev.kind  = EvSnp;
+      ev.slice = slice;
+      ev.snp   = f;
+      ev.line  = f.addr;
+      if (int'(f.tgt) >= NumCaching) fail($sformatf("snoop %s to node %0d", f.op.name(), f.tgt));
+      else if (!env.active[int'(f.tgt)]) fail($sformatf("snoop to inactive agent %0d", f.tgt));
+
+      // a forwarding snoop names its requester, which was therefore accepted
+      if (is_fwd_snoop(f.op) && by_key.exists(key(int'(f.fwd_node), int'(f.fwd_txn))))
+        accept(by_key[key(int'(f.fwd_node), int'(f.fwd_txn))]);
+      route(ev);
+    endfunction
+
+    function automatic void on_ar(int slice, line_t line);
+      tb_event_t ev;
+      ev.kind  = EvAr;
+      ev.slice = slice;
+      ev.line  = line;
+      route(ev);
+    endfunction
+
+    function automatic void route(tb_event_t ev);
+      if (blocked(ev.line)) held[ev.line].push_back(ev);
+      else dispatch(ev);
+    endfunction
+
+    function automatic void dispatch(tb_event_t ev);
+      tb_txn h;
+      h = head(ev.line);
+      if (h == null || !h.started) begin
+        fail($sformatf(
+             "%s on line %s with no transaction in progress", ev_name(ev), hex_line(ev.line)));
+        return;
+      end
+      case (ev.kind)
+        EvSnp: do_snp(h, ev);
+        EvAr: do_ar(h, ev);
+        EvRsp: do_comp(h, ev);
+        EvDat: do_compdata(h, ev);
+        EvFwd: do_fwd(h, ev);
+        EvRspIn: do_rsp_in(h, ev);
+        default: ;
+      endcase
+    endfunction
+
+    function automatic string ev_name(tb_event_t ev);
+      case (ev.kind)
+        EvSnp: return $sformatf("%s to %0d", ev.snp.op.name(), ev.snp.tgt);
+        EvAr: return "memory read";
+        EvRsp: return $sformatf("%s to %0d txn %0d", ev.rsp.op.name(), ev.rsp.tgt, ev.rsp.txn);
+        EvDat: return $sformatf("CompData to %0d txn %0d", ev.dat.hdr.tgt, ev.dat.hdr.txn);
+        EvFwd:
+        return $sformatf("forwarded CompData from %0d to %0d", ev.dat.hdr.src, ev.dat.hdr.tgt);
+        EvRspIn: return $sformatf("%s from %0d", ev.rsp.op.name(), ev.rsp.src);
+        default: return "event";
+      endcase
+    endfunction
+
+    function automatic bit is_head(tb_txn h, tb_event_t ev, int node, int txn);
+      if (h.src == node && int'(h.req.txn) == txn) return 1'b1;
+      fail($sformatf("%s while %s is in progress on the line", ev_name(ev), h.name()));
+      return 1'b0;
+    endfunction
+
+    function automatic void do_snp(tb_txn h, tb_event_t ev);
+      snp_flit_t f;
+      int a;
+      f = ev.snp;
+      a = int'(f.tgt);
+      bind_htxn(h, int'(f.txn));
+      if (h.sent_op.exists(a)) begin
+        fail($sformatf("%s: second snoop %s to agent %0d", h.name(), f.op.name(), a));
+        return;
+      end
+      if (h.exp_snp.exists(a) && h.exp_snp[a] == f.op) begin
+        h.exp_snp.delete(a);
+      end else if (h.phase2 == a && f.op == h.phase2_op && h.exp_snp.size() == 0) begin
+        if (h.inv_acked < h.inv_sent)
+          fail($sformatf(
+               "%s: %s sent before every invalidation was acknowledged", h.name(), f.op.name()));
+        h.phase2 = -1;
+      end else begin
+        fail($sformatf(
+             "%s (found %s): unexpected %s to agent %0d", h.name(), h.found.name(), f.op.name(), a
+             ));
+        return;
+      end
+      h.sent_op[a] = f.op;
+      h.snp_sent++;
+      if (f.op == SnpInv) h.inv_sent++;
+      if (is_fwd_snoop(f.op) && (int'(f.fwd_node) != h.src || f.fwd_txn != h.req.txn))
+        fail($sformatf(
+             "%s: %s forwards to %0d txn %0d", h.name(), f.op.name(), f.fwd_node, f.fwd_txn));
+    endfunction
+
+    function automatic void do_ar(tb_txn h, tb_event_t ev);
+      if (!(h.from_mem || h.fwd_missing))
+        fail($sformatf("%s (found %s): memory read not expected", h.name(), h.found.name()));
+    endfunction
+
+    function automatic void do_comp(tb_txn h, tb_event_t ev);
+      rsp_flit_t f;
+      f = ev.rsp;
+      if (!is_head(h, ev, int'(f.tgt), int'(f.txn))) return;
+      bind_htxn(h, int'(f.dbid));
+      if (h.got_resp) fail($sformatf("%s got a second response", h.name()));
+      h.got_resp = 1'b1;
+      if (h.expect_data)
+        fail($sformatf("%s (found %s) got Comp, expected CompData", h.name(), h.found.name()));
+      if (f.err) fail($sformatf("%s: Comp with the error flag", h.name()));
+      if (h.req.op == ReqCleanUnique) begin
+        if (f.state != h.grant)
+          fail($sformatf("%s: Comp grants %s, expected %s", h.name(), f.state.name(), h.grant.name()
+               ));
+        if (h.exp_snp.size() > 0 || h.inv_acked < h.inv_sent)
+          fail($sformatf(
+               "%s: unique Comp before every invalidation was acknowledged%s", h.name(), h.missing()
+               ));
+      end
+      if (h.req.op == ReqWriteBack && !h.wdata_seen)
+        fail($sformatf("%s: Comp before its WriteData arrived", h.name()));
+      try_done(h);
+    endfunction
+
+    function automatic void do_compdata(tb_txn h, tb_event_t ev);
+      dat_flit_t f;
+      f = ev.dat;
+      if (!is_head(h, ev, int'(f.hdr.tgt), int'(f.hdr.txn))) return;
+      bind_htxn(h, int'(f.hdr.dbid));
+      if (h.got_resp) fail($sformatf("%s got a second response", h.name()));
+      h.got_resp = 1'b1;
+      if (!h.expect_data) begin
+        fail($sformatf("%s (found %s) got CompData, expected Comp", h.name(), h.found.name()));
+        return;
+      end
+      if (!(h.from_mem || h.fwd_missing))
+        fail($sformatf(
+             "%s (found %s): CompData from home, expected a forward from %0d",
+             h.name(),
+             h.found.name(),
+             h.owner
+             ));
+      if (h.exp_snp.size() > 0 || h.phase2 >= 0 || h.inv_acked < h.inv_sent)
+        fail($sformatf(
+             "%s (found %s): CompData before every invalidation was acknowledged%s",
+             h.name(),
+             h.found.name(),
+             h.missing()
+             ));
+      if (!h.grant_any && f.hdr.state != h.grant)
+        fail($sformatf(
+             "%s (found %s): CompData grants %s, expected %s",
+             h.name(),
+             h.found.name(),
+             f.hdr.state.name(),
+             h.grant.name()
+             ));
+      if (f.hdr.dirty) fail($sformatf("%s: CompData from home marked dirty", h.name()));
+      if (f.hdr.err && !rresp_err_lines.exists(h.line))
+        fail($sformatf("%s: CompData with the error flag", h.name()));
+      if (!f.hdr.err && f.be != '1) fail($sformatf("%s: CompData with partial bytes", h.name()));
+      if (!f.hdr.err && f.data != env.shadow_of(h.line))
+        fail($sformatf("%s: CompData from home is stale", h.name()));
+      try_done(h);
+    endfunction
+
+    // responses from agents, presented at the home; req_key names the request of a CompAck
+    function automatic void on_rsp_in(int slice, rsp_flit_t f, line_t line, int req_key);
+      tb_event_t ev;
+      tb_txn t;
+      if (req_key == -2) return;
+      if (req_key >= 0 && by_key.exists(req_key) && by_key[req_key].is_err) begin
+        t = by_key[req_key];
+        if (f.op == RspCompAck && t.ack_due && !t.got_ack) begin
+          t.got_ack = 1'b1;
+          try_done(t);
+        end
+        return;
+      end
+      if (req_key < 0 && f.op == RspCompAck) return;
+      if (req_key >= 0 && by_key.exists(req_key)) accept(by_key[req_key]);
+      ev.kind  = EvRspIn;
+      ev.slice = slice;
+      ev.rsp   = f;
+      ev.line  = line;
+      route(ev);
+    endfunction
+
+    function automatic void do_rsp_in(tb_txn t, tb_event_t ev);
+      rsp_flit_t f;
+      f = ev.rsp;
+      if (int'(f.txn) != t.htxn) begin
+        fail($sformatf(
+             "%s from %0d names home txn %0d, %s holds %0d",
+             f.op.name(),
+             f.src,
+             f.txn,
+             t.name(),
+             t.htxn
+             ));
+        return;
+      end
+      if (f.op == RspCompAck) begin
+        if (int'(f.src) != t.src) return;
+        t.got_ack = 1'b1;
+        try_done(t);
+      end else if (f.op == RspSnpResp) begin
+        if (!t.sent_op.exists(int'(f.src)) || t.acked.exists(int'(f.src))) return;
+        t.acked[int'(f.src)] = 1'b1;
+        t.snp_acked++;
+        if (t.sent_op[int'(f.src)] == SnpInv) t.inv_acked++;
+        if (is_fwd_snoop(t.sent_op[int'(f.src)])) cov_fwd[int'(t.sent_op[int'(f.src)])][f.fwd]++;
+        if (is_fwd_snoop(t.sent_op[int'(f.src)]) && !f.fwd) begin
+          t.fwd_missing = 1'b1;
+          cov_fwd_missing++;
+        end
+        try_done(t);
+      end
+    endfunction
+
+    function automatic void on_dat_in(int slice, dat_flit_t f);
+      tb_txn t;
+      int h;
+      h = int'(f.hdr.txn);
+      if (f.hdr.op != DatWriteData || !by_htxn[slice].exists(h)) return;
+      t = by_htxn[slice][h];
+      if (t.req.op != ReqWriteBack) return;
+      t.wdata_seen = 1'b1;
+      t.wdata = f.data;
+      try_done(t);
+    endfunction
+
+    // memory write, in line order
+    function automatic void on_mem_write(int slice, line_t line, data_t data, be_t strb);
+      tb_wr_exp_t w;
+      if (!wr_exp.exists(line) || wr_exp[line].size() == 0) begin
+        fail($sformatf(
+             "slice %0d wrote memory line %s with no writeback owed", slice, hex_line(line)));
+        return;
+      end
+      w = wr_exp[line].pop_front();
+      if (!w.t.wdata_seen) fail($sformatf("%s: memory written before its WriteData", w.t.name()));
+      else if (data != w.t.wdata || strb != '1)
+        fail($sformatf("%s: memory write differs from its WriteData", w.t.name()));
+    endfunction
+
+    function automatic void try_done(tb_txn t);
+      bit ok;
+      if (t.done) return;
+      if (t.is_err) ok = t.got_resp && (!t.ack_due || t.got_ack);
+      else begin
+        ok = t.got_resp && (!t.ack_due || t.got_ack) && t.exp_snp.size() == 0 &&
+             t.phase2 < 0 && t.snp_acked == t.snp_sent;
+        if (t.req.op == ReqWriteBack) ok = ok && t.wdata_seen;
+      end
+      if (!ok) return;
+      t.done = 1'b1;
+      completed++;
+      if (env.verbose) note($sformatf("ref: done %s", t.name()));
+      if (!t.is_err) advance(t.line);
+    endfunction
+
+    // everything drained: nothing may be owed
+    function automatic void check_drained();
+      foreach (lineq[l]) begin
+        foreach (lineq[l][i]) begin
+          if (!lineq[l][i].done && lineq[l][i].status != StRetried)
+            fail($sformatf("%s never completed", lineq[l][i].name()));
+        end
+      end
+      foreach (held[l])
+      if (held[l].size() > 0) fail($sformatf("events on line %s unmatched", hex_line(l)));
+      foreach (wr_exp[l])
+      if (wr_exp[l].size() > 0)
+        fail($sformatf("writeback of %s never reached memory", hex_line(l)));
+      foreach (by_key[k])
+      if (by_key[k].is_err && !by_key[k].done)
+        fail($sformatf("%s never answered", by_key[k].name()));
+    endfunction
+
+    function automatic void report_coverage();
+      string s;
+      s = "cover: rows";
+      for (int o = 0; o < 6; o++)
+      for (int st = 0; st < 4; st++)
+      if (cov_rows[o][st] > 0)
+        s = {s, $sformatf(" %s/%s=%0d", req_op_e'(o), sf_state_e'(st), cov_rows[o][st])};
+      note(s);
+      note($sformatf(
+           "cover: retries=%0d resends=%0d grants=%0d/%0d/%0d/%0d two_phase=%0d fwd_missing=%0d stale_wb=%0d cu_converted=%0d coarse=%0d",
+           retries,
+           resends,
+           grants[0],
+           grants[1],
+           grants[2],
+           grants[3],
+           cov_two_phase,
+           cov_fwd_missing,
+           cov_wb_stale,
+           cov_cu_converted,
+           cov_coarse
+           ));
+      note($sformatf(
+           "cover: owner requesting RS/RU/CU=%0d/%0d/%0d, forwarded with/without SharedFwd=%0d/%0d UniqueFwd=%0d/%0d OnceFwd=%0d/%0d",
+           cov_owner_req[0],
+           cov_owner_req[1],
+           cov_owner_req[2],
+           cov_fwd[0][1],
+           cov_fwd[0][0],
+           cov_fwd[1][1],
+           cov_fwd[1][0],
+           cov_fwd[2][1],
+           cov_fwd[2][0]
+           ));
+    endfunction
+  endclass
+
+  // ------------------------------------------------------------------
+  // Behavioral MOESI caching agent
+  // ------------------------------------------------------------------
+
+  typedef struct {
+    cstate_e st;
+    bit dirty;
+    bit poison;
+    data_t data;
+  } tb_cline_t;
+
+  typedef struct {
+    req_op_e op;
+    line_t line;
+    int slice;
+    qos_t qos;
+    bit retried;
+    bit resent;
+    bit expect_err;
+    longint issued;
+  } tb_oreq_t;
+
+  class tb_agent;
+    tb_env env;
+    int id;
+    tb_cline_t cache[line_t];
+    tb_cline_t wbuf[line_t];
+    tb_oreq_t reqs[int];
+    int line_txn[line_t];
+    int retry_q[NumQos][$];
+    int next_txn = 0;
+    bit enabled = 1'b0;
+    int done_count = 0;
+    int sticky_line_pct = 0;
+    bit hammer = 1'b0;
+    line_t hammer_line;
+    bit stream = 1'b0;
+    int stream_slice = 0;
+    int stream_max = 4;
+    qos_t stream_qos = 0;
+    line_t stream_next;
+    bit drop_fills = 1'b0;
+    longint last_done = 0;
+
+    function new(tb_env e, int i);
+      env = e;
+      id = i;
+      // Give each agent its own 64K-line block, which holds 32K consecutive lines of each of two
+      // slices, and stagger the starting sets so that no set collects more than 16 lines.
+      stream_next = line_t'(42'h100000 + i * 42'h10000 + i * 42'h80);
+    endfunction
+
+    function automatic node_t node();
+      return node_t'(id);
+    endfunction
+
+    function automatic bit busy(line_t line);
+      return line_txn.exists(line) || wbuf.exists(line);
+    endfunction
+
+    function automatic int alloc_txn();
+      for (int i = 0; i < 256; i++) begin
+        next_txn = (next_txn + 1) % 256;
+        if (!reqs.exists(next_txn)) return next_txn;
+      end
+      return -1;
+    endfunction
+
+    function automatic int outstanding();
+      return reqs.size();
+    endfunction
+
+    // send a request; WriteBack and Evict move the line to the writeback buffer
+    function automatic int issue(req_op_e op, line_t line, qos_t qos = 0, int slice = -1,
+                                 bit expect_err = 0);
+      tb_oreq_t o;
+      req_flit_t f;
+      int txn;
+      txn = alloc_txn();
+      if (txn < 0) return -1;
+      o.op = op;
+      o.line = line;
+      o.slice = slice < 0 ? home_slice(line) : slice;
+      o.qos = qos;
+      o.retried = 0;
+      o.resent = 0;
+      o.expect_err = expect_err;
+      o.issued = cycle;
+      reqs[txn] = o;
+      line_txn[line] = txn;
+      if (op == ReqWriteBack || op == ReqEvict) begin
+        if (!cache.exists(line)) fail($sformatf("agent %0d evicts a line it does not hold", id));
+        else begin
+          wbuf[line] = cache[line];
+          cache.delete(line);
+        end
+      end
+      send_req(txn, 1'b1);
+      return txn;
+    endfunction
+
+    function automatic void send_req(int txn, bit allow_retry);
+      req_flit_t f;
+      f = '0;
+      f.op = reqs[txn].op;
+      f.src = node();
+      f.tgt = home_node(reqs[txn].slice);
+      f.txn = txn_t'(txn);
+      f.addr = reqs[txn].line;
+      f.qos = reqs[txn].qos;
+      f.allow_retry = allow_retry;
+      env.send_req(reqs[txn].slice, f);
+    endfunction
+
+    function automatic void finish(int txn);
+      line_t line;
+      line = reqs[txn].line;
+      reqs.delete(txn);
+      if (line_txn.exists(line) && line_txn[line] == txn) line_txn.delete(line);
+      done_count++;
+      last_done = cycle;
+    endfunction
+
+    function automatic void send_ack(int txn, int htxn);
+      rsp_flit_t r;
+      r = '0;
+      r.op = RspCompAck;
+      r.src = node();
+      r.tgt = home_node(reqs[txn].slice);
+      r.txn = txn_t'(htxn);
+      env.send_rsp(reqs[txn].slice, r, reqs[txn].line, env.ref_model.key(id, txn));
+    endfunction
+
+    // home responses
+    function automatic void on_rsp(rsp_flit_t f);
+      int txn;
+      int q;
+      dat_flit_t d;
+      txn = int'(f.txn);
+      if (f.op == RspCreditGrant) begin
+        q = int'(f.qos);
+        if (retry_q[q].size() == 0) begin
+          fail($sformatf("agent %0d got CreditGrant class %0d with nothing to resend", id, q));
+          return;
+        end
+        txn = retry_q[q].pop_front();
+        reqs[txn].resent = 1'b1;
+        send_req(txn, 1'b0);
+        return;
+      end
+      if (!reqs.exists(txn)) begin
+        fail($sformatf("agent %0d got %s for idle txn %0d", id, f.op.name(), txn));
+        return;
+      end
+      case (f.op)
+        RspRetryAck: begin
+          reqs[txn].retried = 1'b1;
+          retry_q[reqs[txn].qos].push_back(txn);
+        end
+        RspDataReq: begin
+          if (reqs[txn].op != ReqWriteBack || !wbuf.exists(reqs[txn].line)) begin
+            fail($sformatf("agent %0d got DataReq for %s", id, reqs[txn].op.name()));
+            return;
+          end
+          d = '0;
+          d.hdr.op = DatWriteData;
+          d.hdr.src = node();
+          d.hdr.tgt = home_node(reqs[txn].slice);
+          d.hdr.txn = f.dbid;
+          d.hdr.dirty = 1'b1;
+          d.be = '1;
+          d.data = wbuf[reqs[txn].line].data;
+          env.send_dat(reqs[txn].slice, d, env.cfg.wdata_extra);
+        end
+        RspComp: on_comp(txn, f);
+        default: fail($sformatf("agent %0d got %s", id, f.op.name()));
+      endcase
+    endfunction
+
+    function automatic void on_comp(int txn, rsp_flit_t f);
+      tb_oreq_t o;
+      o = reqs[txn];
+      case (o.op)
+        ReqWriteBack, ReqEvict: begin
+          wbuf.delete(o.line);
+          finish(txn);
+        end
+        ReqCleanUnique: begin
+          if (!f.err) begin
+            if (!cache.exists(o.line)) begin
+              fail($sformatf(
+                   "agent %0d: Comp for CleanUnique of %s after its copy was invalidated",
+                   id,
+                   hex_line(
+                       o.line
+                   )
+                   ));
+            end else begin
+              cache[o.line].st = CsM;
+              cache[o.line].dirty = 1'b1;
+            end
+          end else if (cache.exists(o.line) && !o.expect_err) begin
+            fail($sformatf("agent %0d: CleanUnique answered with the error flag", id));
+          end
+          send_ack(txn, int'(f.dbid));
+          finish(txn);
+        end
+        default: begin
+          if (!f.err) fail($sformatf("agent %0d: %s answered by Comp", id, o.op.name()));
+          if (o.op inside {ReqReadShared, ReqReadUnique}) send_ack(txn, int'(f.dbid));
+          finish(txn);
+        end
+      endcase
+    endfunction
+
+    function automatic void on_dat(dat_flit_t f);
+      int txn;
+      tb_oreq_t o;
+      tb_cline_t c;
+      txn = int'(f.hdr.txn);
+      if (f.hdr.op != DatCompData || !reqs.exists(txn)) begin
+        fail($sformatf("agent %0d got %s for idle txn %0d", id, f.hdr.op.name(), txn));
+        return;
+      end
+      o = reqs[txn];
+      if (!(o.op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique})) begin
+        fail($sformatf("agent %0d got CompData for %s", id, o.op.name()));
+        return;
+      end
+      if (!(f.hdr.err && o.expect_err)) begin
+        c.st = f.hdr.state;
+        c.dirty = f.hdr.dirty || f.hdr.state == CsM;
+        c.poison = f.hdr.err;
+        c.data = f.data;
+        if (f.hdr.state == CsI || f.hdr.state == CsO)
+          fail($sformatf("agent %0d granted %s", id, f.hdr.state.name()));
+        if (!c.poison && c.data != env.shadow_of(o.line))
+          fail($sformatf(
+               "agent %0d: CompData for %s of %s is stale", id, o.op.name(), hex_line(o.line)));
+        if (!stream && !drop_fills) cache[o.line] = c;
+      end
+      send_ack(txn, int'(f.hdr.dbid));
+      finish(txn);
+    endfunction
+
+    // snoops, answered at once from the cache or the writeback buffer
+    function automatic void on_snp(snp_flit_t f);
+      tb_cline_t c;
+      bit in_wbuf;
+      bit held;
+      bit owned;
+      rsp_flit_t r;
+      dat_flit_t d;
+      int slice;
+      slice = int'(f.src) - HomeBase;
+      in_wbuf = wbuf.exists(f.addr);
+      held = in_wbuf || cache.exists(f.addr);
+      if (in_wbuf) c = wbuf[f.addr];
+      else if (held) c = cache[f.addr];
+      else begin
+        c.st = CsI;
+        c.dirty = 1'b0;
+        c.poison = 1'b0;
+        c.data = '0;
+      end
+      owned = c.st inside {CsE, CsM, CsO};
+      r = '0;
+      r.op = RspSnpResp;
+      r.src = node();
+      r.tgt = f.src;
+      r.txn = f.txn;
+      d = '0;
+      d.hdr.src = node();
+      d.hdr.tgt = f.fwd_node;
+      d.hdr.txn = f.fwd_txn;
+      d.hdr.dbid = f.txn;
+      d.hdr.err = c.poison;
+      d.be = '1;
+      d.data = c.data;
+      case (f.op)
+        SnpSharedFwd: begin
+          if (owned) begin
+            d.hdr.op = DatCompData;
+            d.hdr.state = CsS;
+            env.send_fwd(d);
+            c.dirty = c.dirty || c.st == CsM;
+            c.st = CsO;
+            r.fwd = 1'b1;
+          end
+          r.state = c.st;
+        end
+        SnpUniqueFwd: begin
+          if (owned) begin
+            d.hdr.op = DatCompData;
+            d.hdr.state = (c.dirty || c.st == CsM) ? CsM : CsE;
+            d.hdr.dirty = c.dirty || c.st == CsM;
+            env.send_fwd(d);
+            r.fwd = 1'b1;
+          end
+          c.st = CsI;
+          r.state = CsI;
+        end
+        SnpOnceFwd: begin
+          if (owned) begin
+            d.hdr.op = DatCompData;
+            d.hdr.state = CsI;
+            env.send_fwd(d);
+            r.fwd = 1'b1;
+          end
+          r.state = c.st;
+        end
+        SnpInv: begin
+          c.st = CsI;
+          r.state = CsI;
+        end
+        SnpCleanInv: begin
+          if (owned) begin
+            d.hdr.op = DatSnpRespData;
+            d.hdr.tgt = f.src;
+            d.hdr.txn = f.txn;
+            d.hdr.dirty = c.dirty || c.st == CsM;
+            env.send_dat(slice, d, env.cfg.snp_rsp_extra);
+          end
+          c.st = CsI;
+          r.state = CsI;
+        end
+        default: fail($sformatf("agent %0d got snoop opcode %0d", id, f.op));
+      endcase
+      if (!(f.op == SnpCleanInv && owned))
+        env.send_rsp(slice, r, f.addr, -1, env.cfg.snp_rsp_extra);
+      if (in_wbuf) wbuf[f.addr] = c;
+      else if (held && c.st == CsI) cache.delete(f.addr);
+      else if (held) cache[f.addr] = c;
+    endfunction
+
+    // store to a line held E or M
+    function automatic bit store(line_t line);
+      if (!cache.exists(line) || !(cache[line].st inside {CsE, CsM})) return 0;
+      cache[line].data = random_data();
+      cache[line].st = CsM;
+      cache[line].dirty = 1'b1;
+      cache[line].poison = 1'b0;
+      env.shadow[line] = cache[line].data;
+      return 1;
+    endfunction
+
+    function automatic void load(line_t line);
+      if (!cache.exists(line) || cache[line].poison) return;
+      if (cache[line].data != env.shadow_of(line))
+        fail($sformatf(
+             "agent %0d: load of %s (%s) returns a stale value",
+             id,
+             hex_line(
+                 line
+             ),
+             cache[line].st.name()
+             ));
+    endfunction
+
+    // give a line up: WriteBack when dirty, Evict or silent drop when clean
+    function automatic void evict(line_t line, int silent_pct);
+      tb_cline_t c;
+      c = cache[line];
+      if (c.st == CsM || (c.st == CsO && c.dirty)) void'(issue(ReqWriteBack, line));
+      else if (c.st == CsO) void'(issue(ReqEvict, line));
+      else if (percent(silent_pct)) cache.delete(line);
+      else void'(issue(ReqEvict, line));
+    endfunction
+
+    function automatic bit pick_cached(output line_t line, input bit idle_only);
+      line_t keys[$];
+      foreach (cache[l]) if (!idle_only || !busy(l)) keys.push_back(l);
+      if (keys.size() == 0) return 0;
+      line = keys[$urandom_range(keys.size()-1, 0)];
+      return 1;
+    endfunction
+
+    // random traffic, one action a cycle at most
+    function automatic void step();
+      tb_cfg cfg;
+      line_t line;
+      qos_t  qos;
+      cfg = env.cfg;
+      if (!enabled) return;
+      if (stream) begin
+        if (outstanding() < stream_max) begin
+          line = env.next_line(stream_slice, stream_next);
+          stream_next = line + 1;
+          void'(issue(ReqReadShared, line, stream_qos));
+        end
+        return;
+      end
+      if (hammer) begin
+        if (!busy(hammer_line) && !cache.exists(hammer_line) && outstanding() == 0)
+          void'(issue(ReqReadUnique, hammer_line));
+        else if (cache.exists(hammer_line)) void'(store(hammer_line));
+        return;
+      end
+      if (percent(cfg.load_pct) && pick_cached(line, 0)) load(line);
+      if (!cfg.traffic) return;
+      if (percent(cfg.store_pct) && pick_cached(line, 1)) void'(store(line));
+      if (!percent(cfg.req_pct) || outstanding() >= cfg.max_out) return;
+      qos = qos_t'($urandom_range(cfg.qos_mix - 1, 0));
+      if ((cache.size() >= cfg.capacity || percent(cfg.evict_pct)) && pick_cached(line, 1)) begin
+        evict(line, cfg.silent_pct);
+        return;
+      end
+      if (cfg.lines.size() == 0) return;
+      line = cfg.lines[$urandom_range(cfg.lines.size()-1, 0)];
+      if (busy(line)) return;
+      if (cache.exists(line)) begin
+        if (cache[line].st == CsS && percent(cfg.cu_pct)) void'(issue(ReqCleanUnique, line, qos));
+        else if (cache[line].st == CsS && percent(cfg.ru_pct))
+          void'(issue(ReqReadUnique, line, qos));
+        return;
+      end
+      if (cache.size() >= cfg.capacity) return;
+      if (percent(cfg.ru_pct)) void'(issue(ReqReadUnique, line, qos));
+      else void'(issue(ReqReadShared, line, qos));
+    endfunction
+  endclass
+
+  // ------------------------------------------------------------------
+  // Behavioral I/O agent
+  // ------------------------------------------------------------------
+
+  class tb_io_agent;
+    tb_env env;
+    tb_oreq_t reqs[int];
+    int line_txn[line_t];
+    int retry_q[NumQos][$];
+    int next_txn = 0;
+    bit enabled = 1'b0;
+    int done_count = 0;
+
+    function new(tb_env e);
+      env = e;
+    endfunction
+
+    function automatic int issue(req_op_e op, line_t line, qos_t qos = 0, int slice = -1,
+                                 bit expect_err = 0);
+      tb_oreq_t o;
+      int txn;
+      txn = -1;
+      for (int i = 0; i < 256; i++) begin
+        next_txn = (next_txn + 1) % 256;
+        if (!reqs.exists(next_txn)) begin
+          txn = next_txn;
+          break;
+        end
+      end
+      if (txn < 0) return -1;
+      o = '{op, line, slice < 0 ? home_slice(line) : slice, qos, 0, 0, expect_err, cycle};
+      reqs[txn] = o;
+      line_txn[line] = txn;
+      send_req(txn, 1'b1);
+      return txn;
+    endfunction
+
+    function automatic void send_req(int txn, bit allow_retry);
+      req_flit_t f;
+      f = '0;
+      f.op = reqs[txn].op;
+      f.src = node_t'(IoNode);
+      f.tgt = home_node(reqs[txn].slice);
+      f.txn = txn_t'(txn);
+      f.addr = reqs[txn].line;
+      f.qos = reqs[txn].qos;
+      f.allow_retry = allow_retry;
+      env.send_req(reqs[txn].slice, f);
+    endfunction
+
+    function automatic void on_rsp(rsp_flit_t f);
+      int txn;
+      txn = int'(f.txn);
+      if (f.op == RspCreditGrant) begin
+        if (retry_q[f.qos].size() == 0) begin
+          fail("I/O agent got CreditGrant with nothing to resend");
+          return;
+        end
+        txn = retry_q[f.qos].pop_front();
+        reqs[txn].resent = 1'b1;
+        send_req(txn, 1'b0);
+        return;
+      end
+      if (!reqs.exists(txn)) begin
+        fail($sformatf("I/O agent got %s for idle txn %0d", f.op.name(), txn));
+        return;
+      end
+      if (f.op == RspRetryAck) retry_q[reqs[txn].qos].push_back(txn);
+      else if (f.op == RspComp) begin
+        if (!f.err) fail("I/O agent: ReadOnce answered by Comp");
+        finish(txn);
+      end else fail($sformatf("I/O agent got %s", f.op.name()));
+    endfunction
+
+    function automatic void finish(int txn);
+      line_t line;
+      line = reqs[txn].line;
+      reqs.delete(txn);
+      if (line_txn.exists(line) && line_txn[line] == txn) line_txn.delete(line);
+      done_count++;
+    endfunction
+
+    function automatic void on_dat(dat_flit_t f);
+      int txn;
+      txn = int'(f.hdr.txn);
+      if (!reqs.exists(txn)) begin
+        fail($sformatf("I/O agent got CompData for idle txn %0d", txn));
+        return;
+      end
+      finish(txn);
+    endfunction
+
+    function automatic void step();
+      line_t line;
+      if (!enabled || !env.cfg.traffic || env.cfg.lines.size() == 0) return;
+      if (!percent(env.cfg.ro_pct) || reqs.size() >= env.cfg.max_out) return;
+      line = env.cfg.lines[$urandom_range(env.cfg.lines.size()-1, 0)];
+      if (line_txn.exists(line)) return;
+      void'(issue(ReqReadOnce, line));
+    endfunction
+  endclass
+
+  // ------------------------------------------------------------------
+  // AXI memory, one per slice
+  // ------------------------------------------------------------------
+
+  typedef struct {
+    axi_id_t id;
+    line_t   line;
+    longint  due;
+    data_t   data;
+  } tb_rd_t;
+
+  typedef struct {
+    line_t line;
+    longint due;
+    logic [1:0] resp;
+  } tb_wr_t;
+
+  class tb_mem;
+    tb_env env;
+    int slice;
+    tb_rd_t rds[$];
+    axi_ax_t aws[$];
+    axi_w_t ws[$];
+    tb_wr_t bq[$];
+    int pending_wr[line_t];
+    bit id_busy[int];
+    bit err_lines[line_t];
+    bit berr_lines[line_t];
+
+    // driven
+    logic ar_ready = 0;
+    logic aw_ready = 0;
+    logic w_ready = 0;
+    logic r_valid = 0;
+    axi_r_t r = '0;
+    logic b_valid = 0;
+    axi_b_t b = '0;
+
+    int r_beats = 0;
+    int reads = 0;
+    int writes = 0;
+    int rresp_errs = 0;
+    int bresp_errs = 0;
+
+    function new(tb_env e, int s);
+      env   = e;
+      slice = s;
+    endfunction
+
+    function automatic bit check_ax(axi_ax_t ax, string what);
+      line_t line;
+      line = ax.addr[PaW-1:OffsetW];
+      if (ax.addr[OffsetW-1:0] != 0 || ax.len != 0 || ax.size != 3'd6 || ax.burst != 2'b01 ||
+          ax.cache != 4'b0011 || ax.prot != 3'b000) begin
+        fail($sformatf(
+             "slice %0d %s malformed: addr 0x%0h len %0d size %0d burst %0d",
+             slice,
+             what,
+             ax.addr,
+             ax.len,
+             ax.size,
+             ax.burst
+             ));
+        return 0;
+      end
+      if (home_slice(line) != slice)
+        fail($sformatf("slice %0d %s to line %s of another slice", slice, what, hex_line(line)));
+      return 1;
+    endfunction
+
+    function automatic void step(logic ar_valid, axi_ax_t ar, logic aw_valid, axi_ax_t aw,
+                                 logic w_valid, axi_w_t w, logic r_ready, logic b_ready);
+      tb_cfg cfg;
+      tb_rd_t rd;
+      tb_wr_t wr;
+      axi_ax_t a;
+      axi_w_t wd;
+      int lat;
+      int pick;
+      line_t line;
+      cfg = env.cfg;
+
+      // read address
+      if (ar_valid && ar_ready) begin
+        line = ar.addr[PaW-1:OffsetW];
+        void'(check_ax(ar, "AR"));
+        if (id_busy.exists(int'(ar.id)))
+          fail($sformatf("slice %0d ARID %0d reused while outstanding", slice, ar.id));
+        if (pending_wr.exists(line) && pending_wr[line] > 0)
+          fail($sformatf("slice %0d read of %s passes an earlier write", slice, hex_line(line)));
+        id_busy[int'(ar.id)] = 1'b1;
+        lat = cfg.mem_fixed ? cfg.mem_lat : $urandom_range(cfg.mem_lat_max, cfg.mem_lat_min);
+        rd.id = ar.id;
+        rd.line = line;
+        rd.due = cycle + lat;
+        rd.data = env.mem_of(line);
+        rds.push_back(rd);
+        reads++;
+        if (env.verbose)
+          note($sformatf("slice %0d AR id %0d line %s", slice, ar.id, hex_line(line)));
+        env.ref_model.on_ar(slice, line);
+        env.on_ar_seen(slice, line);
+      end
+
+      // write address and data
+      if (aw_valid && aw_ready) begin
+        void'(check_ax(aw, "AW"));
+        if (aw.id != 0) fail($sformatf("slice %0d AWID %0d", slice, aw.id));
+        aws.push_back(aw);
+        line = aw.addr[PaW-1:OffsetW];
+        pending_wr[line] = pending_wr.exists(line) ? pending_wr[line] + 1 : 1;
+      end
+      if (w_valid && w_ready) begin
+        if (!w.last) fail($sformatf("slice %0d W without WLAST", slice));
+        ws.push_back(w);
+      end
+      while (aws.size() > 0 && ws.size() > 0) begin
+        a = aws.pop_front();
+        wd = ws.pop_front();
+        line = a.addr[PaW-1:OffsetW];
+        if (env.verbose) note($sformatf("slice %0d AW line %s", slice, hex_line(line)));
+        env.ref_model.on_mem_write(slice, line, wd.data, wd.strb);
+        env.write_mem(line, wd.data, wd.strb);
+        writes++;
+        wr.line = line;
+        wr.due  = cycle + cfg.b_lat;
+        wr.resp = (berr_lines.exists(line) || percent(cfg.bresp_err_pct)) ? 2'b10 : 2'b00;
+        bq.push_back(wr);
+      end
+
+      // read data, any due read in any order
+      if (r_valid && r_ready) begin
+        r_valid = 0;
+        r_beats++;
+        id_busy.delete(int'(r.id));
+      end
+      if (!r_valid && !percent(cfg.r_stall_pct)) begin
+        pick = -1;
+        foreach (rds[i]) if (rds[i].due <= cycle && (pick < 0 || percent(50))) pick = i;
+        if (pick >= 0) begin
+          rd = rds[pick];
+          rds.delete(pick);
+          r_valid = 1;
+          r.id = rd.id;
+          r.data = rd.data;
+          r.last = 1;
+          r.resp = 2'b00;
+          if (err_lines.exists(rd.line) || percent(cfg.rresp_err_pct)) begin
+            r.resp = 2'b10;
+            r.data = random_data();
+            rresp_errs++;
+            env.ref_model.rresp_err_lines[rd.line] = 1'b1;
+          end
+        end
+      end
+
+      // write responses in order
+      if (b_valid && b_ready) begin
+        b_valid = 0;
+        wr = bq.pop_front();
+        pending_wr[wr.line]--;
+        if (wr.resp != 0) bresp_errs++;
+      end
+      if (!b_valid && bq.size() > 0 && bq[0].due <= cycle) begin
+        b_valid = 1;
+        b.id = '0;
+        b.resp = bq[0].resp;
+      end
+
+      ar_ready = percent(cfg.ar_ready_pct);
+      aw_ready = percent(cfg.aw_ready_pct);
+      w_ready  = percent(cfg.w_ready_pct);
+    endfunction
+
+    function automatic bit idle();
+      return rds.size() == 0 && aws.size() == 0 && ws.size() == 0 && bq.size() == 0 && !r_valid &&
+             !b_valid;
+    endfunction
+  endclass
+
+  // ------------------------------------------------------------------
+  // Fabric and environment
+  // ------------------------------------------------------------------
+
+  typedef struct {
+    req_flit_t f;
+    longint due;
+  } tb_req_item_t;
+  typedef struct {
+    rsp_flit_t f;
+    longint due;
+    line_t line;
+    int req_key;
+  } tb_rsp_item_t;
+  typedef struct {
+    dat_flit_t f;
+    longint due;
+  } tb_dat_item_t;
+  typedef struct {
+    snp_flit_t f;
+    longint due;
+  } tb_snp_item_t;
+
+  class tb_env;
+    tb_cfg cfg;
+    tb_ref ref_model;
+    tb_agent ag[NumCaching];
+    tb_io_agent io;
+    tb_mem mem[TbSlices];
+    bit [NumCaching-1:0] active = '1;
+    bit verbose = 1'b0;
+
+    data_t shadow[line_t];
+    data_t store[line_t];
+    line_t stream_line = line_t'(42'h100000);
+
+    // inbound queues and the credits the fabric holds
+    tb_req_item_t req_q[TbSlices][$];
+    tb_rsp_item_t rspi_q[TbSlices][$];
+    tb_dat_item_t dati_q[TbSlices][$];
+    int credits[TbSlices][3];
+    longint last_due[TbSlices][3];
+
+    // outbound buffers, flits owed credits, and credits to return
+    tb_snp_item_t snp_buf[TbSlices][$];
+    tb_rsp_item_t rspo_buf[TbSlices][$];
+    tb_dat_item_t dato_buf[TbSlices][$];
+    tb_dat_item_t fwd_q[$];
+    int owed[TbSlices][3];
+    longint spent[TbSlices][3][$];
+    int init_credits[TbSlices][3];
+    int to_return[TbSlices][3];
+    int granted[TbSlices][3];
+    bit withhold[TbSlices][3];
+    longint bp_until[TbSlices][3];
+
+    // driven to the DUT
+    logic [TbSlices-1:0] req_valid;
+    req_flit_t req_flit[TbSlices];
+    logic [TbSlices-1:0] rsp_valid;
+    rsp_flit_t rsp_flit[TbSlices];
+    logic [TbSlices-1:0] dat_valid;
+    dat_flit_t dat_flit[TbSlices];
+    logic [TbSlices-1:0] snp_credit;
+    logic [TbSlices-1:0] rspo_credit;
+    logic [TbSlices-1:0] dato_credit;
+
+    // first-seen times for latency tests
+    longint last_req_cycle = -1;
+    longint first_ar_cycle = -1;
+    longint first_snp_cycle = -1;
+    int snp_count = 0;
+    int retry_seen = 0;
+    int link_errors = 0;
+
+    function new();
+      cfg = new();
+      ref_model = new(this);
+      for (int a = 0; a < NumCaching; a++) ag[a] = new(this, a);
+      io = new(this);
+      for (int s = 0; s < TbSlices; s++) mem[s] = new(this, s);
+      reset_links();
+    endfunction
+
+    function automatic void reset_links();
+      for (int s = 0; s < TbSlices; s++) begin
+        req_q[s].delete();
+        rspi_q[s].delete();
+        dati_q[s].delete();
+        snp_buf[s].delete();
+        rspo_buf[s].delete();
+        dato_buf[s].delete();
+        for (int c = 0; c < 3; c++) begin
+          credits[s][c]  = 0;
+          last_due[s][c] = 0;
+          spent[s][c].delete();
+          init_credits[s][c] = 0;
+          owed[s][c] = 0;
+          to_return[s][c] = OutDepth;
+          granted[s][c] = 0;
+          withhold[s][c] = 0;
+          bp_until[s][c] = 0;
+        end
+      end
+      fwd_q.delete();
+      req_valid   = '0;
+      rsp_valid   = '0;
+      dat_valid   = '0;
+      snp_credit  = '0;
+      rspo_credit = '0;
+      dato_credit = '0;
+    endfunction
+
+    function automatic data_t shadow_of(line_t line);
+      if (!shadow.exists(line)) return init_data(line);
+      return shadow[line];
+    endfunction
+
+    function automatic data_t mem_of(line_t line);
+      if (!store.exists(line)) return init_data(line);
+      return store[line];
+    endfunction
+
+    function automatic void write_mem(line_t line, data_t data, be_t strb);
+      data_t d;
+      d = mem_of(line);
+      for (int b = 0; b < LineBytes; b++) if (strb[b]) d[b*8+:8] = data[b*8+:8];
+      store[line] = d;
+    endfunction
+
+    function automatic longint due_of(int s, int c);
+      longint due;
+      due = cycle + cfg.hop + (cfg.jitter > 0 ? $urandom_range(cfg.jitter, 0) : 0);
+      if (due < last_due[s][c]) due = last_due[s][c];
+      last_due[s][c] = due;
+      return due;
+    endfunction
+
+    function automatic void send_req(int s, req_flit_t f);
+      req_q[s].push_back('{f, due_of(s, ChReq)});
+    endfunction
+
+    function automatic void send_rsp(int s, rsp_flit_t f, line_t line, int req_key, int extra = 0);
+      longint due;
+      due = due_of(s, ChRsp) + extra;
+      last_due[s][ChRsp] = due;
+      rspi_q[s].push_back('{f, due, line, req_key});
+    endfunction
+
+    function automatic void send_dat(int s, dat_flit_t f, int extra = 0);
+      longint due;
+      due = due_of(s, ChDat) + extra;
+      last_due[s][ChDat] = due;
+      dati_q[s].push_back('{f, due});
+    endfunction
+
+    // fresh lines for streaming, never reused in a run
+    function automatic line_t next_line(int slice, line_t from);
+      line_t l;
+      l = from;
+      while (home_slice(l) != slice) l++;
+      return l;
+    endfunction
+
+    function automatic void send_fwd(dat_flit_t f);
+      fwd_q.push_back('{f, cycle + cfg.fwd_hop});
+      ref_model.on_fwd(f);
+    endfunction
+
+    function automatic void on_ar_seen(int s, line_t line);
+      if (first_ar_cycle < 0) first_ar_cycle = cycle;
+    endfunction
+
+    function automatic void deliver_rsp(rsp_flit_t f);
+      int n;
+      n = int'(f.tgt);
+      if (n < NumCaching) ag[n].on_rsp(f);
+      else if (n == IoNode) io.on_rsp(f);
+      else fail($sformatf("RSP to node %0d", n));
+    endfunction
+
+    function automatic void deliver_dat(dat_flit_t f);
+      int n;
+      n = int'(f.hdr.tgt);
+      if (n < NumCaching) ag[n].on_dat(f);
+      else if (n == IoNode) io.on_dat(f);
+      else fail($sformatf("DAT to node %0d", n));
+    endfunction
+
+    // outbound flit from the home: it must hold a credit
+    function automatic void take_out(int s, int c, string what);
+      if (granted[s][c] - owed[s][c] <= 0) begin
+        fail($sformatf("slice %0d sent %s without a credit", s, what));
+        link_errors++;
+      end
+      owed[s][c]++;
+    endfunction
+
+    // one cycle, sampled at the falling edge
+    function automatic void step(logic [TbSlices-1:0] in_ready, logic [TbSlices-1:0] req_credit,
+                                 logic [TbSlices-1:0] rspi_credit, logic [TbSlices-1:0] dati_credit,
+                                 logic [TbSlices-1:0] snp_valid, snp_flit_t snp[TbSlices],
+                                 logic [TbSlices-1:0] rspo_valid, rsp_flit_t rspo[TbSlices],
+                                 logic [TbSlices-1:0] dato_valid, dat_flit_t dato[TbSlices]);
+      tb_dat_item_t fi;
+      tb_rsp_item_t ri;
+      for (int s = 0; s < TbSlices; s++) begin
+        // credits returned by the home
+        if (req_credit[s]) credit_back(s, ChReq);
+        if (rspi_credit[s]) credit_back(s, ChRsp);
+        if (dati_credit[s]) credit_back(s, ChDat);
+        for (int c = ChRsp; c <= ChDat; c++)
+        if (spent[s][c].size() > 0 && cycle - spent[s][c][0] == 10)
+          fail($sformatf(
+               "slice %0d held an inbound %s credit for more than 8 cycles",
+               s,
+               c == ChRsp ? "RSP" : "DAT"
+               ));
+        if (credits[s][ChReq] > ReqBufDepth)
+          fail($sformatf("slice %0d REQ credits exceed its buffer", s));
+        if (credits[s][ChRsp] > RspInDepth)
+          fail($sformatf("slice %0d RSP credits exceed its buffer", s));
+        if (credits[s][ChDat] > DatInDepth)
+          fail($sformatf("slice %0d DAT credits exceed its buffer", s));
+
+        // flits from the home
+        if (verbose) trace(s, snp_valid[s], snp[s], rspo_valid[s], rspo[s], dato_valid[s], dato[s]);
+        if (snp_valid[s]) begin
+          take_out(s, ChSnp, "SNP");
+          snp_buf[s].push_back('{snp[s], cycle + cfg.hop});
+          snp_count++;
+          if (first_snp_cycle < 0) first_snp_cycle = cycle;
+          ref_model.on_snp(s, snp[s]);
+        end
+        if (rspo_valid[s]) begin
+          take_out(s, ChRsp, "RSP");
+          rspo_buf[s].push_back('{rspo[s], cycle + cfg.hop, '0, -1});
+          if (rspo[s].op == RspRetryAck) retry_seen++;
+          ref_model.on_rsp_out(s, rspo[s]);
+        end
+        if (dato_valid[s]) begin
+          take_out(s, ChDat, "DAT");
+          dato_buf[s].push_back('{dato[s], cycle + cfg.hop});
+          ref_model.on_dat_out(s, dato[s]);
+        end
+      end
+
+      // deliver to agents, freeing buffer entries
+      for (int s = 0; s < TbSlices; s++) begin
+        while (snp_buf[s].size() > 0 && snp_buf[s][0].due <= cycle) begin
+          if (int'(snp_buf[s][0].f.tgt) < NumCaching)
+            ag[int'(snp_buf[s][0].f.tgt)].on_snp(snp_buf[s][0].f);
+          void'(snp_buf[s].pop_front());
+          to_return[s][ChSnp]++;
+        end
+        while (rspo_buf[s].size() > 0 && rspo_buf[s][0].due <= cycle) begin
+          deliver_rsp(rspo_buf[s][0].f);
+          void'(rspo_buf[s].pop_front());
+          to_return[s][ChRsp]++;
+        end
+        while (dato_buf[s].size() > 0 && dato_buf[s][0].due <= cycle) begin
+          deliver_dat(dato_buf[s][0].f);
+          void'(dato_buf[s].pop_front());
+          to_return[s][ChDat]++;
+        end
+      end
+      while (fwd_q.size() > 0 && fwd_q[0].due <= cycle) begin
+        fi = fwd_q.pop_front();
+        deliver_dat(fi.f);
+      end
+
+      // agents act
+      for (int a = 0; a < NumCaching; a++) ag[a].step();
+      io.step();
+
+      // drive inbound flits and outbound credits
+      for (int s = 0; s < TbSlices; s++) begin
+        req_valid[s] = 0;
+        rsp_valid[s] = 0;
+        dat_valid[s] = 0;
+        if (in_ready[s] && req_q[s].size() > 0 && req_q[s][0].due <= cycle && credits[s][ChReq] > 0) begin
+          req_valid[s] = 1;
+          req_flit[s]  = req_q[s].pop_front().f;
+          credits[s][ChReq]--;
+          spent[s][ChReq].push_back(cycle);
+          last_req_cycle = cycle;
+          if (verbose)
+            note($sformatf(
+                 "slice %0d REQ %s from %0d txn %0d line %s retry %0d",
+                 s,
+                 req_flit[s].op.name(),
+                 req_flit[s].src,
+                 req_flit[s].txn,
+                 hex_line(
+                     req_flit[s].addr
+                 ),
+                 req_flit[s].allow_retry
+                 ));
+          ref_model.on_req(s, req_flit[s]);
+        end
+        if (in_ready[s] && rspi_q[s].size() > 0 && rspi_q[s][0].due <= cycle && credits[s][ChRsp] > 0) begin
+          rsp_valid[s] = 1;
+          ri = rspi_q[s].pop_front();
+          rsp_flit[s] = ri.f;
+          credits[s][ChRsp]--;
+          spent[s][ChRsp].push_back(cycle);
+          if (verbose)
+            note($sformatf(
+                 "slice %0d RSP in %s from %0d txn %0d", s, ri.f.op.name(), ri.f.src, ri.f.txn));
+          ref_model.on_rsp_in(s, ri.f, ri.line, ri.req_key);
+        end
+        if (in_ready[s] && dati_q[s].size() > 0 && dati_q[s][0].due <= cycle && credits[s][ChDat] > 0) begin
+          dat_valid[s] = 1;
+          dat_flit[s]  = dati_q[s].pop_front().f;
+          credits[s][ChDat]--;
+          spent[s][ChDat].push_back(cycle);
+          ref_model.on_dat_in(s, dat_flit[s]);
+        end
+        for (int c = 0; c < 3; c++) begin
+          if (cfg.credit_bp && cycle >= bp_until[s][c]) begin
+            withhold[s][c] = !withhold[s][c];
+            bp_until[s][c] = cycle +
+                $urandom_range(withhold[s][c] ? cfg.credit_bp_on : cfg.credit_bp_off, 1);
+          end
+          if (!cfg.credit_bp) withhold[s][c] = 0;
+        end
+        snp_credit[s]  = return_credit(s, ChSnp, in_ready[s]);
+        rspo_credit[s] = return_credit(s, ChRsp, in_ready[s]);
+        dato_credit[s] = return_credit(s, ChDat, in_ready[s]);
+      end
+    endfunction
+
+    function automatic void trace(int s, logic sv, snp_flit_t sf, logic rv, rsp_flit_t rf, logic dv,
+                                  dat_flit_t df);
+      if (sv)
+        note($sformatf(
+             "slice %0d SNP %s to %0d txn %0d line %s fwd %0d/%0d",
+             s,
+             sf.op.name(),
+             sf.tgt,
+             sf.txn,
+             hex_line(
+                 sf.addr
+             ),
+             sf.fwd_node,
+             sf.fwd_txn
+             ));
+      if (rv)
+        note($sformatf(
+             "slice %0d RSP %s to %0d txn %0d dbid %0d state %s err %0d qos %0d",
+             s,
+             rf.op.name(),
+             rf.tgt,
+             rf.txn,
+             rf.dbid,
+             rf.state.name(),
+             rf.err,
+             rf.qos
+             ));
+      if (dv)
+        note($sformatf(
+             "slice %0d DAT %s to %0d txn %0d dbid %0d state %s err %0d",
+             s,
+             df.hdr.op.name(),
+             df.hdr.tgt,
+             df.hdr.txn,
+             df.hdr.dbid,
+             df.hdr.state.name(),
+             df.hdr.err
+             ));
+    endfunction
+
+    function automatic void credit_back(int s, int c);
+      credits[s][c]++;
+      if (verbose)
+        note($sformatf("slice %0d credit on channel %0d, %0d held", s, c, credits[s][c]));
+      if (init_credits[s][c] < (c == ChReq ? ReqBufDepth : c == ChRsp ? RspInDepth : DatInDepth))
+        init_credits[s][c]++;
+      else if (spent[s][c].size() > 0) void'(spent[s][c].pop_front());
+      else fail($sformatf("slice %0d returned a credit on channel %0d that was never spent", s, c));
+    endfunction
+
+    function automatic logic return_credit(int s, int c, logic up);
+      if (!up || withhold[s][c] || to_return[s][c] == 0) return 0;
+      to_return[s][c]--;
+      granted[s][c]++;
+      return 1;
+    endfunction
+
+    function automatic bit quiet();
+      for (int s = 0; s < TbSlices; s++) begin
+        if (req_q[s].size() > 0 || rspi_q[s].size() > 0 || dati_q[s].size() > 0) return 0;
+        if (snp_buf[s].size() > 0 || rspo_buf[s].size() > 0 || dato_buf[s].size() > 0) return 0;
+        if (!mem[s].idle()) return 0;
+      end
+      if (fwd_q.size() > 0) return 0;
+      for (int a = 0; a < NumCaching; a++) if (ag[a].outstanding() > 0) return 0;
+      if (io.reqs.size() > 0) return 0;
+      return 1;
+    endfunction
+
+    function automatic void report_pending();
+      for (int s = 0; s < TbSlices; s++)
+      note($sformatf(
+           "pending: slice %0d REQ %0d RSP %0d DAT %0d queued, credits %0d/%0d/%0d, memory %0d reads %0d writes %0d B",
+           s,
+           req_q[s].size(),
+           rspi_q[s].size(),
+           dati_q[s].size(),
+           credits[s][ChReq],
+           credits[s][ChRsp],
+           credits[s][ChDat],
+           mem[s].rds.size(),
+           mem[s].aws.size(),
+           mem[s].bq.size()
+           ));
+      for (int a = 0; a < NumCaching; a++)
+      foreach (ag[a].reqs[t])
+      note($sformatf(
+           "pending: agent %0d txn %0d %s %s%s",
+           a,
+           t,
+           ag[a].reqs[t].op.name(),
+           hex_line(
+               ag[a].reqs[t].line
+           ),
+           ag[a].reqs[t].retried ? " retried" : ""
+           ));
+      foreach (io.reqs[t])
+      note($sformatf(
+           "pending: I/O txn %0d %s %s", t, io.reqs[t].op.name(), hex_line(io.reqs[t].line)));
+    endfunction
+
+    function automatic void stop_traffic();
+      cfg.traffic = 0;
+      for (int a = 0; a < NumCaching; a++) begin
+        ag[a].hammer = 0;
+        ag[a].stream = 0;
+      end
+    endfunction
+
+    // single writer or several readers, sampled every cycle
+    function automatic void check_swmr();
+      int writers[line_t];
+      int readers[line_t];
+      for (int a = 0; a < NumCaching; a++) begin
+        foreach (ag[a].cache[l]) begin
+          if (ag[a].cache[l].st inside {CsE, CsM})
+            writers[l] = writers.exists(l) ? writers[l] + 1 : 1;
+          else readers[l] = readers.exists(l) ? readers[l] + 1 : 1;
+        end
+      end
+      foreach (writers[l]) begin
+        if (writers[l] > 1 || readers.exists(l))
+          fail($sformatf(
+               "line %s: %0d writers and %0d readers",
+               hex_line(
+                   l
+               ),
+               writers[l],
+               readers.exists(
+                   l
+               ) ? readers[l] : 0
+               ));
+      end
+    endfunction
+  endclass
+
+endpackage
