@@ -16,7 +16,7 @@ RTL_DEPS := $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/*.f)
 
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test unit top clean model formal synth pnr
+.PHONY: all lint elab test unit top clean model formal synth pnr mutants mutants-all
 
 all: lint elab test
 
@@ -66,7 +66,16 @@ top-build:
 test:
 	@bash scripts/run_tests.sh $(TESTS)
 
+# mutants of the units whose own unit tests pass; the rest run outside CI
+MUTANT_UNITS := shn_ingress shn_slice_hash shn_hazard shn_sf_ shn_secded
+
+mutants:
+	@python3 scripts/mutants.py run --units $(MUTANT_UNITS) --jobs 4
+
 # ---------------------------------------------------------------- outside CI
+mutants-all:
+	@python3 scripts/mutants.py run --jobs 2
+
 model:
 	@bash scripts/run_model.sh
 
