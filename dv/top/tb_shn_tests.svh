@@ -750,7 +750,13 @@ endtask
 
 initial begin
   // Give the asynchronous reset a falling edge before the first clock edge, because flops that
-  // start from random values are otherwise not reset until that edge.
+  // start from random values are otherwise not reset until that edge. A fall at time zero is
+  // not seen as an edge, so it comes one time unit later.
+  // Keep assertions off until the first reset has been applied, because a
+  // reset net that starts low from a random value has no falling edge and
+  // the flops behind it hold random values until the first clock edge.
+  $assertoff;
+  #1;
   rst_n = 1'b0;
   if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
   void'($value$plusargs("SEED=%d", seed));
@@ -759,6 +765,7 @@ initial begin
   $display("test %s, build %s, seed %0d, %0d slices", test_name, BuildName, seed, Slices);
   secded_selftest();
   do_reset(10);
+  $asserton;
   wait_ready(SfSets);
   pick_lines(0, 16, 64, lines0);
   pick_lines(1, 16, 64, lines1);

@@ -119,7 +119,11 @@ module tb_shn_top;
   bit check_swmr_on = 1'b1;
   int up_edges = 0;
 
-  always #1 clk = ~clk;
+  // start the clock after the reset has fallen
+  initial begin
+    #2;
+    forever #1 clk = ~clk;
+  end
 
   // watchdog
   always @(posedge clk) begin

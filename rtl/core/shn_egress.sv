@@ -137,19 +137,29 @@ module shn_egress
     end
   end
 
+  data_t slot_data;
+
   // carry slot headers alongside the buffer read
   always_ff @(posedge clk_i) begin
     slot_hdr_q[0] <= trk_dat_i.hdr;
     for (int s = 1; s < BufRdLat; s++) slot_hdr_q[s] <= slot_hdr_q[s-1];
   end
 
-  // Load the output from the slot read or the bypass. A slot send marks
-  // every byte valid, so the mask read from the buffer is dropped.
+  // Zero the bytes a slot never received. A line from memory or a snoop
+  // fills every byte, and an error answer sent from a cleared slot must
+  // carry zero data.
+  always_comb begin
+    for (int i = 0; i < LineBytes; i++) begin
+      slot_data[i*8+:8] = buf_rd_data_i.be[i] ? buf_rd_data_i.data[i*8+:8] : 8'h00;
+    end
+  end
+
+  // Load the output from the slot read or the bypass
   always_ff @(posedge clk_i) begin
     if (slot_due) begin
       dat_flit_q.hdr  <= slot_hdr_q[BufRdLat-1];
       dat_flit_q.be   <= '1;
-      dat_flit_q.data <= buf_rd_data_i.data;
+      dat_flit_q.data <= slot_data;
     end else if (byp_take) begin
       dat_flit_q <= byp_i;
     end
@@ -157,9 +167,6 @@ module shn_egress
 
   assign dat_valid_o = dat_valid_q;
   assign dat_flit_o  = dat_flit_q;
-
-  logic unused_buf_be;
-  assign unused_buf_be = ^buf_rd_data_i.be;
 
   // ------------------------------------------------------------------
   // Assertions

@@ -15,7 +15,7 @@ module shn_sf_check
   `include "shn_assert.svh"
 
   // Name the LRU field as way SfWays in the error log
-  localparam logic [7:0] LruWay = 8'(SfWays);
+  localparam logic [7:0] LruWay = 8'hff;
 
   logic [SfWays-1:0] sec;
   logic              lru_sec;

@@ -82,6 +82,7 @@ module shn_sf_decide
     dec_o.job.addr      = addr_i;
     dec_o.job.own_op    = SnpInv;
     dec_o.job.owner     = owner_i;
+    dec_o.job.has_owner = view_owner;
     dec_o.job.sharers   = view_shr;
     dec_o.job.requester = src_i;
     dec_o.job.req_txn   = txn_i;
@@ -122,7 +123,7 @@ module shn_sf_decide
           dec_o.snp_wait      = 1'b1;
           dec_o.job.own_valid = view_owner;
           dec_o.job.shr_valid = 1'b1;
-          dec_o.grant         = view_owner ? CsM : CsE;
+          dec_o.grant         = CsM;
         end else begin
           dec_o.send_data = 1'b1;
           dec_o.grant     = CsE;

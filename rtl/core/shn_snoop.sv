@@ -158,13 +158,8 @@ module shn_snoop
   assign req_agent = agent_t'(head.requester);
   assign req_mask = req_is_agent ? agent_mask_t'(1) << req_agent : '0;
 
-  // Remove the owner from the SnpInv set only when it gets its own snoop or
-  // a coarse group bit can name it. Precise and pointer fields never hold the
-  // owner, and a job without a recorded owner carries owner 0, which may be
-  // a real sharer.
-  assign own_mask = (head.own_valid || shr_coarse(
-      head.sharers
-  )) ? agent_mask_t'(1) << head.owner : '0;
+  // Keep the recorded owner out of the SnpInv set
+  assign own_mask = (head.own_valid || head.has_owner) ? agent_mask_t'(1) << head.owner : '0;
 
   // Remove the requester, the owner and inactive agents
   assign own_pending = head.own_valid && !own_sent_q && active_i[head.owner]

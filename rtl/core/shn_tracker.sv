@@ -255,8 +255,10 @@ module shn_tracker
 
   // DataReq first, then the answer once every invalidation is in
   assign datareq_req = state_q.busy && datareq_owed && !state_q.datareq_sent;
+  // A WriteBack is answered only once its WriteData is in, because the
+  // agent frees its writeback buffer at Comp.
   assign final_req = state_q.busy && ready_to_answer && !state_q.final_sent &&
-                     jobs_done && memory_done && post_done;
+                     jobs_done && memory_done && post_done && wdata_done;
   assign rsp_req_o = datareq_req || (final_req && !state_q.send_data);
   assign rsp_op_o = datareq_req ? RspDataReq : RspComp;
   assign dat_req_o = final_req && state_q.send_data && !datareq_req;
@@ -271,7 +273,9 @@ module shn_tracker
 
   // status
   assign busy_o = state_q.busy;
-  assign ack_exp_o = state_q.busy && ack_owed && state_q.final_sent && !state_q.ack_in;
+  // CompAck may overtake the forwarding owner's snoop response, so it is
+  // expected from the decision on.
+  assign ack_exp_o = state_q.busy && ack_owed && ready_to_answer && !state_q.ack_in;
   assign wdata_exp_o = state_q.busy && state_q.datareq_sent && !state_q.wdata_in;
   assign grant_o = state_q.grant;
 

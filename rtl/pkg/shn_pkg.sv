@@ -301,6 +301,7 @@ package shn_pkg;
     line_t addr;
     logic own_valid;
     snp_op_e own_op;
+    logic has_owner;
     agent_t owner;
     logic shr_valid;
     shr_t sharers;
