@@ -154,5 +154,58 @@ is in the test plan.
 Protocol model
 --------------
 
-Findings of the protocol model check will be added here, one row each, in
-the same form.
+The rows below come from the two rumur models (``make model``): the
+message-level protocol model (``model/shn_protocol.m``) and the
+cycle-by-cycle model of the filter pipeline (``model/shn_sf_pipeline.m``).
+Each row is a counterexample the model found against the plan as first
+written, or a point that had to be decided to write the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 38 8 30 17
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M-1
+     - The owner-absent rule was applied to every request, so a WriteBack
+       from the recorded owner was treated as stale and its dirty data was
+       dropped. The next read of the line returned stale memory.
+     - high
+     - The rule applies to ReadShared, ReadUnique, CleanUnique and ReadOnce
+       only. WriteBack and Evict see the owner as recorded.
+     - ``rows_wb``, ``wb_cross_fwd``
+   * - M-2
+     - A forwarding owner sent CompData and SnpResp together, and the
+       requester's CompAck reached the home before the SnpResp. The home did
+       not expect CompAck yet, dropped it as unexpected and the tracker
+       never completed.
+     - high
+     - CompAck is expected from the decision of the lookup on.
+     - ``random_mix``, ``perf_hammer``
+   * - M-3
+     - A stale WriteBack got Comp before its WriteData had arrived. The
+       agent freed its writeback buffer at Comp and then had nothing to
+       send for the DataReq still in flight.
+     - medium
+     - Comp for a WriteBack is sent only once its WriteData has arrived.
+     - ``dr5_owed``
+   * - P-1
+     - An allocation cancelled because the eviction buffer was full, in the
+       same cycle that an eviction entry freed, missed the one-cycle wake-up
+       and waited forever.
+     - high
+     - A cancelled allocation replays whenever an eviction entry is free at
+       the end of a cycle. The eviction engine is not built yet.
+     - ``evict_own_sharer`` (not built), filter pipeline model
+   * - P-2
+     - The snoop job had no way to say that the entry has no owner, so the
+       snoop unit left agent 0 (the owner field of an S entry) out of the
+       SnpInv set, and agent 0 kept a stale S copy after a ReadUnique. This
+       was found by the top-level tests, not by a model.
+     - high
+     - The job carries ``has_owner``, and only a recorded owner is left out
+       of the SnpInv set.
+     - ``random_mix``, ``backpressure``

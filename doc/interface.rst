@@ -135,9 +135,11 @@ credits, one a cycle, once it can take flits, and afterwards one credit per
 flit that leaves its buffer. A credit can be spent in the cycle after its
 pulse.
 
-The home receives REQ, RSP and DAT with 4 entries each, so it returns 4
-credits on each of ``req_credit_o``, ``rsp_credit_o`` and ``dat_credit_o``
-after the initialization sweep. It returns none before, so no flit can
+The home receives REQ and RSP with 12 entries each and DAT with 4, so it
+returns 12, 12 and 4 credits on ``req_credit_o``, ``rsp_credit_o`` and
+``dat_credit_o`` after the initialization sweep. Twelve entries cover the
+credit round trip of two 4-cycle fabric hops, so REQ and RSP can carry one
+flit a cycle. It returns none before, so no flit can
 reach it while its filter is being cleared. When you act as the agents, you
 may return from 1 to 15 credits on each of ``snp_credit_i``,
 ``rsp_credit_i`` and ``dat_credit_i``, starting in the cycle after the

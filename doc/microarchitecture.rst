@@ -149,9 +149,10 @@ Field            Meaning for the tracker
 ``state``        the filter state found, used for the error log
 ================ ===========================================================
 
-A request from the agent recorded as owner is looked up as if that owner
-were absent, because the agent can only have dropped a clean E line
-silently.
+A ReadShared, ReadUnique, CleanUnique or ReadOnce from the agent recorded
+as owner is looked up as if that owner were absent, because the agent can
+only have dropped a clean E line silently. A WriteBack or Evict sees the
+owner as recorded.
 
 S4 pushes the first memory read to the AXI master and the first snoop job
 to the snoop unit directly when their ``ready`` is high in that cycle;
@@ -165,8 +166,9 @@ Snoop jobs
 
 A job sends ``own_op`` to ``job.owner`` when ``own_valid`` is set, and SnpInv
 to every agent in ``shr_mask(job.sharers)`` when ``shr_valid`` is set. The
-fan-out never includes the requester, never includes the recorded owner in
-the SnpInv set, and skips agents that are not in the active mask. The snoop
+fan-out never includes the requester, leaves the recorded owner out of the
+SnpInv set when ``has_owner`` is set (an S entry has no owner, and its owner
+field means nothing), and skips agents that are not in the active mask. The snoop
 to the owner goes first. Every snoop sent is owed exactly one response, and
 ``done`` is raised exactly once per job, after the last response, or at once
 if the job sent no snoop. ``done.fwd`` reports that the owner forwarded,

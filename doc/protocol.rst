@@ -313,8 +313,18 @@ Ordering and races
     head if none has. Requests still waiting on that line look up after the
     eviction and miss, including a request from one of the victim's own
     sharers. An allocation that finds the eviction buffer full is cancelled
-    and looks up again when an entry frees.
-12. **I/O write streams (not built).** Writes of one I/O stream within a
+    and looks up again whenever an eviction entry is free at the end of a
+    cycle. A wake-up sent only in the cycle an entry frees is missed by an
+    allocation cancelled in that same cycle, and the slice then deadlocks.
+12. **CompAck overtaking the snoop response.** A forwarding owner sends
+    CompData to the requester and SnpResp to the home at the same time, so
+    the requester's CompAck can reach the home first. The home accepts
+    CompAck for a ReadShared, ReadUnique or CleanUnique from the cycle its
+    lookup decided, not from the cycle its answer went out.
+13. **WriteBack answered before its data.** The agent frees its writeback
+    buffer at Comp (agent rule 4), so the home sends Comp for a WriteBack
+    only once its WriteData has arrived, also when the data is dropped.
+14. **I/O write streams (not built).** Writes of one I/O stream within a
     slice commit in acceptance order. Commit is posting the data, sending
     Comp and releasing the line. Ownership, invalidation and data transfer
     of later writes go ahead in parallel, and only the commit step waits.
