@@ -1,7 +1,7 @@
 // Register-file wrapper, one read and one write port
 module shn_ram_1r1w #(
-    parameter int Width = 64,
-    parameter int Depth = 128,
+    parameter  int Width = 64,
+    parameter  int Depth = 128,
     localparam int AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,
@@ -14,16 +14,43 @@ module shn_ram_1r1w #(
     output logic [Width-1:0] rdata_o
 );
 
-  // behavioral array with a bit write mask; a read of the address written
-  // in the same cycle returns the old data, as the macros do
   logic [Width-1:0] mem[Depth];
 
-  always_ff @(posedge clk_i) begin
-    if (we_i) mem[waddr_i] <= (mem[waddr_i] & ~wmask_i) | (wdata_i & wmask_i);
-  end
+  // Tile larger arrays from macros in the ASAP7 build, because the flow
+  // refuses a flop memory over 4,096 bits.
+`ifdef SHN_ASAP7
+  localparam int MaxFlopBits = 4096;
+  localparam bit UseMacro = Width * Depth > MaxFlopBits;
 
-  always_ff @(posedge clk_i) begin
-    if (re_i) rdata_o <= mem[raddr_i];
+  if (UseMacro) begin : g_macro
+    shn_macro_ram_1r1w #(
+        .Width(Width),
+        .Depth(Depth)
+    ) u_macro (
+        .clk_i  (clk_i),
+        .we_i   (we_i),
+        .waddr_i(waddr_i),
+        .wdata_i(wdata_i),
+        .wmask_i(wmask_i),
+        .re_i   (re_i),
+        .raddr_i(raddr_i),
+        .rdata_o(rdata_o)
+    );
+  end
+`else
+  localparam bit UseMacro = 1'b0;
+`endif
+
+  // Behavioral array with a bit write mask. A read of the address written in
+  // the same cycle returns the old data, as the macros do.
+  if (!UseMacro) begin : g_flop
+    always_ff @(posedge clk_i) begin
+      if (we_i) mem[waddr_i] <= (mem[waddr_i] & ~wmask_i) | (wdata_i & wmask_i);
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (re_i) rdata_o <= mem[raddr_i];
+    end
   end
 
   `include "shn_assert.svh"

@@ -1,0 +1,54 @@
+# Full-size synthesis in ASAP7
+yosys -import
+
+set build $::env(BUILD)
+set out $::env(SYNTH_OUT)
+set flow_home $::env(FLOW_HOME)
+set std_libs $::env(SYNTH_STD_LIBS)
+set macro_libs $::env(SYNTH_MACRO_LIBS)
+set seq_lib [lsearch -inline $std_libs *_SEQ_*]
+set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+# Read the cells as black boxes for the netlist checks
+foreach lib $std_libs {
+  read_liberty -lib $lib
+}
+
+# Read the design with the macro black boxes
+read_slang -D SYNTHESIS -D SHN_ASAP7 --ignore-assertions \
+  -f rtl/shn_${build}.f \
+  rtl/lib/shn_macro_ram_1p.sv \
+  rtl/lib/shn_macro_ram_1r1w.sv \
+  syn/asap7_macros.v \
+  --top shn_top
+hierarchy -check -top shn_top
+
+# Generic synthesis, flattened
+synth -top shn_top -flatten -noabc
+opt_clean -purge
+
+# Map flops and logic
+set dont_use_args {}
+foreach cell $dont_use {
+  lappend dont_use_args -dont_use $cell
+}
+set constr [open $out/abc.constr w]
+puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
+puts $constr "set_load 3.898"
+close $constr
+setundef -zero
+dfflibmap -liberty $seq_lib {*}$dont_use_args
+opt -undriven -purge
+abc -script $flow_home/scripts/abc_speed.script \
+  {*}[concat {*}[lmap lib $std_libs {list -liberty $lib}]] \
+  {*}$dont_use_args -constr $out/abc.constr -D 1667
+hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+splitnets
+opt_clean -purge
+
+# Report and write the netlist
+tee -o $out/stat.txt stat \
+  {*}[concat {*}[lmap lib $std_libs {list -liberty $lib}]] \
+  {*}[concat {*}[lmap lib $macro_libs {list -liberty $lib}]]
+write_verilog -noattr -noexpr -nohex -nodec $out/shn_top.v
+check -assert -mapped
