@@ -39,8 +39,9 @@ check() {
   fi
 }
 
-check protocol_3ag model/shn_protocol.m -e 's/^  NumIo: 2;/  NumIo: 1;/' -e 's/^  Addr: 0..NumAddr-1;/  Addr: scalarset(NumAddr);/'
-check protocol_io2 model/shn_protocol.m -e 's/^  NumAg: 3;/  NumAg: 2;/' -e 's/^  Addr: 0..NumAddr-1;/  Addr: scalarset(NumAddr);/'
+# three caching agents with one I/O slot, then two with the ordered I/O pair
+check protocol_3ag model/shn_protocol.m -e 's/^  NumIo: 2;/  NumIo: 1;/'
+check protocol_io2 model/shn_protocol.m -e 's/^  NumAg: 3;/  NumAg: 2;/' -e 's/^  Line1Alone: true;/  Line1Alone: false;/'
 if [ -f model/shn_sf_pipeline.m ]; then
   check sf_pipeline model/shn_sf_pipeline.m
 else

@@ -1,0 +1,142 @@
+# Surabaya-HN
+
+Surabaya-HN is the home node of a 128-core socket built from 64 two-core
+clusters. Every coherent miss, writeback, I/O write and atomic is ordered at
+one home slice, chosen by a hash of the line address. A slice keeps an
+inclusive snoop filter of every line held by any cluster, resolves each
+request against it, snoops the clusters that must act, reads or writes
+memory over AXI4 and answers the requester. One RTL serves two chips.
+
+| Build | Caching agents | Trackers per slice | Filter per slice | Sharer format |
+|---|---|---|---|---|
+| large (`rtl/shn_large.f`) | 64 | 128 | 8,192 sets x 16 ways | owner, two pointers, 16-bit coarse vector |
+| small (`rtl/shn_small.f`) | 8 | 48 | 1,024 sets x 16 ways | owner, precise 8-bit vector |
+
+The top (`shn_top`) holds one to eight slices, an APB splitter and one
+interrupt. Two more file lists exist: `rtl/shn_formal.f` (2 agents, 4
+trackers, for proofs) and `rtl/shn_layout.f` (the large build with its
+filter cut to 1,024 sets, for placement).
+
+## Block diagram
+
+```
+            REQ                 RSP/DAT in
+             |                      |
+       +-----v-----+  alloc  +------v------+
+       |  ingress  +--+----->+   rsp_rx    +---------------------+
+       +-----+-----+  |      +--+------+---+                     |
+             |        v         |      | snoop responses         | slot writes
+             |   +----+----+  +-v------+--------+  jobs  +-------v---+
+             |   |  hazard |  |  tracker table  +------->+   snoop   +--> SNP
+             |   +----+----+  |  (FSM per entry)|<-------+-----------+
+             |        |       +--+---+-------+--+  done
+             |        v  replay  |   ^       | rd/wr   +------------+
+             +-->+---------------v---+-+     +-------->+ axi_master +--> AXI4
+                 |  sf_pipe S0..S5     +-------------->+  (WBB)     |
+                 |  4 banks, SECDED    | first AR, job  +-----+------+
+                 +---------------------+                      |
+                                      +-----------+    +------v-----+
+                                      |  egress   +<---+  databuf   |
+                                      +-----+-----+    +------------+
+                                            |
+                                        RSP/DAT out
+```
+
+## Features
+
+- Four-channel credited fabric interface (REQ, SNP, RSP, 512-bit DAT).
+- Request ingress with link credits, four QoS classes with one reserved
+  tracker each, RetryAck and CreditGrant in FIFO order per class.
+- Line CAM over every tracker with FIFO chains per busy line, so same-line
+  requests are served in arrival order and never refused.
+- One tracker FSM per transaction (128 or 48), completing only when
+  everything owed has arrived.
+- Snoop-filter pipeline (S0 to S5) on four single-port banks per slice, true
+  LRU over 16 ways, SECDED on every entry and on the LRU state, a write
+  queue with forwarding, and an initialization sweep after reset.
+- Snoop fan-out of one flit a cycle with exact-once response counting and
+  forwarding snoops for direct cache-to-cache transfer, including dirty
+  sharing with an owner.
+- AXI4 master with 512-bit data, out-of-order read IDs, a writeback buffer
+  with full-line forwarding, and memory data sent straight to the requester
+  once its grant condition holds.
+- Data buffer with one slot per tracker, a byte-valid mask and byte-masked
+  merge.
+- APB registers for identification, status, the active-agent mask, error
+  logs, counters and the interrupt (`sw/shn_regs.h`).
+
+The specification is in `doc/` (start at `doc/index.rst`).
+
+## Running
+
+| Command | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the large, small, layout and formal builds |
+| `make elab` | Yosys elaboration of both product builds; fails on a latch, loop, undriven or multiply driven net |
+| `make test` | every unit and top-level test in `dv/tests/tests.list`, ending with an `N passed, N failed` line |
+| `make model` | the rumur protocol and filter-pipeline models (outside CI) |
+| `make formal` | the SymbiYosys proofs (outside CI) |
+| `make synth` | synthesis and timing of the full-size builds (outside CI) |
+| `make pnr` | the OpenROAD flow (outside CI) |
+
+CI runs `.ci/run`, which calls `make lint`, `make elab` and `make test`.
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
+rumur (Debian package) and the OpenROAD flow with the ASAP7 platform.
+
+## Measured results
+
+Every figure below was printed by the make target named beside it. The
+latency and throughput figures come from the top-level testbench (fabric hop
+of 4 cycles, 80-cycle memory for the streaming test); the synthesis figures
+are before placement, at the slow corner, with an ideal clock.
+
+| Figure | Target | Small build | Large build | Measured by |
+|---|---|---|---|---|
+| Request to AXI AR on a filter miss | at most 8 cycles | 6 | 6 | `make test` (`top lat_ar`) |
+| Request to forwarding snoop | at most 9 cycles | 7 | 7 | `make test` (`top lat_snp`) |
+| R-channel use, 8 agents streaming read misses | 45% small, 85% large | **43.2%** | 100.0% | `make test` (`top perf_stream`) |
+| One line hammered with ReadUnique for 20,000 cycles, completions per agent max minus min | at most 1, no request retried twice | 1 | 1 | `make test` (`top perf_hammer`) |
+| Worst setup slack at 600 MHz | 0 or more | +120 ps | **-1,634 ps** | `make synth` |
+| Cells, flops, RAM macros (one slice) | 55,000 cells small | 238,672, 37,854, 38 | 291,545, 44,277, 156 | `make synth` |
+| Filter pipeline model | passes | 78,207 states, no error | | `make model` |
+| Protocol model | passes within 5 minutes | 21.6 million states, no error, not complete after 900 s | | `make model` |
+
+## Known issues
+
+- The small build reaches 43.2% R-channel use against its 45% target
+  (`make test`, `small top perf_stream`). Every request of the test is
+  retried once and a tracker is held about 104 cycles, against the budget's
+  100. The test stays in the suite and is listed in
+  `dv/tests/known_failures.list`.
+- The large build misses 600 MHz by 1,634 ps before placement (`make synth`).
+  The failing paths run from the tracker request field RAM through the
+  filter pipeline's S0 choice to the enables of a filter bank, whose last
+  gate drives all 29 macros of a bank row. The enable needs its own register
+  and buffering per row.
+- The small slice synthesizes to 238,672 cells, about four times the aim of
+  55,000. Tracker fields, byte masks and FIFOs of 4,096 bits or fewer stay in
+  flops, against the design review's fix DR-7. The whole-slice layout
+  (`make pnr`) reached global placement and did not route; the large slice
+  with its filter cut to 1,024 sets has not been run, and placement unit by
+  unit from one config and SDC (`UNITS=...`) has not been run either.
+- The protocol model (`make model`) does not finish within five minutes. It
+  is already cut down (agent 2 only reads shared on line 0, line 1 is used by
+  agent 2 alone, the I/O agent uses line 0 only, and home actions are
+  atomic), and its last run explored 21.6 million states with no error in
+  900 seconds on a loaded machine before its time limit.
+- Not built yet: WriteFull, WritePartial and Atomic are answered with the
+  error flag; the filter eviction engine (an allocation into a full set
+  replays until a way frees, which can repeat for as long as the set stays
+  full); set/way flush and agent offboarding; ordered commit of I/O write
+  streams; the atomic operand buffer and ALU.
+- A ReadShared that finds an E owner which has already dropped its clean
+  line records that agent as owner in O. A later forwarding snoop to it is
+  then logged as `ErrFwdMissing` and raises the interrupt, although memory
+  is current and no data is lost.
+- Only the ten mutants of the units with their own unit tests (ingress,
+  slice hash, hazard, filter pipeline) run in CI (`make mutants`). The other
+  twenty need a top-level build each and run with `make mutants-all`, which
+  has not been run. Coverage (`make coverage`) is not built yet.
+- The top-level testbench reads the filter through hierarchical paths, so it
+  cannot run on the flat synthesized netlist; the gate-level check
+  (`scripts/run_gls.sh`) runs its own ReadShared miss test instead.
