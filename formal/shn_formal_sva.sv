@@ -1,0 +1,150 @@
+// Concurrent forms of the slice proofs
+module shn_formal_sva
+  import shn_pkg::*;
+  import shn_cfg_pkg::*;
+#(
+    parameter int NumAgents = NumCaching + 1,
+    parameter int NumLines = 2,
+    parameter line_t Line0 = line_t'(4),
+    parameter line_t Line1 = line_t'(8),
+    parameter int OutDepth = 2,
+    parameter int CompleteBound = 128,
+    parameter int CountW = 6
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic dec_valid,
+    input sf_dec_t dec,
+    input logic [NumTrk-1:0] trk_active_q,
+    input logic [NumTrk-1:0] trk_looked_q,
+    input line_t trk_addr_q[NumTrk],
+
+    input logic [2:0] out_valid,
+    input logic [2:0] out_credit,
+    input logic [2:0][4:0] home_held_q,
+    input logic [2:0][4:0] sender_credit,
+    input logic [2:0][1:0] pipe_flits,
+    input logic [2:0][3:0] out_owed,
+    input logic [2:0][3:0] out_init,
+    input logic [4:0] in_credit_req,
+    input logic [4:0] in_credit_rsp,
+    input logic [4:0] in_credit_dat,
+    input logic rsp_out_valid,
+    input rsp_flit_t rsp_out_flit,
+    input logic dat_out_valid,
+    input dat_flit_t dat_out_flit,
+    input logic viol_retry,
+    input logic viol_grant,
+
+    input logic snp_valid,
+    input snp_flit_t snp_flit,
+    input logic [NumAgents-1:0][NumLines-1:0] snp_owed,
+    input txn_t [NumAgents-1:0][NumLines-1:0] snp_txn,
+    input logic [NumAgents-1:0][NumLines-1:0] ack_owed,
+    input logic release_valid,
+    input trk_t release_trk,
+    input logic [5:0] err_valid,
+    input err_evt_t [5:0] err,
+
+    input logic [NumLines-1:0] line_busy,
+    input cstate_e [NumAgents-1:0][NumLines-1:0] cache,
+    input logic [NumAgents-1:0][NumLines-1:0] wb_held,
+    input cstate_e [NumAgents-1:0][NumLines-1:0] wb_state,
+    input logic [NumAgents-1:0][NumLines-1:0] recorded,
+    input logic [NumAgents-1:0][NumLines-1:0] recorded_owner,
+
+    input logic [NumAgents-1:0][NumLines-1:0][CountW-1:0] wait_count_q
+);
+
+  `include "shn_assert.svh"
+
+  function automatic logic owned(input cstate_e state);
+    return state == CsE || state == CsM || state == CsO;
+  endfunction
+
+  // another tracker past its lookup on the line of tracker t
+  function automatic logic line_taken(input trk_t t);
+    logic taken;
+    taken = 1'b0;
+    for (int u = 0; u < NumTrk; u++) begin
+      if (trk_t'(u) != t && trk_active_q[u] && trk_looked_q[u] && trk_addr_q[u] == trk_addr_q[t])
+        taken = 1'b1;
+    end
+    return taken;
+  endfunction
+
+  function automatic logic snoop_owed_for(input trk_t t);
+    logic owed;
+    owed = 1'b0;
+    for (int a = 0; a < NumCaching; a++) begin
+      for (int l = 0; l < NumLines; l++) begin
+        if (snp_owed[a][l] && snp_txn[a][l] == txn_t'(trk_htxn(t))) owed = 1'b1;
+      end
+    end
+    return owed;
+  endfunction
+
+  logic snp_line;
+
+  assign snp_line = snp_flit.addr == Line1;
+
+  // Tracker per line
+  `SHN_ASSERT(lookup_of_active_a, dec_valid && !dec.retry |-> trk_active_q[dec.trk])
+  `SHN_ASSERT(one_tracker_per_line_a, dec_valid && !dec.retry |-> !line_taken(dec.trk))
+
+  // Link and protocol credits
+  for (genvar c = 0; c < 3; c++) begin : g_credit
+    `SHN_ASSERT(send_with_credit_a, out_valid[c] |-> home_held_q[c] != '0)
+    `SHN_ASSERT(credit_conserved_a,
+                6'(sender_credit[c]) + 6'(pipe_flits[c]) + 6'(out_valid[c]) + 6'(out_owed[c])
+                + 6'(out_init[c]) == 6'(OutDepth))
+  end
+
+  `SHN_ASSERT(req_credit_bound_a, in_credit_req <= 5'(ReqBufDepth))
+  `SHN_ASSERT(rsp_credit_bound_a, in_credit_rsp <= 5'(RspInDepth))
+  `SHN_ASSERT(dat_credit_bound_a, in_credit_dat <= 5'(DatInDepth))
+  `SHN_ASSERT(resend_not_retried_a, rsp_out_valid && rsp_out_flit.op == RspRetryAck |=> !viol_retry)
+  `SHN_ASSERT(grant_has_waiter_a,
+              rsp_out_valid && rsp_out_flit.op == RspCreditGrant |=> !viol_grant)
+
+  // Exactly one snoop response
+  `SHN_ASSERT(snoop_target_caching_a, snp_valid |-> is_caching(snp_flit.tgt))
+  `SHN_ASSERT(snoop_line_known_a, snp_valid |-> snp_flit.addr == Line0 || snp_flit.addr == Line1)
+  `SHN_ASSERT(snoop_not_twice_a, snp_valid |-> !snp_owed[snp_flit.tgt[AgentW-1:0]][snp_line])
+  `SHN_ASSERT(snoop_not_before_ack_a, snp_valid |-> !ack_owed[snp_flit.tgt[AgentW-1:0]][snp_line])
+  `SHN_ASSERT(release_after_responses_a, release_valid |-> !snoop_owed_for(release_trk))
+
+  for (genvar k = 0; k < 6; k++) begin : g_err
+    `SHN_ASSERT(response_expected_a, err_valid[k] |-> err[k].code != ErrRspUnexpected)
+  end
+
+  // Filter against agent states
+  for (genvar a = 0; a < NumCaching; a++) begin : g_agent
+    for (genvar l = 0; l < NumLines; l++) begin : g_line
+      `SHN_ASSERT(holder_recorded_a,
+                  !line_busy[l] && (cache[a][l] != CsI || (wb_held[a][l] && wb_state[a][l] != CsI))
+                  |-> recorded[a][l])
+      `SHN_ASSERT(owner_recorded_a,
+                  !line_busy[l] && (owned(
+                      cache[a][l]
+                  ) || (wb_held[a][l] && owned(
+                      wb_state[a][l]
+                  ))) |-> recorded_owner[a][l])
+      `SHN_ASSERT(single_writer_a,
+                  cache[a][l] == CsE || cache[a][l] == CsM |-> cache[1-a][l] == CsI)
+    end
+  end
+
+  // Bounded answer
+  for (genvar a = 0; a < NumAgents; a++) begin : g_wait
+    for (genvar l = 0; l < NumLines; l++) begin : g_line
+      `SHN_ASSERT(answer_in_bound_a, int'(wait_count_q[a][l]) < CompleteBound)
+    end
+  end
+
+  // Error flags
+  `SHN_ASSERT(rsp_no_error_a, rsp_out_valid |-> !rsp_out_flit.err)
+  `SHN_ASSERT(dat_no_error_a, dat_out_valid |-> !dat_out_flit.hdr.err)
+
+endmodule

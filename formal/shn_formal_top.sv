@@ -1,0 +1,554 @@
+// Formal harness of one slice
+module shn_formal_top
+  import shn_pkg::*;
+  import shn_cfg_pkg::*;
+#(
+    parameter int CompleteBound = 128
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // agent choices
+    input logic       req_try_i,
+    input logic [1:0] req_agent_i,
+    input logic       req_line_i,
+    input logic [2:0] req_kind_i,
+    input logic       req_qos_i,
+    input logic       drop_try_i,
+    input logic       drop_agent_i,
+    input logic       drop_line_i,
+    input logic       store_try_i,
+    input logic       rsp_hold_i,
+    input logic [2:0] rsp_start_i,
+    input logic       dat_hold_i,
+    input logic [2:0] dat_start_i,
+    input logic [2:0] credit_hold_i,
+
+    // memory choices
+    input logic       ar_go_i,
+    input logic       r_go_i,
+    input logic [1:0] r_pick_i,
+    input logic       aw_go_i,
+    input logic       w_go_i,
+    input logic       b_go_i,
+
+    input data_t data_i
+);
+
+  localparam int NumAgents = NumCaching + 1;
+  localparam int NumLines = 2;
+  localparam line_t Line0 = line_t'(4);
+  localparam line_t Line1 = line_t'(8);
+  localparam int OutDepth = 2;
+  localparam int CountW = $clog2(CompleteBound + 2);
+
+  // ------------------------------------------------------------------
+  // Slice, agents and memory
+  // ------------------------------------------------------------------
+
+  logic req_valid;
+  req_flit_t req_flit;
+  logic req_credit;
+  logic rsp_in_valid;
+  rsp_flit_t rsp_in_flit;
+  logic rsp_in_credit;
+  logic dat_in_valid;
+  dat_flit_t dat_in_flit;
+  logic dat_in_credit;
+  logic snp_valid;
+  snp_flit_t snp_flit;
+  logic snp_credit;
+  logic rsp_out_valid;
+  rsp_flit_t rsp_out_flit;
+  logic rsp_out_credit;
+  logic dat_out_valid;
+  dat_flit_t dat_out_flit;
+  logic dat_out_credit;
+  logic aw_valid;
+  axi_ax_t aw;
+  logic aw_ready;
+  logic w_valid;
+  axi_w_t w;
+  logic w_ready;
+  logic b_valid;
+  axi_b_t b;
+  logic b_ready;
+  logic ar_valid;
+  axi_ax_t ar;
+  logic ar_ready;
+  logic r_valid;
+  axi_r_t r;
+  logic r_ready;
+
+  shn_slice #(
+      .NumSlices(1),
+      .SliceId  (0)
+  ) u_slice (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .req_valid_i (req_valid),
+      .req_flit_i  (req_flit),
+      .req_credit_o(req_credit),
+      .rsp_valid_i (rsp_in_valid),
+      .rsp_flit_i  (rsp_in_flit),
+      .rsp_credit_o(rsp_in_credit),
+      .dat_valid_i (dat_in_valid),
+      .dat_flit_i  (dat_in_flit),
+      .dat_credit_o(dat_in_credit),
+      .snp_valid_o (snp_valid),
+      .snp_flit_o  (snp_flit),
+      .snp_credit_i(snp_credit),
+      .rsp_valid_o (rsp_out_valid),
+      .rsp_flit_o  (rsp_out_flit),
+      .rsp_credit_i(rsp_out_credit),
+      .dat_valid_o (dat_out_valid),
+      .dat_flit_o  (dat_out_flit),
+      .dat_credit_i(dat_out_credit),
+      .aw_valid_o  (aw_valid),
+      .aw_o        (aw),
+      .aw_ready_i  (aw_ready),
+      .w_valid_o   (w_valid),
+      .w_o         (w),
+      .w_ready_i   (w_ready),
+      .b_valid_i   (b_valid),
+      .b_i         (b),
+      .b_ready_o   (b_ready),
+      .ar_valid_o  (ar_valid),
+      .ar_o        (ar),
+      .ar_ready_i  (ar_ready),
+      .r_valid_i   (r_valid),
+      .r_i         (r),
+      .r_ready_o   (r_ready),
+      .psel_i      (1'b0),
+      .penable_i   (1'b0),
+      .pwrite_i    (1'b0),
+      .paddr_i     ('0),
+      .pwdata_i    ('0),
+      .prdata_o    (),
+      .pready_o    (),
+      .pslverr_o   (),
+      .irq_o       ()
+  );
+
+  cstate_e [NumAgents-1:0][NumLines-1:0] cache;
+  logic [NumAgents-1:0][NumLines-1:0] wb_held;
+  cstate_e [NumAgents-1:0][NumLines-1:0] wb_state;
+  logic [NumAgents-1:0][NumLines-1:0] wait_answer;
+  logic [NumAgents-1:0][NumLines-1:0] ack_owed;
+  logic [NumAgents-1:0][NumLines-1:0] snp_owed;
+  txn_t [NumAgents-1:0][NumLines-1:0] snp_txn;
+  logic [NumAgents-1:0][NumLines-1:0] answer;
+  logic [4:0] in_credit_req;
+  logic [4:0] in_credit_rsp;
+  logic [4:0] in_credit_dat;
+  logic [2:0][3:0] out_owed;
+  logic [2:0][3:0] out_init;
+  logic viol_retry;
+  logic viol_grant;
+  logic viol_err;
+  logic viol_unexpected;
+  logic viol_snp_dup;
+  logic viol_snp_ack;
+  logic viol_snp_bad;
+
+  shn_formal_agents #(
+      .Line0   (Line0),
+      .Line1   (Line1),
+      .OutDepth(OutDepth)
+  ) u_agents (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .req_try_i        (req_try_i),
+      .req_agent_i      (req_agent_i),
+      .req_line_i       (req_line_i),
+      .req_kind_i       (req_kind_i),
+      .req_qos_i        (req_qos_i),
+      .drop_try_i       (drop_try_i),
+      .drop_agent_i     (drop_agent_i),
+      .drop_line_i      (drop_line_i),
+      .store_try_i      (store_try_i),
+      .rsp_hold_i       (rsp_hold_i),
+      .rsp_start_i      (rsp_start_i),
+      .dat_hold_i       (dat_hold_i),
+      .dat_start_i      (dat_start_i),
+      .credit_hold_i    (credit_hold_i),
+      .data_i           (data_i),
+      .req_valid_o      (req_valid),
+      .req_flit_o       (req_flit),
+      .req_credit_i     (req_credit),
+      .rsp_valid_o      (rsp_in_valid),
+      .rsp_flit_o       (rsp_in_flit),
+      .rsp_credit_i     (rsp_in_credit),
+      .dat_valid_o      (dat_in_valid),
+      .dat_flit_o       (dat_in_flit),
+      .dat_credit_i     (dat_in_credit),
+      .snp_valid_i      (snp_valid),
+      .snp_flit_i       (snp_flit),
+      .snp_credit_o     (snp_credit),
+      .rsp_valid_i      (rsp_out_valid),
+      .rsp_flit_i       (rsp_out_flit),
+      .rsp_credit_o     (rsp_out_credit),
+      .dat_valid_i      (dat_out_valid),
+      .dat_flit_i       (dat_out_flit),
+      .dat_credit_o     (dat_out_credit),
+      .cache_o          (cache),
+      .wb_held_o        (wb_held),
+      .wb_state_o       (wb_state),
+      .wait_answer_o    (wait_answer),
+      .ack_owed_o       (ack_owed),
+      .snp_owed_o       (snp_owed),
+      .snp_txn_o        (snp_txn),
+      .answer_o         (answer),
+      .in_credit_req_o  (in_credit_req),
+      .in_credit_rsp_o  (in_credit_rsp),
+      .in_credit_dat_o  (in_credit_dat),
+      .out_owed_o       (out_owed),
+      .out_init_o       (out_init),
+      .viol_retry_o     (viol_retry),
+      .viol_grant_o     (viol_grant),
+      .viol_err_o       (viol_err),
+      .viol_unexpected_o(viol_unexpected),
+      .viol_snp_dup_o   (viol_snp_dup),
+      .viol_snp_ack_o   (viol_snp_ack),
+      .viol_snp_bad_o   (viol_snp_bad)
+  );
+
+  shn_formal_mem u_mem (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .ar_go_i   (ar_go_i),
+      .r_go_i    (r_go_i),
+      .r_pick_i  (r_pick_i),
+      .aw_go_i   (aw_go_i),
+      .w_go_i    (w_go_i),
+      .b_go_i    (b_go_i),
+      .data_i    (data_i),
+      .aw_valid_i(aw_valid),
+      .aw_i      (aw),
+      .aw_ready_o(aw_ready),
+      .w_valid_i (w_valid),
+      .w_i       (w),
+      .w_ready_o (w_ready),
+      .b_valid_o (b_valid),
+      .b_o       (b),
+      .b_ready_i (b_ready),
+      .ar_valid_i(ar_valid),
+      .ar_i      (ar),
+      .ar_ready_o(ar_ready),
+      .r_valid_o (r_valid),
+      .r_o       (r),
+      .r_ready_i (r_ready)
+  );
+
+  // ------------------------------------------------------------------
+  // Slice internals observed
+  // ------------------------------------------------------------------
+
+  logic alloc_valid;
+  alloc_t alloc;
+  logic dec_valid;
+  sf_dec_t dec;
+  logic release_valid;
+  trk_t release_trk;
+  logic [5:0] err_valid;
+  err_evt_t [5:0] err;
+  logic [4:0] snp_sender_credit;
+  logic [4:0] rsp_sender_credit;
+  logic [4:0] dat_sender_credit;
+  logic [3:0] wq_valid;
+  logic [SetW-1:0] wq_set[4];
+  sf_set_t wq_word[4];
+  sf_set_t ram_word;
+
+  assign alloc_valid = u_slice.alloc_valid;
+  assign alloc = u_slice.alloc;
+  assign dec_valid = u_slice.dec_valid;
+  assign dec = u_slice.dec;
+  assign release_valid = u_slice.release_valid;
+  assign release_trk = u_slice.release_trk;
+  assign err_valid = u_slice.err_valid;
+  assign err = u_slice.err;
+  assign snp_sender_credit = 5'(u_slice.u_snoop.credit_q);
+  assign rsp_sender_credit = 5'(u_slice.u_egress.rsp_credit_q);
+  assign dat_sender_credit = 5'(u_slice.u_egress.dat_credit_q);
+  assign wq_valid = u_slice.u_sf_pipe.u_wq.valid_q;
+  assign ram_word = u_slice.u_sf_pipe.g_bank[0].u_ram.mem[0];
+
+  for (genvar i = 0; i < 4; i++) begin : g_wq
+    assign wq_set[i]  = u_slice.u_sf_pipe.u_wq.set_q[i];
+    assign wq_word[i] = u_slice.u_sf_pipe.u_wq.word_q[i];
+  end
+
+  // ------------------------------------------------------------------
+  // Shadow trackers: allocation, lookup and release
+  // ------------------------------------------------------------------
+
+  logic [NumTrk-1:0] trk_active_q;
+  logic [NumTrk-1:0] trk_looked_q;
+  line_t trk_addr_q[NumTrk];
+  logic dec_idle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trk_active_q <= '0;
+      trk_looked_q <= '0;
+      dec_idle_q   <= 1'b0;
+      for (int t = 0; t < NumTrk; t++) trk_addr_q[t] <= '0;
+    end else begin
+      dec_idle_q <= dec_valid && !dec.retry && !trk_active_q[dec.trk];
+      if (dec_valid && !dec.retry) trk_looked_q[dec.trk] <= 1'b1;
+      if (release_valid) begin
+        trk_active_q[release_trk] <= 1'b0;
+        trk_looked_q[release_trk] <= 1'b0;
+      end
+      if (alloc_valid && alloc.err == ReqOk) begin
+        trk_active_q[alloc.trk] <= 1'b1;
+        trk_looked_q[alloc.trk] <= 1'b0;
+        trk_addr_q[alloc.trk]   <= alloc.req.addr;
+      end
+    end
+  end
+
+  // Lines held by a tracker past its lookup
+  logic [NumLines-1:0] line_busy;
+  logic trk_overlap;
+
+  always_comb begin
+    line_busy   = '0;
+    trk_overlap = 1'b0;
+    for (int t = 0; t < NumTrk; t++) begin
+      if (trk_active_q[t] && trk_looked_q[t]) begin
+        if (trk_addr_q[t] == Line0) line_busy[0] = 1'b1;
+        if (trk_addr_q[t] == Line1) line_busy[1] = 1'b1;
+        for (int u = t + 1; u < NumTrk; u++) begin
+          if (trk_active_q[u] && trk_looked_q[u] && trk_addr_q[u] == trk_addr_q[t])
+            trk_overlap = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Credits seen at the ports
+  // ------------------------------------------------------------------
+
+  logic [2:0] out_valid;
+  logic [2:0] out_credit;
+  logic [2:0][4:0] home_held_q;
+  logic [2:0][4:0] sender_credit;
+  logic [2:0][1:0] pipe_flits;
+  logic [2:0] send_no_credit_q;
+  logic [2:0] credit_sum_bad;
+
+  assign out_valid = {dat_out_valid, rsp_out_valid, snp_valid};
+  assign out_credit = {dat_out_credit, rsp_out_credit, snp_credit};
+  assign sender_credit = {dat_sender_credit, rsp_sender_credit, snp_sender_credit};
+
+  // Count slot reads that hold a DAT credit before their flit leaves
+  assign pipe_flits[0] = '0;
+  assign pipe_flits[1] = '0;
+  assign pipe_flits[2] = 2'($countones(u_slice.u_egress.slot_valid_q));
+
+  for (genvar c = 0; c < 3; c++) begin : g_credit
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        home_held_q[c] <= '0;
+        send_no_credit_q[c] <= 1'b0;
+      end else begin
+        home_held_q[c] <= home_held_q[c] + 5'(out_credit[c]) - 5'(out_valid[c]);
+        send_no_credit_q[c] <= out_valid[c] && home_held_q[c] == '0;
+      end
+    end
+
+    assign credit_sum_bad[c] = 6'(sender_credit[c]) + 6'(pipe_flits[c]) + 6'(out_valid[c]) +
+                               6'(out_owed[c]) + 6'(out_init[c]) != 6'(OutDepth);
+  end
+
+  // ------------------------------------------------------------------
+  // Snoops owed at release, and unexpected responses
+  // ------------------------------------------------------------------
+
+  logic release_snp_owed;
+  logic rsp_unexpected_q;
+
+  always_comb begin
+    release_snp_owed = 1'b0;
+    for (int a = 0; a < NumCaching; a++) begin
+      for (int l = 0; l < NumLines; l++) begin
+        if (release_valid && snp_owed[a][l] && snp_txn[a][l] == txn_t'(trk_htxn(release_trk)))
+          release_snp_owed = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_unexpected_q <= 1'b0;
+    end else begin
+      rsp_unexpected_q <= 1'b0;
+      for (int k = 0; k < 6; k++) begin
+        if (err_valid[k] && err[k].code == ErrRspUnexpected) rsp_unexpected_q <= 1'b1;
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Filter image of the set that holds both lines: the newest queued
+  // write, else the RAM row
+  // ------------------------------------------------------------------
+
+  sf_set_t set_word;
+  logic [NumAgents-1:0][NumLines-1:0] recorded;
+  logic [NumAgents-1:0][NumLines-1:0] recorded_owner;
+
+  always_comb begin
+    set_word = ram_word;
+    for (int i = 0; i < 4; i++) begin
+      if (wq_valid[i] && wq_set[i] == SetW'(Line0)) set_word = wq_word[i];
+    end
+  end
+
+  always_comb begin
+    sf_entry_t entry;
+    line_t addr;
+    agent_mask_t sharers;
+    recorded = '0;
+    recorded_owner = '0;
+    for (int l = 0; l < NumLines; l++) begin
+      addr = l == 0 ? Line0 : Line1;
+      for (int way = 0; way < SfWays; way++) begin
+        entry   = set_word.ways[way].entry;
+        sharers = shr_mask(entry.sharers);
+        if (entry.state != SfI && entry.tag == addr[LineW-1:SetW]) begin
+          for (int a = 0; a < NumCaching; a++) begin
+            if ((entry.state == SfE || entry.state == SfO) && int'(entry.owner) == a) begin
+              recorded[a][l] = 1'b1;
+              recorded_owner[a][l] = 1'b1;
+            end
+            if ((entry.state == SfS || entry.state == SfO) && sharers[a]) recorded[a][l] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  function automatic logic owned(input cstate_e state);
+    return state == CsE || state == CsM || state == CsO;
+  endfunction
+
+  logic filter_miss;
+  logic filter_owner;
+  logic swmr_bad;
+
+  always_comb begin
+    logic holds;
+    logic owns;
+    filter_miss  = 1'b0;
+    filter_owner = 1'b0;
+    swmr_bad     = 1'b0;
+    for (int l = 0; l < NumLines; l++) begin
+      for (int a = 0; a < NumCaching; a++) begin
+        holds = cache[a][l] != CsI || (wb_held[a][l] && wb_state[a][l] != CsI);
+        owns  = owned(cache[a][l]) || (wb_held[a][l] && owned(wb_state[a][l]));
+        if (!line_busy[l] && holds && !recorded[a][l]) filter_miss = 1'b1;
+        if (!line_busy[l] && owns && !recorded_owner[a][l]) filter_owner = 1'b1;
+        for (int other = 0; other < NumCaching; other++) begin
+          if (a != other && (cache[a][l] == CsE || cache[a][l] == CsM) && cache[other][l] != CsI)
+            swmr_bad = 1'b1;
+          if (a != other && owned(cache[a][l]) && owned(cache[other][l])) swmr_bad = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Time waiting for an answer
+  // ------------------------------------------------------------------
+
+  logic [NumAgents-1:0][NumLines-1:0][CountW-1:0] wait_count_q;
+  logic late;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_count_q <= '0;
+    end else begin
+      for (int a = 0; a < NumAgents; a++) begin
+        for (int l = 0; l < NumLines; l++) begin
+          if (!wait_answer[a][l] || answer[a][l]) wait_count_q[a][l] <= '0;
+          else if (int'(wait_count_q[a][l]) <= CompleteBound)
+            wait_count_q[a][l] <= wait_count_q[a][l] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    late = 1'b0;
+    for (int a = 0; a < NumAgents; a++) begin
+      for (int l = 0; l < NumLines; l++) begin
+        if (int'(wait_count_q[a][l]) >= CompleteBound) late = 1'b1;
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Checks, one group per property
+  // ------------------------------------------------------------------
+
+  logic ok_tracker;
+  logic ok_credit;
+  logic ok_snoop;
+  logic ok_filter;
+  logic ok_complete;
+  logic ok_conform;
+
+  assign ok_tracker = !trk_overlap && !dec_idle_q;
+  assign ok_credit = send_no_credit_q == '0 && credit_sum_bad == '0 &&
+                     in_credit_req <= 5'(ReqBufDepth) && in_credit_rsp <= 5'(RspInDepth) &&
+                     in_credit_dat <= 5'(DatInDepth) && !viol_retry && !viol_grant;
+  assign ok_snoop = !viol_snp_dup && !viol_snp_ack && !viol_snp_bad && !release_snp_owed &&
+                    !rsp_unexpected_q;
+  assign ok_filter = !filter_miss && !filter_owner && !swmr_bad;
+  assign ok_complete = !late;
+  assign ok_conform = !viol_err && !viol_unexpected;
+
+`ifdef FORMAL
+  // Start in reset for one cycle
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk_i) init_q <= 1'b0;
+
+  always_comb begin
+    if (init_q) begin
+      assume (!rst_ni);
+    end else begin
+      assume (rst_ni);
+    end
+  end
+
+  always_comb begin
+    if (!init_q) begin
+`ifdef SHN_FP_TRACKER
+      p_tracker : assert (ok_tracker);
+`endif
+`ifdef SHN_FP_CREDIT
+      p_credit : assert (ok_credit);
+`endif
+`ifdef SHN_FP_SNOOP
+      p_snoop : assert (ok_snoop);
+`endif
+`ifdef SHN_FP_FILTER
+      p_filter : assert (ok_filter);
+`endif
+`ifdef SHN_FP_COMPLETE
+      p_complete : assert (ok_complete);
+`endif
+`ifdef SHN_FP_CONFORM
+      p_conform : assert (ok_conform);
+`endif
+    end
+  end
+
+`endif
+
+endmodule

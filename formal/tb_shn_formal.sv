@@ -1,0 +1,188 @@
+// Random run of the formal harness
+module tb_shn_formal
+  import shn_pkg::*;
+  import shn_cfg_pkg::*;
+#(
+    parameter int CompleteBound = 128
+);
+
+  localparam int Cycles = 20000;
+  localparam int Watchdog = Cycles + 100;
+
+  logic clk;
+  logic rst_n;
+  logic req_try;
+  logic [1:0] req_agent;
+  logic req_line;
+  logic [2:0] req_kind;
+  logic req_qos;
+  logic drop_try;
+  logic drop_agent;
+  logic drop_line;
+  logic store_try;
+  logic rsp_hold;
+  logic [2:0] rsp_start;
+  logic dat_hold;
+  logic [2:0] dat_start;
+  logic [2:0] credit_hold;
+  logic ar_go;
+  logic r_go;
+  logic [1:0] r_pick;
+  logic aw_go;
+  logic w_go;
+  logic b_go;
+  data_t data;
+
+  shn_formal_top #(
+      .CompleteBound(CompleteBound)
+  ) dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .req_try_i    (req_try),
+      .req_agent_i  (req_agent),
+      .req_line_i   (req_line),
+      .req_kind_i   (req_kind),
+      .req_qos_i    (req_qos),
+      .drop_try_i   (drop_try),
+      .drop_agent_i (drop_agent),
+      .drop_line_i  (drop_line),
+      .store_try_i  (store_try),
+      .rsp_hold_i   (rsp_hold),
+      .rsp_start_i  (rsp_start),
+      .dat_hold_i   (dat_hold),
+      .dat_start_i  (dat_start),
+      .credit_hold_i(credit_hold),
+      .ar_go_i      (ar_go),
+      .r_go_i       (r_go),
+      .r_pick_i     (r_pick),
+      .aw_go_i      (aw_go),
+      .w_go_i       (w_go),
+      .b_go_i       (b_go),
+      .data_i       (data)
+  );
+
+  bind shn_formal_top shn_formal_sva #(
+      .CompleteBound(CompleteBound),
+      .CountW       (CountW)
+  ) u_sva (.*);
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  // Drive fresh choices away from the clock edge
+  always @(negedge clk) begin
+    req_try     <= $urandom_range(3) != 0;
+    req_agent   <= 2'($urandom_range(2));
+    req_line    <= 1'($urandom);
+    req_kind    <= 3'($urandom_range(5));
+    req_qos     <= 1'($urandom);
+    drop_try    <= $urandom_range(15) == 0;
+    drop_agent  <= 1'($urandom);
+    drop_line   <= 1'($urandom);
+    store_try   <= $urandom_range(3) == 0;
+    rsp_hold    <= 1'($urandom);
+    rsp_start   <= 3'($urandom);
+    dat_hold    <= 1'($urandom);
+    dat_start   <= 3'($urandom);
+    credit_hold <= 3'($urandom);
+    ar_go       <= 1'($urandom);
+    r_go        <= 1'($urandom);
+    r_pick      <= 2'($urandom);
+    aw_go       <= 1'($urandom);
+    w_go        <= 1'($urandom);
+    b_go        <= 1'($urandom);
+    for (int i = 0; i < DataW / 32; i++) data[i*32+:32] <= $urandom;
+  end
+
+  // Check the immediate forms every cycle
+  int cycle;
+  int failures;
+  int answers;
+  int snoops;
+  int retries;
+  int grants;
+  int longest;
+  int quiet_holders;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle <= cycle + 1;
+      if (!dut.ok_tracker) begin
+        $display("FAIL cycle %0d: tracker per line", cycle);
+        failures <= failures + 1;
+      end
+      if (!dut.ok_credit) begin
+        $display("FAIL cycle %0d: credit conservation", cycle);
+        failures <= failures + 1;
+      end
+      if (!dut.ok_snoop) begin
+        $display("FAIL cycle %0d: exact-once snoop responses", cycle);
+        failures <= failures + 1;
+      end
+      if (!dut.ok_filter) begin
+        $display("FAIL cycle %0d: filter and agent agreement", cycle);
+        failures <= failures + 1;
+      end
+      if (!dut.ok_complete) begin
+        $display("FAIL cycle %0d: answer within %0d cycles", cycle, dut.CompleteBound);
+        failures <= failures + 1;
+      end
+      if (!dut.ok_conform) begin
+        $display("FAIL cycle %0d: message conformance", cycle);
+        failures <= failures + 1;
+      end
+      for (int a = 0; a < NumCaching + 1; a++) begin
+        for (int l = 0; l < 2; l++) begin
+          if (int'(dut.wait_count_q[a][l]) > longest) longest <= int'(dut.wait_count_q[a][l]);
+        end
+      end
+      for (int a = 0; a < NumCaching; a++) begin
+        for (int l = 0; l < 2; l++) begin
+          if (!dut.line_busy[l] && dut.cache[a][l] != CsI) quiet_holders <= quiet_holders + 1;
+        end
+      end
+      answers <= answers + $countones(dut.answer);
+      if (dut.snp_valid) snoops <= snoops + 1;
+      if (dut.rsp_out_valid && dut.rsp_out_flit.op == RspRetryAck) retries <= retries + 1;
+      if (dut.rsp_out_valid && dut.rsp_out_flit.op == RspCreditGrant) grants <= grants + 1;
+      if (cycle % 5000 == 0) begin
+        $display("cycle %0d: %0d answers, %0d snoops, %0d retries, %0d grants", cycle, answers,
+                 snoops, retries, grants);
+      end
+    end
+  end
+
+  initial begin
+    cycle = 0;
+    failures = 0;
+    answers = 0;
+    snoops = 0;
+    retries = 0;
+    grants = 0;
+    longest = 0;
+    quiet_holders = 0;
+    rst_n = 1'b0;
+    $display("formal harness: random run of %0d cycles", Cycles);
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    wait (cycle == Cycles);
+    $display("done: %0d answers, %0d snoops, %0d retries, %0d grants, longest wait %0d cycles",
+             answers, snoops, retries, grants, longest);
+    $display("done: %0d holder checks on lines not busy", quiet_holders);
+    if (failures == 0 && answers > 100 && snoops > 10 && retries > 0 && grants > 0 &&
+        quiet_holders > 100) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "%0d failed checks", failures);
+    end
+  end
+
+  initial begin
+    repeat (Watchdog) @(posedge clk);
+    $display("TEST FAILED");
+    $fatal(1, "watchdog");
+  end
+
+endmodule
