@@ -98,6 +98,7 @@ are before placement, at the slow corner, with an ideal clock.
 | One line hammered with ReadUnique for 20,000 cycles, completions per agent max minus min | at most 1, no request retried twice | 1 | 1 | `make test` (`top perf_hammer`) |
 | Worst setup slack at 600 MHz | 0 or more | +120 ps | **-1,634 ps** | `make synth` |
 | Cells, flops, RAM macros (one slice) | 55,000 cells small | 238,672, 37,854, 38 | 291,545, 44,277, 156 | `make synth` |
+| Formal, 2 agents, 2 lines, 4 trackers (BMC) | proofs | tracker, credit, filter and message conformance pass to depth 20; snoop undecided past depth 21; completion within 128 cycles not reached at depth 20 | | `make formal` |
 | Filter pipeline model | passes | 78,207 states, no error | | `make model` |
 | Protocol model | passes within 5 minutes | 21.6 million states, no error, not complete after 900 s | | `make model` |
 
@@ -124,6 +125,13 @@ are before placement, at the slow corner, with an ideal clock.
   agent 2 alone, the I/O agent uses line 0 only, and home actions are
   atomic), and its last run explored 21.6 million states with no error in
   900 seconds on a loaded machine before its time limit.
+- The formal proofs are bounded and shallow (`make formal`, depth 20 with
+  smtbmc and yices). No snoop reaches a port within 20 steps, so the snoop
+  property is undecided and the forwarding cases of the filter check are
+  covered only by simulation of the same harness. The completion bound of
+  128 cycles comes from simulation and is not reached by the proof, and no
+  k-induction or PDR proof has closed. Every formal task together runs for
+  well over two hours and has not been run as one job.
 - Not built yet: WriteFull, WritePartial and Atomic are answered with the
   error flag; the filter eviction engine (an allocation into a full set
   replays until a way frees, which can repeat for as long as the set stays
