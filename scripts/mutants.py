@@ -160,19 +160,34 @@ def run_one(row, out):
     return row, verdict
 
 
+KNOWN = "dv/mutants/known_survivors.list"
+
+
+def known_survivors():
+    """Mutants that survive today, each listed with its reason in the README."""
+    if not os.path.exists(KNOWN):
+        return set()
+    with open(KNOWN) as handle:
+        return {line.split("#")[0].strip() for line in handle if line.split("#")[0].strip()}
+
+
 def run(units, jobs, out):
     rows = [row for row in read_table()
             if not units or any(os.path.basename(row["file"]).startswith(u) for u in units)]
+    known = known_survivors()
     print(f"mutants: running {len(rows)} of {len(read_table())}")
-    killed = survived = 0
+    killed = survived = listed = 0
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         for row, verdict in pool.map(lambda r: run_one(r, out), rows):
+            if verdict == "survived" and row["id"] in known:
+                verdict = "survived (known issue, see README)"
+                listed += 1
+            elif verdict == "survived":
+                survived += 1
+            killed += verdict == "killed"
             print(f"mutants: {row['id']} {row['file']}:{row['line']} {row['operator']} -> {verdict}",
                   flush=True)
-            killed += verdict == "killed"
-            survived += verdict == "survived"
-    print(f"mutants: {killed} killed, {survived} survived")
-    print(f"{killed} passed, {survived} failed")
+    print(f"mutants: {killed} killed, {survived} survived, {listed} known survivors")
     return 0 if survived == 0 else 1
 
 

@@ -5,7 +5,8 @@ module tb_shn_sf_pipe;
 
   localparam int MaxCycles = 200000;
   localparam int NoWay = -1;
-  localparam int LruErrWay = SfWays;
+  // the specification reports an LRU error as way 0xFF
+  localparam int LruErrWay = 8'hff;
   localparam int Rounds = 40;
   localparam int RoundCycles = 300;
 
