@@ -365,7 +365,8 @@ module tb_shn_sf_pipe;
           e.shr_valid = 1;
           e.own_valid = v.st == SfO;
           e.own_op = SnpInv;
-          e.grant = (v.st == SfO) ? CsM : CsE;
+          // an upgrade is always granted unique dirty, as the specification says
+          e.grant = CsM;
           e.row = (v.st == SfO) ? RowCuOwner : RowCuNoOwner;
         end else begin
           e.send_data = 1;
