@@ -141,11 +141,12 @@ are before placement, at the slow corner, with an ideal clock.
   line records that agent as owner in O. A later forwarding snoop to it is
   then logged as `ErrFwdMissing` and raises the interrupt, although memory
   is current and no data is lost.
-- Mutant M18 (a loop bound in the hazard unit moved one past the last
-  entry) survives `make mutants`. The extra iteration reads a bit out of
-  range, which Verilator returns as zero, so no two-state simulation can see
-  it; it is not proved equivalent, because a four-state read gives X. It is
-  listed in `dv/mutants/known_survivors.list`.
+- Mutants M18 and M25 (a loop bound in the hazard unit and one in the
+  filter's LRU victim logic moved one past the last element) survive
+  `make mutants`. The extra iteration reads or writes out of range, which
+  Verilator turns into a zero read or no write, so no two-state simulation
+  can see them; they are not proved equivalent, because a four-state read
+  gives X. Both are listed in `dv/mutants/known_survivors.list`.
 - Only the ten mutants of the units with their own unit tests (ingress,
   slice hash, hazard, filter pipeline) run in CI (`make mutants`). The other
   twenty need a top-level build each and run with `make mutants-all`, which
