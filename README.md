@@ -78,8 +78,13 @@ The specification is in `doc/` (start at `doc/index.rst`).
 | `make formal` | the SymbiYosys proofs (outside CI) |
 | `make synth` | synthesis and timing of the full-size builds (outside CI) |
 | `make pnr` | the OpenROAD flow (outside CI) |
+| `make mutants` | the drawn mutants of the unit-tested units, each on a copy (`dv/mutants/mutants.tsv`) |
 
-CI runs `.ci/run`, which calls `make lint`, `make elab` and `make test`.
+CI runs `.ci/run`, which calls `make lint`, `make elab`, `make mutants` and
+`make test`; the test command is `make test`. Its lint, elaboration and
+mutant part took about 8 minutes and its test part about 30 minutes here,
+timed separately on a shared machine, which is longer than the ten minutes
+aimed at. Most of it is spent building the two top-level testbenches.
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
 rumur (Debian package) and the OpenROAD flow with the ASAP7 platform.
 
