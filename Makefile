@@ -9,8 +9,9 @@ LINT_BUILDS := large small layout formal
 TEST_BUILDS := large small
 
 VERILATOR ?= verilator
+VJOBS ?= 0
 SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-             --x-assign unique --x-initial unique -j 0 -CFLAGS -O1 \
+             --x-assign unique --x-initial unique -j $(VJOBS) -CFLAGS -O1 \
              -Irtl/include -Idv/include
 RTL_DEPS := $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/*.f)
 
