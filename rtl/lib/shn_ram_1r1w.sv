@@ -16,10 +16,11 @@ module shn_ram_1r1w #(
 
   logic [Width-1:0] mem[Depth];
 
-  // Tile larger arrays from macros in the ASAP7 build, because the flow
-  // refuses a flop memory over 4,096 bits.
+  // Tile every array above 512 bits from register files in the ASAP7 build.
+  // A flop array of that size with its read mux takes about 1,000 cells,
+  // and the smallest register file has the area of about 300 flops.
 `ifdef SHN_ASAP7
-  localparam int MaxFlopBits = 4096;
+  localparam int MaxFlopBits = 512;
   localparam bit UseMacro = Width * Depth > MaxFlopBits;
 
   if (UseMacro) begin : g_macro

@@ -3,12 +3,21 @@ module tb_shn_macro_ram;
 
   localparam int Cycles = 20000;
 
+  localparam int Configs = 9;
+
   logic clk = 1'b0;
+  logic rst_n = 1'b1;
   logic done = 1'b0;
-  int errors[7];
-  int reads[7];
+  int errors[Configs];
+  int reads[Configs];
 
   always #5 clk = ~clk;
+
+  // pulse the reset before the first edge
+  initial begin
+    #1 rst_n = 1'b0;
+    #2 rst_n = 1'b1;
+  end
 
   // Cover every macro type, several columns and more than one row
   tb_ram_1p_check #(
@@ -16,6 +25,7 @@ module tb_shn_macro_ram;
       .Depth(256)
   ) u_sf_bank (
       .clk_i   (clk),
+      .rst_ni  (rst_n),
       .done_i  (done),
       .errors_o(errors[0]),
       .reads_o (reads[0])
@@ -26,6 +36,7 @@ module tb_shn_macro_ram;
       .Depth(48)
   ) u_shallow (
       .clk_i   (clk),
+      .rst_ni  (rst_n),
       .done_i  (done),
       .errors_o(errors[1]),
       .reads_o (reads[1])
@@ -36,6 +47,7 @@ module tb_shn_macro_ram;
       .Depth(3000)
   ) u_deep (
       .clk_i   (clk),
+      .rst_ni  (rst_n),
       .done_i  (done),
       .errors_o(errors[2]),
       .reads_o (reads[2])
@@ -46,6 +58,7 @@ module tb_shn_macro_ram;
       .Depth(8)
   ) u_wbb (
       .clk_i   (clk),
+      .rst_ni  (rst_n),
       .done_i  (done),
       .errors_o(errors[3]),
       .reads_o (reads[3])
@@ -56,6 +69,7 @@ module tb_shn_macro_ram;
       .Depth(56)
   ) u_line (
       .clk_i   (clk),
+      .rst_ni  (rst_n),
       .done_i  (done),
       .errors_o(errors[4]),
       .reads_o (reads[4])
@@ -66,6 +80,7 @@ module tb_shn_macro_ram;
       .Depth(144)
   ) u_mask (
       .clk_i   (clk),
+      .rst_ni  (rst_n),
       .done_i  (done),
       .errors_o(errors[5]),
       .reads_o (reads[5])
@@ -76,9 +91,34 @@ module tb_shn_macro_ram;
       .Depth(128)
   ) u_req (
       .clk_i   (clk),
+      .rst_ni  (rst_n),
       .done_i  (done),
       .errors_o(errors[6]),
       .reads_o (reads[6])
+  );
+
+  tb_ram_1p_check #(
+      .Width     (960),
+      .Depth     (256),
+      .RequestReg(1'b1)
+  ) u_sf_bank_reg (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .done_i  (done),
+      .errors_o(errors[7]),
+      .reads_o (reads[7])
+  );
+
+  tb_ram_1p_check #(
+      .Width     (80),
+      .Depth     (3000),
+      .RequestReg(1'b1)
+  ) u_deep_reg (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .done_i  (done),
+      .errors_o(errors[8]),
+      .reads_o (reads[8])
   );
 
   initial begin
@@ -94,7 +134,7 @@ module tb_shn_macro_ram;
 
     // Report each configuration
     total = 0;
-    for (int k = 0; k < 7; k++) begin
+    for (int k = 0; k < Configs; k++) begin
       $display("macro tiling: configuration %0d, %0d reads checked, %0d errors", k, reads[k],
                errors[k]);
       total += errors[k];
@@ -116,11 +156,13 @@ endmodule
 
 // One-port tiling against a reference array
 module tb_ram_1p_check #(
-    parameter  int Width = 32,
-    parameter  int Depth = 256,
-    localparam int AddrW = (Depth > 1) ? $clog2(Depth) : 1
+    parameter  int Width      = 32,
+    parameter  int Depth      = 256,
+    parameter  bit RequestReg = 1'b0,
+    localparam int AddrW      = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic clk_i,
+    input  logic rst_ni,
     input  logic done_i,
     output int   errors_o,
     output int   reads_o
@@ -134,12 +176,16 @@ module tb_ram_1p_check #(
   logic [Width-1:0] model[Depth];
   logic [Width-1:0] expected;
   logic expected_valid = 1'b0;
+  logic [Width-1:0] pending;
+  logic pending_valid = 1'b0;
 
   shn_macro_ram_1p #(
-      .Width(Width),
-      .Depth(Depth)
+      .Width     (Width),
+      .Depth     (Depth),
+      .RequestReg(RequestReg)
   ) u_dut (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .req_i  (req),
       .we_i   (we),
       .addr_i (addr),
@@ -172,11 +218,23 @@ module tb_ram_1p_check #(
         errors_o++;
         if (errors_o < 5) $display("%m: read %h, expected %h", rdata, expected);
       end
+
+      // a registered request reads one cycle later
+      if (pending_valid) begin
+        expected = pending;
+        expected_valid = 1'b1;
+        pending_valid = 1'b0;
+      end
+
       req   = ($urandom % 4) != 0;
       we    = ($urandom % 2) != 0;
       addr  = AddrW'($urandom % Depth);
       wdata = random_word();
-      if (req && !we) begin
+      if (req && !we && RequestReg) begin
+        pending = model[addr];
+        pending_valid = 1'b1;
+        reads_o++;
+      end else if (req && !we) begin
         expected = model[addr];
         expected_valid = 1'b1;
         reads_o++;
@@ -200,6 +258,7 @@ module tb_ram_1r1w_check #(
     localparam int AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic clk_i,
+    input  logic rst_ni,
     input  logic done_i,
     output int   errors_o,
     output int   reads_o
