@@ -227,6 +227,7 @@ module shn_sf_pipe
         .Depth(BankSets)
     ) u_ram (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .req_i  (ram_req[b]),
         .we_i   (ram_we[b]),
         .addr_i (ram_addr[b]),
