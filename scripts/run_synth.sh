@@ -23,9 +23,54 @@ for build in $builds; do
   out=$out_root/$build
   mkdir -p "$out"
 
+  # Count cells, flops and macros by unit in a run that keeps the hierarchy
+  echo "synth: yosys $build by unit, log in $out/units.log"
+  start=$SECONDS
+  BUILD=$build SYNTH_OUT=$out SYNTH_UNITS=1 \
+    yosys -q -l "$out/units.log" -c syn/synth.tcl
+  echo "synth: $build by unit took $((SECONDS - start)) s," \
+    "peak memory $(awk '/MEM:/ {print $(NF-2), $(NF-1); exit}' "$out/units.log")"
+  python3 - "$out/units_stat.txt" "$out/units.txt" <<'PY'
+import re, sys
+units = {}
+module = None
+for line in open(sys.argv[1]):
+    head = re.match(r"=== (.+) ===", line)
+    if head:
+        module = None if " " in head.group(1) else head.group(1)
+        continue
+    count = re.match(r"\s+(\d+)\s+(?:[-0-9.E+]+\s+)?(\S+)\s*$", line)
+    if not module or not count:
+        continue
+    path = module.split("$", 1)[1] if "$" in module else module
+    unit = path.split("u_slice.", 1)[1].split(".")[0] if "u_slice." in path else path
+    if "u_slice" in path and "u_slice." not in path:
+        unit = "shn_slice"
+    row = units.setdefault(unit, [0, 0, 0])
+    number, kind = int(count.group(1)), count.group(2)
+    if re.search(r"fake(ram|regfile)", kind):
+        row[2] += number
+    elif re.search(r"DFF|DHL|DLL", kind):
+        row[1] += number
+    if re.match(r"[A-Z]", kind) and not kind.startswith("fake"):
+        row[0] += number
+with open(sys.argv[2], "w") as table:
+    total = [0, 0, 0]
+    table.write(f"{'unit':<20}{'cells':>10}{'flops':>10}{'macros':>8}\n")
+    for unit, row in sorted(units.items(), key=lambda item: -item[1][0]):
+        table.write(f"{unit:<20}{row[0]:>10}{row[1]:>10}{row[2]:>8}\n")
+        total = [a + b for a, b in zip(total, row)]
+    table.write(f"{'total':<20}{total[0]:>10}{total[1]:>10}{total[2]:>8}\n")
+PY
+  sed "s/^/synth: $build /" "$out/units.txt"
+
   echo "synth: yosys $build, log in $out/yosys.log"
+  start=$SECONDS
   BUILD=$build SYNTH_OUT=$out \
     yosys -q -l "$out/yosys.log" -c syn/synth.tcl
+
+  echo "synth: $build took $((SECONDS - start)) s," \
+    "peak memory $(awk '/MEM:/ {print $(NF-2), $(NF-1); exit}' "$out/yosys.log")"
 
   echo "synth: opensta $build at the slow corner, log in $out/sta.log"
   SYNTH_OUT=$out sta -no_init -no_splash -exit syn/sta.tcl \

@@ -9,13 +9,17 @@ set macro_libs $::env(SYNTH_MACRO_LIBS)
 set seq_lib [lsearch -inline $std_libs *_SEQ_*]
 set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
+# A unit run keeps the hierarchy and only reports the cells of every module
+set units [expr {[info exists ::env(SYNTH_UNITS)] && $::env(SYNTH_UNITS)}]
+set hier_args [expr {$units ? {--keep-hierarchy} : {}}]
+
 # Read the cells as black boxes for the netlist checks
 foreach lib $std_libs {
   read_liberty -lib $lib
 }
 
 # Read the design with the macro black boxes
-read_slang -D SYNTHESIS -D SHN_ASAP7 --ignore-assertions \
+read_slang -D SYNTHESIS -D SHN_ASAP7 --ignore-assertions {*}$hier_args \
   -f rtl/shn_${build}.f \
   rtl/lib/shn_macro_ram_1p.sv \
   rtl/lib/shn_macro_ram_1r1w.sv \
@@ -23,8 +27,12 @@ read_slang -D SYNTHESIS -D SHN_ASAP7 --ignore-assertions \
   --top shn_top
 hierarchy -check -top shn_top
 
-# Generic synthesis, flattened
-synth -top shn_top -flatten -noabc
+# Generic synthesis, flattened unless per unit
+if {$units} {
+  synth -top shn_top -noabc
+} else {
+  synth -top shn_top -flatten -noabc
+}
 opt_clean -purge
 
 # Map flops and logic
@@ -47,8 +55,11 @@ splitnets
 opt_clean -purge
 
 # Report and write the netlist
-tee -o $out/stat.txt stat \
-  {*}[concat {*}[lmap lib $std_libs {list -liberty $lib}]] \
-  {*}[concat {*}[lmap lib $macro_libs {list -liberty $lib}]]
+set lib_args [concat {*}[lmap lib [concat $std_libs $macro_libs] {list -liberty $lib}]]
+if {$units} {
+  tee -o $out/units_stat.txt stat -top shn_top {*}$lib_args
+  exit
+}
+tee -o $out/stat.txt stat {*}$lib_args
 write_verilog -noattr -noexpr -nohex -nodec $out/shn_top.v
 check -assert -mapped
