@@ -136,16 +136,20 @@ def run_one(row, out):
     path = os.path.join(work, row["file"])
     with open(path) as handle:
         lines = handle.readlines()
+    # Follow the drawn line when edits above it have moved it
     number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+    places = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
+    if not places:
         return row, "line gone"
+    number = min(places, key=lambda place: abs(place - number))
     indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
         handle.writelines(lines)
     with open(os.path.join(work, "list"), "w") as handle:
         handle.write(row["test"] + "\n")
-    env = dict(os.environ, OUT="build")
+    env = dict(os.environ, OUT="build", JOBS="1",
+               VJOBS=str(max(1, (os.cpu_count() or 2) // JOBS_SHARE[0])))
     result = subprocess.run(["bash", "scripts/run_tests.sh", "list"], cwd=work, env=env,
                             capture_output=True, text=True)
     build, kind, name, _ = row["test"].split()
@@ -161,6 +165,7 @@ def run_one(row, out):
 
 
 KNOWN = "dv/mutants/known_survivors.list"
+JOBS_SHARE = [1]
 
 
 def known_survivors():
@@ -175,6 +180,7 @@ def run(units, jobs, out):
     rows = [row for row in read_table()
             if not units or any(os.path.basename(row["file"]).startswith(u) for u in units)]
     known = known_survivors()
+    JOBS_SHARE[0] = jobs
     print(f"mutants: running {len(rows)} of {len(read_table())}")
     killed = survived = listed = 0
     with ThreadPoolExecutor(max_workers=jobs) as pool:

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Run every test in a list and report each as it finishes.
+# Build every testbench a list needs, then run its tests in parallel.
 # List lines: <build> unit <unit> <seed>   or   <build> top <test> <seed>
 # A test named in dv/tests/known_failures.list is run and reported, but
 # its failure does not fail the run.
@@ -7,53 +7,97 @@ set -u
 list=${1:-dv/tests/tests.list}
 known=dv/tests/known_failures.list
 out=${OUT:-build}
-mkdir -p "$out/logs"
-pass=0
-fail=0
-kfail=0
-failed=()
-is_known() { [ -f "$known" ] && grep -qxF "$1" <(sed 's/[[:space:]]*#.*//' "$known"); }
+cores=$(nproc)
+jobs=${JOBS:-$cores}
+mkdir -p "$out/logs" "$out/results"
+export OUT=$out out
 
-while read -r build kind name seed; do
-  case "$build" in ''|'#'*) continue ;; esac
-  id="$build $kind $name $seed"
+is_known() { [ -f "$known" ] && grep -qxF "$1" <(sed 's/[[:space:]]*#.*//; s/[[:space:]]*$//' "$known"); }
+
+binary() {
+  if [ "$2" = unit ]; then echo "$out/unit_$3_$1/Vtb"; else echo "$out/top_$1/Vtb"; fi
+}
+
+# Read the list
+mapfile -t tests < <(sed 's/#.*//' "$list" | awk 'NF == 4 {print $1, $2, $3, $4}')
+if [ "${#tests[@]}" -eq 0 ]; then
+  echo "test: no test in $list"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+# Build each binary once, a few at a time, sharing the cores among them
+mapfile -t builds < <(for t in "${tests[@]}"; do
+  set -- $t
+  echo "$1 $(binary "$1" "$2" "$3")"
+done | sort -u)
+bjobs=$(( ${#builds[@]} < 4 ? ${#builds[@]} : 4 ))
+[ "$bjobs" -gt "$cores" ] && bjobs=$cores
+vjobs=${VJOBS:-$(( cores / bjobs > 0 ? cores / bjobs : 1 ))}
+echo "test: building ${#builds[@]} testbenches, $bjobs at a time"
+build_one() {
+  local build=$1 target=$2 log
+  log="$out/logs/build_$(echo "$target" | tr '/' '_').log"
+  if make --no-print-directory BUILD="$build" OUT="$out" VJOBS="$VJOBS" "$target" > "$log" 2>&1; then
+    echo "test: built $target"
+  else
+    echo "test: build of $target failed (log $log)"
+    tail -5 "$log" | sed 's/^/  | /'
+  fi
+}
+export -f build_one
+export VJOBS=$vjobs
+printf '%s\n' "${builds[@]}" | xargs -P "$bjobs" -L 1 bash -c 'build_one "$@"' _
+
+# Run each test with its own log and result file
+run_one() {
+  local build=$1 kind=$2 name=$3 seed=$4 target args log result
+  target=$(binary "$build" "$kind" "$name")
   if [ "$kind" = unit ]; then
-    target="$out/unit_${name}_${build}/Vtb"
     args="+verilator+seed+$seed +verilator+rand+reset+2"
   else
-    target="$out/top_${build}/Vtb"
     args="+TEST=$name +SEED=$seed +verilator+seed+$seed +verilator+rand+reset+2"
   fi
   log="$out/logs/${build}_${kind}_${name}_${seed}.log"
-  if ! make --no-print-directory BUILD="$build" OUT="$out" "$target" > "$log.build" 2>&1; then
+  if [ ! -x "$target" ]; then
+    echo "no binary $target" > "$log"
     result=FAIL
-    cat "$log.build" > "$log"
-  elif timeout 600 "$target" $args > "$log" 2>&1 && grep -q "^TEST PASSED" "$log" \
+  elif timeout "${TEST_TIMEOUT:-900}" "$target" $args > "$log" 2>&1 && grep -q "^TEST PASSED" "$log" \
        && ! grep -qE "^%Error|Assertion failed|assertion .* failed" "$log"; then
     result=PASS
   else
     result=FAIL
   fi
+  echo "$result" > "$out/results/${build}_${kind}_${name}_${seed}"
+  echo "test: $result $build $kind $name $seed"
+}
+export -f run_one binary
+rm -f "$out"/results/*
+echo "test: running ${#tests[@]} tests, $jobs at a time"
+printf '%s\n' "${tests[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
+
+# Count in list order
+pass=0
+fail=0
+kfail=0
+failed=()
+for t in "${tests[@]}"; do
+  set -- $t
+  result=$(cat "$out/results/$1_$2_$3_$4" 2>/dev/null || echo FAIL)
   if [ "$result" = PASS ]; then
     pass=$((pass + 1))
-    echo "test: PASS $id"
-  elif is_known "$id"; then
+  elif is_known "$t"; then
     kfail=$((kfail + 1))
-    echo "test: FAIL $id (known issue, see README)"
+    echo "test: known failure $t (listed in the README known issues)"
   else
     fail=$((fail + 1))
-    failed+=("$id")
-    echo "test: FAIL $id (log $log)"
-    tail -5 "$log" | sed 's/^/  | /'
+    failed+=("$t")
   fi
-done < "$list"
-
-[ "$kfail" -gt 0 ] && echo "test: $kfail known failures, listed in the README known issues"
-for f in "${failed[@]+"${failed[@]}"}"; do echo "test: failed: $f"; done
-if [ $((pass + fail + kfail)) -eq 0 ]; then
-  echo "test: no test ran"
-  echo "0 passed, 1 failed"
-  exit 1
-fi
+done
+for f in "${failed[@]+"${failed[@]}"}"; do
+  set -- $f
+  echo "test: failed: $f (log $out/logs/$1_$2_$3_$4.log)"
+  tail -5 "$out/logs/$1_$2_$3_$4.log" 2>/dev/null | sed 's/^/  | /'
+done
 echo "$pass passed, $fail failed"
 [ "$fail" -eq 0 ]
