@@ -54,9 +54,11 @@ def mutate(text):
     return None, None
 
 
-def candidates():
+def candidates(units=()):
     rows = []
     for name in sorted(os.listdir("rtl/core")):
+        if units and not any(name.startswith(unit) for unit in units):
+            continue
         path = os.path.join("rtl/core", name)
         with open(path) as handle:
             for number, text in enumerate(handle, 1):
@@ -82,10 +84,10 @@ def shuffled(lines, seed):
     return result.stdout.splitlines()
 
 
-def draw(count, seed):
+def draw(count, seed, units=()):
     existing = read_table()
     taken = {(row["file"], int(row["line"])) for row in existing}
-    pool = candidates()
+    pool = candidates(units)
     keys = [f"{path}:{number}" for path, number, *_ in pool]
     order = shuffled(keys, seed)
     by_key = {f"{entry[0]}:{entry[1]}": entry for entry in pool}
@@ -203,13 +205,14 @@ def main():
     d = sub.add_parser("draw")
     d.add_argument("--count", type=int, default=30)
     d.add_argument("--seed", type=int, default=1)
+    d.add_argument("--units", nargs="*", default=[])
     r = sub.add_parser("run")
     r.add_argument("--units", nargs="*", default=[])
     r.add_argument("--jobs", type=int, default=4)
     r.add_argument("--out", default="build/mutants")
     args = parser.parse_args()
     if args.cmd == "draw":
-        draw(args.count, args.seed)
+        draw(args.count, args.seed, args.units)
         return 0
     return run(args.units, args.jobs, os.path.abspath(args.out))
 
