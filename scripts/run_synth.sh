@@ -23,14 +23,16 @@ for build in $builds; do
   out=$out_root/$build
   mkdir -p "$out"
 
-  # Count cells, flops and macros by unit in a run that keeps the hierarchy
-  echo "synth: yosys $build by unit, log in $out/units.log"
-  start=$SECONDS
-  BUILD=$build SYNTH_OUT=$out SYNTH_UNITS=1 \
-    yosys -q -l "$out/units.log" -c syn/synth.tcl
-  echo "synth: $build by unit took $((SECONDS - start)) s," \
-    "peak memory $(awk '/MEM:/ {print $(NF-2), $(NF-1); exit}' "$out/units.log")"
-  python3 - "$out/units_stat.txt" "$out/units.txt" <<'PY'
+  # Count cells, flops and macros by unit in a run that keeps the hierarchy,
+  # unless SYNTH_BY_UNIT=0
+  if [ "${SYNTH_BY_UNIT:-1}" != 0 ]; then
+    echo "synth: yosys $build by unit, log in $out/units.log"
+    start=$SECONDS
+    BUILD=$build SYNTH_OUT=$out SYNTH_UNITS=1 \
+      yosys -q -l "$out/units.log" -c syn/synth.tcl
+    echo "synth: $build by unit took $((SECONDS - start)) s," \
+      "peak memory $(awk '/MEM:/ {print $(NF-2), $(NF-1); exit}' "$out/units.log")"
+    python3 - "$out/units_stat.txt" "$out/units.txt" <<'PY'
 import re, sys
 units = {}
 module = None
@@ -62,7 +64,8 @@ with open(sys.argv[2], "w") as table:
         total = [a + b for a, b in zip(total, row)]
     table.write(f"{'total':<20}{total[0]:>10}{total[1]:>10}{total[2]:>8}\n")
 PY
-  sed "s/^/synth: $build /" "$out/units.txt"
+    sed "s/^/synth: $build /" "$out/units.txt"
+  fi
 
   echo "synth: yosys $build, log in $out/yosys.log"
   start=$SECONDS
