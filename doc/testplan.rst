@@ -21,7 +21,11 @@ Each test checks, cycle by cycle and at the end:
 * link credits, never exceeding the receiver's depth and never lost,
 * one response to each snoop, and no message after completion,
 * the AXI rules of :doc:`interface`, including reads never passing a
-  buffered write to the same line,
+  buffered write to the same line and no AR to a line between the posting
+  of a write and its B response,
+* the commit order of each I/O write stream, and the line after every
+  write and Atomic, computed by the model from the WriteData and the
+  recalled or memory line,
 * the errors logged and the interrupt against the reference model.
 
 A test prints its progress, prints ``TEST PASSED`` only if all checks
@@ -141,6 +145,43 @@ Test                         What it shows
                              few lines, with all checkers on, on several seeds.
 ``perf_stream``              Eight agents streaming read misses into one slice.
 ``perf_hammer``              Every agent hammering one line with ReadUnique.
+``io_write_rows``            WriteFull and WritePartial on lines in I, S, E (clean, dirty and
+                             dropped by its owner) and O. Snoops, Comp, strobes, the merge
+                             over a recalled line, and the line read back.
+``dr3_partial_wbb``          A read after a partial write waits for B and reads memory. A
+                             read after a full or merged write takes the buffered line and
+                             issues no AR.
+``atomic_rows``              Every operation and size on lines in I, S, E (clean, dirty and
+                             dropped) and O, with the old line returned and the new line read
+                             back.
+``atomic_corner``            Wrap-around, signed and unsigned boundaries, equal operands,
+                             32-bit operands in either half of a 64-bit word, and
+                             compare-and-swap match and mismatch, against values worked out
+                             by hand.
+``dr1_atomic_operand``       An Atomic's result computed from the memory or recalled line,
+                             never from its own operand, with the operand arriving before and
+                             after the line.
+``atomic_owned``             An Atomic to a line held in O or dirty E, recalled by
+                             SnpCleanInv, with the owner's WriteBack crossing the snoop, and
+                             with a WriteBack ordered before the Atomic.
+``atomic_rresp``             An Atomic whose memory read fails. CompData with the error flag
+                             and R's data, no write to memory, the line read back unchanged,
+                             the error logged, and the operand entries freed.
+``io_stream``                Ordered commit of WriteFull and WritePartial within a stream
+                             while other streams overtake, in each slice and across slices.
+``io_stream_rate``           The write rate of one stream whose writes wait 150 cycles for
+                             their snoop answers. At least 8 of its writes are snooped and
+                             not yet committed at once.
+``io_stream_order``          Caching agents polling the lines of a stream never see write N+1
+                             without write N, in one slice and across slices.
+``random_mix_io``            ``random_mix`` with WriteFull, WritePartial and Atomic from the
+                             I/O agent on the same lines.
+``backpressure_io``          ``backpressure`` with WriteFull, WritePartial and Atomic.
+``reset_mid_io``             Reset with writes and Atomics in flight, then a write and an
+                             Atomic as the first requests after reset.
+``dr5_writes``               Late WriteData and late snoop answers of writes and Atomics,
+                             with traffic on the same lines. No tracker completes or is
+                             reused before everything owed has arrived.
 ============================ ================================================================
 
 Tests of features that this release does not build are planned as follows.
@@ -149,10 +190,6 @@ Each will be added when its feature lands.
 ============================ ================================================================
 Test                         What it will show
 ============================ ================================================================
-``dr1_atomic_operand``       An Atomic's result computed from the memory or recalled line,
-                             never from its own operand.
-``dr3_partial_wbb``          A read after a partial write to the same line waits for B and
-                             reads memory.
 ``evict_own_sharer``         A filter eviction that picks a line its own sharer is
                              requesting. The request looks up after the eviction and
                              misses.
@@ -161,11 +198,6 @@ Test                         What it will show
                              complete.
 ``offboard_retry``           Offboarding an agent with a retried request waiting. Its
                              resend gets the error flag and no reserved tracker is lost.
-``atomic_rresp``             An Atomic whose memory read fails. No write to memory,
-                             CompData with the error flag, line released.
-``atomic_owned``             An Atomic to a line held in O, recalled by SnpCleanInv.
-``io_stream``                Ordered commit of WriteFull and WritePartial within a stream
-                             while other streams overtake.
 ============================ ================================================================
 
 Cover points

@@ -59,6 +59,61 @@ package shn_tb_pkg;
     return op == SnpSharedFwd || op == SnpUniqueFwd || op == SnpOnceFwd;
   endfunction
 
+  function automatic data_t merge_bytes(data_t base, data_t data, be_t be);
+    data_t d;
+    d = base;
+    for (int b = 0; b < LineBytes; b++) if (be[b]) d[b*8+:8] = data[b*8+:8];
+    return d;
+  endfunction
+
+  // one atomic operation on the operand at offset, from the operand layout of the interface
+  function automatic logic [63:0] atomic_result(atomic_op_e aop, bit size64, logic [63:0] old,
+                                                logic [63:0] value, logic [63:0] compare);
+    logic [63:0] mask;
+    logic [63:0] res;
+    logic signed [63:0] so;
+    logic signed [63:0] sv;
+    mask = size64 ? '1 : 64'hffff_ffff;
+    old = old & mask;
+    value = value & mask;
+    compare = compare & mask;
+    so = size64 ? $signed(old) : $signed({{32{old[31]}}, old[31:0]});
+    sv = size64 ? $signed(value) : $signed({{32{value[31]}}, value[31:0]});
+    case (aop)
+      AtoAdd: res = old + value;
+      AtoSwap: res = value;
+      AtoCas: res = (old == compare) ? value : old;
+      AtoSmin: res = (sv < so) ? value : old;
+      AtoSmax: res = (sv > so) ? value : old;
+      AtoUmin: res = (value < old) ? value : old;
+      AtoUmax: res = (value > old) ? value : old;
+      default: res = old;
+    endcase
+    return res & mask;
+  endfunction
+
+  function automatic data_t atomic_line(data_t line, atomic_op_e aop, bit size64, int offset,
+                                        data_t wdata, output logic [63:0] old);
+    int n;
+    logic [63:0] value;
+    logic [63:0] compare;
+    logic [63:0] res;
+    data_t d;
+    n = size64 ? 8 : 4;
+    old = '0;
+    value = '0;
+    compare = '0;
+    for (int b = 0; b < n; b++) begin
+      old[b*8+:8] = line[(offset+b)*8+:8];
+      value[b*8+:8] = wdata[(offset+b)*8+:8];
+      compare[b*8+:8] = wdata[((offset^32)+b)*8+:8];
+    end
+    res = atomic_result(aop, size64, old, value, compare);
+    d = line;
+    for (int b = 0; b < n; b++) d[(offset+b)*8+:8] = res[b*8+:8];
+    return d;
+  endfunction
+
   // ------------------------------------------------------------------
   // Test knobs
   // ------------------------------------------------------------------
@@ -99,6 +154,12 @@ package shn_tb_pkg;
     int max_out = 4;
     int qos_mix = 1;
     line_t lines[$];
+
+    // I/O writes and atomics in random traffic
+    int io_write_pct = 0;
+    int io_partial_pct = 50;
+    int io_atomic_pct = 0;
+    int io_streams = 4;
   endclass
 
   typedef class tb_env;
@@ -229,6 +290,22 @@ package shn_tb_pkg;
     data_t wdata;
     bit err_seen = 1'b0;
 
+    // I/O writes and atomics
+    be_t wbe;
+    bit recall_seen = 1'b0;
+    data_t recall_data;
+    bit applied = 1'b0;
+    data_t old_data;
+    data_t final_data;
+    bit rresp_err = 1'b0;
+    bit ar_seen = 1'b0;
+    bit mem_written = 1'b0;
+    bit b_seen = 1'b0;
+    bit posted = 1'b0;
+    longint t_accept = -1;
+    longint t_snoop = -1;
+    longint t_done = -1;
+
     // snoops still owed, for messages
     function automatic string missing();
       string s;
@@ -260,6 +337,8 @@ package shn_tb_pkg;
   } tb_event_t;
 
   localparam int EvRspIn = 5;
+  localparam int EvSnpData = 6;
+  localparam int EvMemR = 7;
 
   typedef struct {
     line_t line;
@@ -288,6 +367,22 @@ package shn_tb_pkg;
     int rerelated = 0;
     bit rresp_err_lines[line_t];
 
+    // I/O writes and atomics
+    tb_txn stream_q[TbSlices][NumStreams][$];
+    longint stream_aw[TbSlices][NumStreams];
+    tb_txn unacked_wr[line_t][$];
+    tb_txn mem_order[line_t][$];
+    line_t snp_line[TbSlices][int];
+    int cov_io_rows[3][4];
+    int cov_aop[7][2];
+    int cov_overtake = 0;
+    int cov_recall[2];
+    int cov_io_nodata = 0;
+    int cov_io_caching = 0;
+    int cov_atomic_err = 0;
+    int io_done_count = 0;
+    tb_txn io_txns[$];
+
     // coverage: request type by directory state found
     int cov_rows[9][4];
     int cov_fwd_missing = 0;
@@ -306,6 +401,10 @@ package shn_tb_pkg;
       foreach (cov_rows[o, s]) cov_rows[o][s] = 0;
       foreach (cov_owner_req[o]) cov_owner_req[o] = 0;
       foreach (cov_fwd[o, f]) cov_fwd[o][f] = 0;
+      foreach (cov_io_rows[o, st]) cov_io_rows[o][st] = 0;
+      foreach (cov_aop[o, z]) cov_aop[o][z] = 0;
+      foreach (cov_recall[i]) cov_recall[i] = 0;
+      foreach (stream_aw[sl, st]) stream_aw[sl][st] = 0;
     endfunction
 
     function automatic int key(int node, int txn);
@@ -353,7 +452,7 @@ package shn_tb_pkg;
     function automatic bit is_error_request(int slice, req_flit_t f);
       if (slice != home_slice(f.addr)) return 1'b1;
       if (int'(f.op) > int'(ReqAtomic)) return 1'b1;
-      if (f.op == ReqWriteFull || f.op == ReqWritePartial || f.op == ReqAtomic) return 1'b1;
+      if (io_op_error(f)) return 1'b1;
       if (int'(f.src) == IoNode && !(f.op inside {ReqReadOnce, ReqWriteFull, ReqWritePartial, ReqAtomic}))
         return 1'b1;
       if (int'(f.src) > IoNode) return 1'b1;
@@ -441,9 +540,9 @@ package shn_tb_pkg;
       if (d.coarse) cov_coarse++;
 
       // as if the recorded owner were absent
-      if (t.req.op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique} && owner == r &&
-          st inside {SfE, SfO}) begin
-        cov_owner_req[int'(t.req.op)]++;
+      if (t.req.op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique, ReqAtomic} &&
+          owner == r && st inside {SfE, SfO}) begin
+        if (t.req.op != ReqAtomic) cov_owner_req[int'(t.req.op)]++;
         st = d.no_sharers() ? SfI : SfS;
         owner = -1;
         d.owner = -1;
@@ -521,6 +620,7 @@ package shn_tb_pkg;
           if (owner == r && st inside {SfE, SfO}) begin
             t.owner_wb = 1'b1;
             wr_exp[t.line].push_back('{t.line, t});
+            unacked_wr[t.line].push_back(t);
             if (st == SfE) d.clear();
             else begin
               d.owner = -1;
@@ -542,6 +642,7 @@ package shn_tb_pkg;
             if (st == SfS && d.no_sharers()) d.clear();
           end
         end
+        ReqWriteFull, ReqWritePartial, ReqAtomic: start_io(t, d, st, owner, inv);
         default: ;
       endcase
       if (d.st == SfS && d.no_sharers()) d.clear();
@@ -585,7 +686,8 @@ package shn_tb_pkg;
         if (t.is_err) fail($sformatf("DataReq to erroneous %s", t.name()));
         accept(t);
         bind_htxn(t, int'(f.dbid));
-        if (t.req.op != ReqWriteBack) fail($sformatf("DataReq for %s", t.name()));
+        if (is_io_op(t.req.op)) io_datareq(t, f);
+        else if (t.req.op != ReqWriteBack) fail($sformatf("DataReq for %s", t.name()));
         return;
       end
       if (f.op != RspComp) begin
@@ -717,6 +819,7 @@ package shn_tb_pkg;
       ev.slice = slice;
       ev.snp   = f;
       ev.line  = f.addr;
+      snp_line[slice][int'(f.txn)] = f.addr;
       if (int'(f.tgt) >= NumCaching) fail($sformatf("snoop %s to node %0d", f.op.name(), f.tgt));
       else if (!env.active[int'(f.tgt)]) fail($sformatf("snoop to inactive agent %0d", f.tgt));
 
@@ -754,6 +857,8 @@ package shn_tb_pkg;
         EvDat: do_compdata(h, ev);
         EvFwd: do_fwd(h, ev);
         EvRspIn: do_rsp_in(h, ev);
+        EvSnpData: do_snp_data(h, ev);
+        EvMemR: do_mem_r(h, ev);
         default: ;
       endcase
     endfunction
@@ -767,6 +872,8 @@ package shn_tb_pkg;
         EvFwd:
         return $sformatf("forwarded CompData from %0d to %0d", ev.dat.hdr.src, ev.dat.hdr.tgt);
         EvRspIn: return $sformatf("%s from %0d", ev.rsp.op.name(), ev.rsp.src);
+        EvSnpData: return $sformatf("SnpRespData from %0d", ev.dat.hdr.src);
+        EvMemR: return "memory read data";
         default: return "event";
       endcase
     endfunction
@@ -802,6 +909,7 @@ package shn_tb_pkg;
       end
       h.sent_op[a] = f.op;
       h.snp_sent++;
+      if (h.t_snoop < 0) h.t_snoop = cycle;
       if (f.op == SnpInv) h.inv_sent++;
       if (is_fwd_snoop(f.op) && (int'(f.fwd_node) != h.src || f.fwd_txn != h.req.txn))
         fail($sformatf(
@@ -809,6 +917,8 @@ package shn_tb_pkg;
     endfunction
 
     function automatic void do_ar(tb_txn h, tb_event_t ev);
+      io_check_ar(h);
+      if (is_io_op(h.req.op)) return;
       if (!(h.from_mem || h.fwd_missing))
         fail($sformatf("%s (found %s): memory read not expected", h.name(), h.found.name()));
     endfunction
@@ -834,6 +944,7 @@ package shn_tb_pkg;
       end
       if (h.req.op == ReqWriteBack && !h.wdata_seen)
         fail($sformatf("%s: Comp before its WriteData arrived", h.name()));
+      if (is_io_op(h.req.op)) io_comp(h, f);
       try_done(h);
     endfunction
 
@@ -844,6 +955,11 @@ package shn_tb_pkg;
       bind_htxn(h, int'(f.hdr.dbid));
       if (h.got_resp) fail($sformatf("%s got a second response", h.name()));
       h.got_resp = 1'b1;
+      if (h.req.op == ReqAtomic) begin
+        io_compdata(h, f);
+        try_done(h);
+        return;
+      end
       if (!h.expect_data) begin
         fail($sformatf("%s (found %s) got CompData, expected Comp", h.name(), h.found.name()));
         return;
@@ -929,6 +1045,7 @@ package shn_tb_pkg;
           t.fwd_missing = 1'b1;
           cov_fwd_missing++;
         end
+        if (t.sent_op[int'(f.src)] == SnpCleanInv) io_owner_nodata(t);
         try_done(t);
       end
     endfunction
@@ -937,8 +1054,16 @@ package shn_tb_pkg;
       tb_txn t;
       int h;
       h = int'(f.hdr.txn);
+      if (f.hdr.op == DatSnpRespData) begin
+        on_snp_data(slice, f);
+        return;
+      end
       if (f.hdr.op != DatWriteData || !by_htxn[slice].exists(h)) return;
       t = by_htxn[slice][h];
+      if (is_io_op(t.req.op)) begin
+        io_wdata(t, f);
+        return;
+      end
       if (t.req.op != ReqWriteBack) return;
       t.wdata_seen = 1'b1;
       t.wdata = f.data;
@@ -954,6 +1079,12 @@ package shn_tb_pkg;
         return;
       end
       w = wr_exp[line].pop_front();
+      mem_order[line].push_back(w.t);
+      w.t.mem_written = 1'b1;
+      if (is_io_op(w.t.req.op)) begin
+        io_mem_write(w.t, data, strb);
+        return;
+      end
       if (!w.t.wdata_seen) fail($sformatf("%s: memory written before its WriteData", w.t.name()));
       else if (data != w.t.wdata || strb != '1)
         fail($sformatf("%s: memory write differs from its WriteData", w.t.name()));
@@ -966,13 +1097,296 @@ package shn_tb_pkg;
       else begin
         ok = t.got_resp && (!t.ack_due || t.got_ack) && t.exp_snp.size() == 0 &&
              t.phase2 < 0 && t.snp_acked == t.snp_sent;
-        if (t.req.op == ReqWriteBack) ok = ok && t.wdata_seen;
+        if (t.req.op == ReqWriteBack || is_io_op(t.req.op)) ok = ok && t.wdata_seen;
       end
       if (!ok) return;
       t.done = 1'b1;
       completed++;
+      if (!t.is_err && is_io_op(t.req.op)) io_done(t);
       if (env.verbose) note($sformatf("ref: done %s", t.name()));
       if (!t.is_err) advance(t.line);
+    endfunction
+
+
+    // ---------------- I/O writes and atomics ----------------
+
+    function automatic bit is_io_op(req_op_e op);
+      return op inside {ReqWriteFull, ReqWritePartial, ReqAtomic};
+    endfunction
+
+    function automatic bit io_op_error(req_flit_t f);
+      if (f.op != ReqAtomic) return 1'b0;
+      if (int'(f.aop) > int'(AtoUmax)) return 1'b1;
+      return (int'(f.offset) % (f.asize ? 8 : 4)) != 0;
+    endfunction
+
+    // snoops and expectations of a write or atomic, final state I
+    function automatic void start_io(tb_txn t, tb_dir d, sf_state_e st, int owner,
+                                     bit [NumCaching-1:0] inv);
+      int row;
+
+      // a caching writer that dropped its line silently is never snooped
+      if (owner == t.src) begin
+        owner = -1;
+        st = (st == SfO && !d.no_sharers()) ? SfS : (st == SfO || st == SfE) ? SfI : st;
+      end
+      for (int a = 0; a < NumCaching; a++) if (inv[a]) t.exp_snp[a] = SnpInv;
+      if (st inside {SfE, SfO} && owner >= 0 && env.active[owner])
+        t.exp_snp[owner] = (t.req.op == ReqWriteFull) ? SnpInv : SnpCleanInv;
+      t.expect_data = t.req.op == ReqAtomic;
+      t.grant = CsI;
+      t.from_mem = t.req.op == ReqAtomic && st inside {SfI, SfS};
+      wr_exp[t.line].push_back('{t.line, t});
+      unacked_wr[t.line].push_back(t);
+      io_txns.push_back(t);
+      row = int'(t.req.op) - int'(ReqWriteFull);
+      cov_io_rows[row][int'(st)]++;
+      if (t.req.op == ReqAtomic) cov_aop[int'(t.req.aop)][t.req.asize]++;
+      if (t.src < NumCaching) cov_io_caching++;
+      d.clear();
+    endfunction
+
+    function automatic void io_datareq(tb_txn t, rsp_flit_t f);
+      int st;
+      if (t.t_accept >= 0) fail($sformatf("%s got a second DataReq", t.name()));
+      t.t_accept = cycle;
+      if (f.state != CsI) fail($sformatf("%s: DataReq with state %s", t.name(), f.state.name()));
+      if (t.req.op == ReqAtomic || t.src != IoNode) return;
+      st = int'(t.req.stream);
+      stream_q[t.slice][st].push_back(t);
+    endfunction
+
+    function automatic void io_wdata(tb_txn t, dat_flit_t f);
+      if (t.wdata_seen) fail($sformatf("%s: second WriteData", t.name()));
+      if (t.t_accept < 0) fail($sformatf("%s: WriteData before DataReq", t.name()));
+      t.wdata_seen = 1'b1;
+      t.wdata = f.data;
+      t.wbe = f.be;
+      try_done(t);
+    endfunction
+
+    function automatic void on_snp_data(int slice, dat_flit_t f);
+      tb_event_t ev;
+      if (!snp_line[slice].exists(int'(f.hdr.txn))) begin
+        fail($sformatf("SnpRespData from %0d names home txn %0d, never snooped", f.hdr.src,
+                       f.hdr.txn));
+        return;
+      end
+      ev.kind  = EvSnpData;
+      ev.slice = slice;
+      ev.dat   = f;
+      ev.line  = snp_line[slice][int'(f.hdr.txn)];
+      route(ev);
+    endfunction
+
+    function automatic void do_snp_data(tb_txn t, tb_event_t ev);
+      dat_flit_t f;
+      int a;
+      f = ev.dat;
+      a = int'(f.hdr.src);
+      if (int'(f.hdr.txn) != t.htxn || !t.sent_op.exists(a) || t.acked.exists(a)) begin
+        fail($sformatf("SnpRespData from %0d txn %0d matches nothing of %s", a, f.hdr.txn,
+                       t.name()));
+        return;
+      end
+      if (t.sent_op[a] != SnpCleanInv)
+        fail($sformatf("%s: SnpRespData answers %s", t.name(), t.sent_op[a].name()));
+      t.acked[a] = 1'b1;
+      t.snp_acked++;
+      t.recall_seen = 1'b1;
+      t.recall_data = f.data;
+      cov_recall[f.hdr.dirty]++;
+      try_done(t);
+    endfunction
+
+    // the owner answered SnpCleanInv without its line
+    function automatic void io_owner_nodata(tb_txn t);
+      cov_io_nodata++;
+      if (t.req.op == ReqAtomic) t.from_mem = 1'b1;
+    endfunction
+
+    function automatic void on_mem_r(int slice, line_t line, bit err);
+      tb_event_t ev;
+      if (!err) return;
+      ev.kind  = EvMemR;
+      ev.slice = slice;
+      ev.line  = line;
+      route(ev);
+    endfunction
+
+    function automatic void do_mem_r(tb_txn h, tb_event_t ev);
+      if (h.req.op == ReqAtomic) h.rresp_err = 1'b1;
+    endfunction
+
+    // no read of a line between the posting of a write and its B response
+    function automatic void io_check_ar(tb_txn h);
+      if (unacked_wr.exists(h.line))
+        foreach (unacked_wr[h.line][i])
+        if (unacked_wr[h.line][i] != h && (unacked_wr[h.line][i].done ||
+                                           unacked_wr[h.line][i].mem_written))
+          fail($sformatf("%s: memory read of %s while %s is posted and waits for B", h.name(),
+                         hex_line(h.line), unacked_wr[h.line][i].name()));
+      if (!is_io_op(h.req.op)) return;
+      if (h.ar_seen) fail($sformatf("%s: second memory read", h.name()));
+      h.ar_seen = 1'b1;
+      if (h.req.op != ReqAtomic || !h.from_mem)
+        fail($sformatf("%s (found %s): memory read not expected", h.name(), h.found.name()));
+    endfunction
+
+    function automatic void on_mem_b(int slice, line_t line);
+      tb_txn t;
+      if (!mem_order.exists(line) || mem_order[line].size() == 0) return;
+      t = mem_order[line].pop_front();
+      t.b_seen = 1'b1;
+      drop_unacked(t);
+    endfunction
+
+    function automatic void drop_unacked(tb_txn t);
+      if (!unacked_wr.exists(t.line)) return;
+      foreach (unacked_wr[t.line][i])
+      if (unacked_wr[t.line][i] == t) begin
+        unacked_wr[t.line].delete(i);
+        break;
+      end
+    endfunction
+
+    // the line after this write or atomic, once its inputs are in
+    function automatic bit io_final(tb_txn t, string what);
+      data_t base;
+      logic [63:0] old;
+      if (t.applied) return 1'b1;
+      if (!t.wdata_seen || t.exp_snp.size() > 0 || t.snp_acked != t.snp_sent) begin
+        fail($sformatf("%s: %s before its WriteData and snoop responses were in%s", t.name(),
+                       what, t.missing()));
+        return 1'b0;
+      end
+      base = env.shadow_of(t.line);
+      if (t.recall_seen && t.recall_data != base)
+        fail($sformatf("%s: recalled line differs from the latest value", t.name()));
+      t.old_data = base;
+      case (t.req.op)
+        ReqWriteFull: t.final_data = t.wdata;
+        ReqWritePartial: t.final_data = merge_bytes(base, t.wdata, t.wbe);
+        default:
+        t.final_data = atomic_line(base, t.req.aop, t.req.asize, int'(t.req.offset), t.wdata, old);
+      endcase
+      t.applied = 1'b1;
+      return 1'b1;
+    endfunction
+
+    function automatic void io_mem_write(tb_txn t, data_t data, be_t strb);
+      data_t after;
+      be_t want;
+      bit any_ok;
+      if (t.rresp_err) begin
+        fail($sformatf("%s wrote memory after its read failed", t.name()));
+        return;
+      end
+      if (!io_final(t, "memory write")) return;
+      if (t.src == IoNode && t.req.op != ReqAtomic) begin
+        if (stream_aw[t.slice][t.req.stream] > t.t_accept)
+          fail($sformatf("stream %0d of slice %0d: %s reached AW ahead of an earlier write",
+                         t.req.stream, t.slice, t.name()));
+        stream_aw[t.slice][t.req.stream] = t.t_accept;
+      end
+      want = '1;
+      if (t.req.op == ReqWritePartial && !t.recall_seen) want = t.wbe;
+      if (strb != want)
+        fail($sformatf("%s (found %s%s): WSTRB %0h, expected %0h", t.name(), t.found.name(),
+                       t.recall_seen ? ", recalled" : "", strb, want));
+      after = merge_bytes(env.mem_of(t.line), data, strb);
+      if (t.req.op == ReqWriteFull && t.wbe != '1) begin
+        if (merge_bytes(after, t.final_data, t.wbe) != after)
+          fail($sformatf("%s: memory write differs from its WriteData", t.name()));
+      end else if (after != t.final_data) begin
+        fail($sformatf("%s (found %s): memory line after the write is not the expected line",
+                       t.name(), t.found.name()));
+        if (env.verbose) note($sformatf("  got  %0h\n  want %0h", after, t.final_data));
+      end
+    endfunction
+
+    function automatic void io_comp(tb_txn h, rsp_flit_t f);
+      int st;
+      if (f.state != CsI) fail($sformatf("%s: Comp with state %s", h.name(), f.state.name()));
+      if (h.exp_snp.size() > 0 || h.snp_acked != h.snp_sent)
+        fail($sformatf("%s: Comp before every snoop response%s", h.name(), h.missing()));
+      if (!h.wdata_seen) fail($sformatf("%s: Comp before its WriteData arrived", h.name()));
+      void'(io_final(h, "Comp"));
+      if (h.src != IoNode) return;
+      st = int'(h.req.stream);
+      if (stream_q[h.slice][st].size() == 0 || stream_q[h.slice][st][0] != h)
+        fail($sformatf("stream %0d of slice %0d: %s committed ahead of an earlier write", st,
+                       h.slice, h.name()));
+      foreach (stream_q[h.slice][st][i])
+      if (stream_q[h.slice][st][i] == h) begin
+        stream_q[h.slice][st].delete(i);
+        break;
+      end
+      for (int o = 0; o < NumStreams; o++)
+      if (o != st && stream_q[h.slice][o].size() > 0 && stream_q[h.slice][o][0].t_accept < h.t_accept)
+        cov_overtake++;
+    endfunction
+
+    function automatic void io_compdata(tb_txn h, dat_flit_t f);
+      if (f.hdr.state != CsI || f.hdr.dirty || f.be != '1)
+        fail($sformatf("%s: CompData with state %s dirty %0d be %0h", h.name(),
+                       f.hdr.state.name(), f.hdr.dirty, f.be));
+      if (h.exp_snp.size() > 0 || h.snp_acked != h.snp_sent)
+        fail($sformatf("%s: CompData before every snoop response%s", h.name(), h.missing()));
+      if (!h.wdata_seen) fail($sformatf("%s: CompData before its WriteData arrived", h.name()));
+      if (h.from_mem && !h.ar_seen)
+        fail($sformatf("%s (found %s): CompData without a memory read", h.name(), h.found.name()));
+      if (h.rresp_err) begin
+        cov_atomic_err++;
+        if (!f.hdr.err) fail($sformatf("%s: memory read failed, CompData without err", h.name()));
+        return;
+      end
+      if (f.hdr.err) fail($sformatf("%s: CompData with the error flag", h.name()));
+      if (!io_final(h, "CompData")) return;
+      if (f.data != h.old_data)
+        fail($sformatf("%s (found %s): CompData is not the line before the operation", h.name(),
+                       h.found.name()));
+    endfunction
+
+    // the line takes its new value once the write or atomic completes
+    function automatic void io_done(tb_txn t);
+      t.t_done = cycle;
+      io_done_count++;
+      if (t.rresp_err) begin
+        foreach (wr_exp[t.line][i])
+        if (wr_exp[t.line][i].t == t) begin
+          wr_exp[t.line].delete(i);
+          break;
+        end
+        drop_unacked(t);
+        return;
+      end
+      if (!io_final(t, "completion")) return;
+      if (env.shadow_of(t.line) != t.old_data)
+        fail($sformatf("%s: line changed while the write was in progress", t.name()));
+      if (t.req.op == ReqWriteFull && t.wbe != '1)
+        env.shadow[t.line] = merge_bytes(t.old_data, t.wdata, t.wbe);
+      else env.shadow[t.line] = t.final_data;
+    endfunction
+
+    function automatic void report_io_coverage();
+      string s;
+      s = "cover: io rows";
+      for (int o = 0; o < 3; o++)
+      for (int st = 0; st < 4; st++)
+      if (cov_io_rows[o][st] > 0)
+        s = {s, $sformatf(" %s/%s=%0d", req_op_e'(o + int'(ReqWriteFull)), sf_state_e'(st),
+                          cov_io_rows[o][st])};
+      note(s);
+      s = "cover: atomics";
+      for (int o = 0; o < 7; o++)
+      for (int z = 0; z < 2; z++)
+      if (cov_aop[o][z] > 0) s = {s, $sformatf(" %s/%0d=%0d", atomic_op_e'(o), z ? 64 : 32, cov_aop[o][z])};
+      note(s);
+      note($sformatf(
+           "cover: recalled clean/dirty=%0d/%0d owner without data=%0d stream overtakes=%0d caching writers=%0d atomic read errors=%0d",
+           cov_recall[0], cov_recall[1], cov_io_nodata, cov_overtake, cov_io_caching,
+           cov_atomic_err));
     endfunction
 
     // everything drained: nothing may be owed
@@ -1015,6 +1429,7 @@ package shn_tb_pkg;
            cov_cu_converted,
            cov_coarse
            ));
+      report_io_coverage();
       note($sformatf(
            "cover: owner requesting RS/RU/CU=%0d/%0d/%0d, forwarded with/without SharedFwd=%0d/%0d UniqueFwd=%0d/%0d OnceFwd=%0d/%0d",
            cov_owner_req[0],
@@ -1456,6 +1871,20 @@ package shn_tb_pkg;
   // Behavioral I/O agent
   // ------------------------------------------------------------------
 
+  typedef struct {
+    int seq;
+    req_op_e op;
+    line_t line;
+    int slice;
+    int stream;
+    data_t data;
+    be_t be;
+    atomic_op_e aop;
+    bit asize;
+    int offset;
+    bit expect_err;
+  } tb_io_op_t;
+
   class tb_io_agent;
     tb_env env;
     tb_oreq_t reqs[int];
@@ -1465,8 +1894,31 @@ package shn_tb_pkg;
     bit enabled = 1'b0;
     int done_count = 0;
 
+    // writes and atomics, by txn while outstanding and by sequence number after
+    tb_io_op_t ops[int];
+    tb_io_op_t stream_q[NumStreams][$];
+    int stream_last[NumStreams];
+    int stream_last_slice[NumStreams];
+    bit stream_accepted[NumStreams];
+    bit stream_done[NumStreams];
+    int next_seq = 0;
+    longint issued_at[int];
+    longint accepted_at[int];
+    longint done_at[int];
+    data_t result[int];
+    bit result_err[int];
+    int writes_done = 0;
+    int atomics_done = 0;
+    data_t last_read[line_t];
+
     function new(tb_env e);
       env = e;
+      foreach (stream_last[s]) begin
+        stream_last[s] = -1;
+        stream_last_slice[s] = -1;
+        stream_accepted[s] = 1'b1;
+        stream_done[s] = 1'b1;
+      end
     endfunction
 
     function automatic int issue(req_op_e op, line_t line, qos_t qos = 0, int slice = -1,
@@ -1499,6 +1951,12 @@ package shn_tb_pkg;
       f.addr = reqs[txn].line;
       f.qos = reqs[txn].qos;
       f.allow_retry = allow_retry;
+      if (ops.exists(txn)) begin
+        f.stream = stream_t'(ops[txn].stream);
+        f.aop = ops[txn].aop;
+        f.asize = ops[txn].asize;
+        f.offset = 6'(ops[txn].offset);
+      end
       env.send_req(reqs[txn].slice, f);
     endfunction
 
@@ -1520,6 +1978,7 @@ package shn_tb_pkg;
         return;
       end
       if (f.op == RspRetryAck) retry_q[reqs[txn].qos].push_back(txn);
+      else if (ops.exists(txn)) op_rsp(txn, f);
       else if (f.op == RspComp) begin
         if (!f.err) fail("I/O agent: ReadOnce answered by Comp");
         finish(txn);
@@ -1541,16 +2000,224 @@ package shn_tb_pkg;
         fail($sformatf("I/O agent got CompData for idle txn %0d", txn));
         return;
       end
+      if (ops.exists(txn)) begin
+        op_compdata(txn, f);
+        return;
+      end
+      last_read[reqs[txn].line] = f.data;
       finish(txn);
     endfunction
 
     function automatic void step();
       line_t line;
+      pump_streams();
       if (!enabled || !env.cfg.traffic || env.cfg.lines.size() == 0) return;
+      if (env.cfg.io_write_pct > 0 || env.cfg.io_atomic_pct > 0) random_op();
       if (!percent(env.cfg.ro_pct) || reqs.size() >= env.cfg.max_out) return;
       line = env.cfg.lines[$urandom_range(env.cfg.lines.size()-1, 0)];
       if (line_txn.exists(line)) return;
       void'(issue(ReqReadOnce, line));
+    endfunction
+
+    // ---------------- writes and atomics ----------------
+
+    function automatic int queued();
+      int n;
+      n = 0;
+      foreach (stream_q[s]) n += stream_q[s].size();
+      return n;
+    endfunction
+
+    // queue a write on a stream; it is sent once the stream allows it
+    function automatic int write(req_op_e op, line_t line, data_t data, be_t be, int stream,
+                                 int slice = -1, bit expect_err = 0);
+      tb_io_op_t o;
+      o.seq = next_seq++;
+      o.op = op;
+      o.line = line;
+      o.slice = slice < 0 ? home_slice(line) : slice;
+      o.stream = stream;
+      o.data = data;
+      o.be = be;
+      o.aop = AtoAdd;
+      o.asize = 0;
+      o.offset = 0;
+      o.expect_err = expect_err;
+      stream_q[stream].push_back(o);
+      pump_streams();
+      return o.seq;
+    endfunction
+
+    // send an atomic at once; value goes to the operand bytes, compare to offset ^ 32
+    function automatic int atomic(line_t line, atomic_op_e aop, bit size64, int offset,
+                                  logic [63:0] value, logic [63:0] compare = 0,
+                                  bit expect_err = 0);
+      tb_io_op_t o;
+      int n;
+      o.seq = next_seq++;
+      o.op = ReqAtomic;
+      o.line = line;
+      o.slice = home_slice(line);
+      o.stream = 0;
+      o.data = random_data();
+      o.be = '0;
+      o.aop = aop;
+      o.asize = size64;
+      o.offset = offset;
+      o.expect_err = expect_err;
+      n = size64 ? 8 : 4;
+      for (int b = 0; b < n; b++) begin
+        o.data[((offset+b)%64)*8+:8] = value[b*8+:8];
+        o.data[(((offset^32)+b)%64)*8+:8] = compare[b*8+:8];
+        o.be[(offset+b)%64] = 1'b1;
+      end
+      void'(send_op(o));
+      return o.seq;
+    endfunction
+
+    function automatic int send_op(tb_io_op_t o);
+      int txn;
+      txn = -1;
+      for (int i = 0; i < 256; i++) begin
+        next_txn = (next_txn + 1) % 256;
+        if (!reqs.exists(next_txn)) begin
+          txn = next_txn;
+          break;
+        end
+      end
+      if (txn < 0) begin
+        fail("I/O agent ran out of transaction IDs");
+        return -1;
+      end
+      reqs[txn] = '{o.op, o.line, o.slice, 0, 0, 0, o.expect_err, cycle};
+      ops[txn] = o;
+      issued_at[o.seq] = cycle;
+      send_req(txn, 1'b1);
+      return txn;
+    endfunction
+
+    // write N of a stream goes out once N-1 was answered (one slice) or completed (another)
+    function automatic void pump_streams();
+      tb_io_op_t o;
+      int txn;
+      foreach (stream_q[s]) begin
+        if (stream_q[s].size() == 0) continue;
+        o = stream_q[s][0];
+        if (!(stream_done[s] || (stream_accepted[s] && stream_last_slice[s] == o.slice)))
+          continue;
+        txn = send_op(o);
+        if (txn < 0) return;
+        void'(stream_q[s].pop_front());
+        stream_last[s] = txn;
+        stream_last_slice[s] = o.slice;
+        stream_accepted[s] = 1'b0;
+        stream_done[s] = 1'b0;
+      end
+    endfunction
+
+    function automatic void mark_stream(int txn, bit done);
+      int s;
+      if (ops[txn].op == ReqAtomic) return;
+      s = ops[txn].stream;
+      if (stream_last[s] != txn) return;
+      stream_accepted[s] = 1'b1;
+      if (done) stream_done[s] = 1'b1;
+    endfunction
+
+    function automatic void op_rsp(int txn, rsp_flit_t f);
+      tb_io_op_t o;
+      dat_flit_t d;
+      o = ops[txn];
+      case (f.op)
+        RspDataReq: begin
+          accepted_at[o.seq] = cycle;
+          mark_stream(txn, 1'b0);
+          d = '0;
+          d.hdr.op = DatWriteData;
+          d.hdr.src = node_t'(IoNode);
+          d.hdr.tgt = home_node(o.slice);
+          d.hdr.txn = f.dbid;
+          d.be = o.be;
+          d.data = o.data;
+          env.send_dat(o.slice, d, env.cfg.wdata_extra);
+        end
+        RspComp: begin
+          if (o.op == ReqAtomic && !f.err) fail("I/O agent: Atomic answered by Comp");
+          if (f.err && !o.expect_err)
+            fail($sformatf("I/O agent: %s to %s answered with the error flag", o.op.name(),
+                           hex_line(o.line)));
+          if (!f.err && o.expect_err)
+            fail($sformatf("I/O agent: erroneous %s served", o.op.name()));
+          if (!accepted_at.exists(o.seq)) accepted_at[o.seq] = cycle;
+          mark_stream(txn, 1'b1);
+          result_err[o.seq] = f.err;
+          op_finish(txn);
+        end
+        default: fail($sformatf("I/O agent got %s for %s", f.op.name(), o.op.name()));
+      endcase
+    endfunction
+
+    function automatic void op_compdata(int txn, dat_flit_t f);
+      tb_io_op_t o;
+      o = ops[txn];
+      if (o.op != ReqAtomic) begin
+        fail($sformatf("I/O agent got CompData for %s", o.op.name()));
+        return;
+      end
+      if (f.hdr.err && !o.expect_err)
+        fail($sformatf("I/O agent: Atomic to %s answered with the error flag", hex_line(o.line)));
+      if (!accepted_at.exists(o.seq)) accepted_at[o.seq] = cycle;
+      result[o.seq] = f.data;
+      result_err[o.seq] = f.hdr.err;
+      op_finish(txn);
+    endfunction
+
+    function automatic void op_finish(int txn);
+      done_at[ops[txn].seq] = cycle;
+      if (ops[txn].op == ReqAtomic) atomics_done++;
+      else writes_done++;
+      ops.delete(txn);
+      finish(txn);
+    endfunction
+
+    function automatic bit op_done(int seq);
+      return done_at.exists(seq);
+    endfunction
+
+    // old operand returned by a finished atomic
+    function automatic logic [63:0] old_operand(int seq, int offset, bit size64);
+      logic [63:0] v;
+      v = '0;
+      if (!result.exists(seq)) return v;
+      for (int b = 0; b < (size64 ? 8 : 4); b++) v[b*8+:8] = result[seq][(offset+b)*8+:8];
+      return v;
+    endfunction
+
+    // random writes and atomics over the traffic lines
+    function automatic void random_op();
+      tb_cfg cfg;
+      line_t line;
+      be_t be;
+      bit size64;
+      int offset;
+      cfg = env.cfg;
+      if (reqs.size() + queued() >= cfg.max_out) return;
+      line = cfg.lines[$urandom_range(cfg.lines.size()-1, 0)];
+      if (percent(cfg.io_write_pct)) begin
+        if (percent(cfg.io_partial_pct)) begin
+          be = {$urandom, $urandom};
+          if (percent(30)) be = be & {$urandom, $urandom};
+          void'(write(ReqWritePartial, line, random_data(), be,
+                      $urandom_range(cfg.io_streams - 1, 0)));
+        end else begin
+          void'(write(ReqWriteFull, line, random_data(), '1, $urandom_range(cfg.io_streams - 1, 0)));
+        end
+      end else if (percent(cfg.io_atomic_pct)) begin
+        size64 = percent(50);
+        offset = $urandom_range(size64 ? 7 : 15, 0) * (size64 ? 8 : 4);
+        void'(atomic(line, atomic_op_e'($urandom_range(6, 0)), size64, offset,
+                     {$urandom, $urandom}, percent(30) ? '0 : {$urandom, $urandom}));
+      end
     endfunction
   endclass
 
@@ -1575,6 +2242,7 @@ package shn_tb_pkg;
     tb_env env;
     int slice;
     tb_rd_t rds[$];
+    data_t err_data[line_t];
     axi_ax_t aws[$];
     axi_w_t ws[$];
     tb_wr_t bq[$];
@@ -1582,6 +2250,9 @@ package shn_tb_pkg;
     bit id_busy[int];
     bit err_lines[line_t];
     bit berr_lines[line_t];
+    longint ar_at[line_t];
+    longint b_at[line_t];
+    int ar_count[line_t];
 
     // driven
     logic ar_ready = 0;
@@ -1645,6 +2316,8 @@ package shn_tb_pkg;
         if (pending_wr.exists(line) && pending_wr[line] > 0)
           fail($sformatf("slice %0d read of %s passes an earlier write", slice, hex_line(line)));
         id_busy[int'(ar.id)] = 1'b1;
+        ar_at[line] = cycle;
+        ar_count[line] = ar_count.exists(line) ? ar_count[line] + 1 : 1;
         lat = cfg.mem_fixed ? cfg.mem_lat : $urandom_range(cfg.mem_lat_max, cfg.mem_lat_min);
         rd.id = ar.id;
         rd.line = line;
@@ -1704,8 +2377,10 @@ package shn_tb_pkg;
           if (err_lines.exists(rd.line) || percent(cfg.rresp_err_pct)) begin
             r.resp = 2'b10;
             r.data = random_data();
+            err_data[rd.line] = r.data;
             rresp_errs++;
             env.ref_model.rresp_err_lines[rd.line] = 1'b1;
+            env.ref_model.on_mem_r(slice, rd.line, 1'b1);
           end
         end
       end
@@ -1715,6 +2390,8 @@ package shn_tb_pkg;
         b_valid = 0;
         wr = bq.pop_front();
         pending_wr[wr.line]--;
+        b_at[wr.line] = cycle;
+        env.ref_model.on_mem_b(slice, wr.line);
         if (wr.resp != 0) bresp_errs++;
       end
       if (!b_valid && bq.size() > 0 && bq[0].due <= cycle) begin
@@ -2131,7 +2808,7 @@ package shn_tb_pkg;
       end
       if (fwd_q.size() > 0) return 0;
       for (int a = 0; a < NumCaching; a++) if (ag[a].outstanding() > 0) return 0;
-      if (io.reqs.size() > 0) return 0;
+      if (io.reqs.size() > 0 || io.queued() > 0) return 0;
       return 1;
     endfunction
 

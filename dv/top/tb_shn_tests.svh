@@ -510,7 +510,7 @@ task automatic test_proto_err();
   env.send_req(0, f);
   env.ag[2].reqs[200] = '{ReqReadOnce, a, 0, 0, 0, 0, 1, cycle};
   wait_quiet(3000);
-  void'(env.ag[3].issue(ReqWriteFull, a, 0, -1, 1));
+  void'(env.io.atomic(a, atomic_op_e'(7), 0, 0, 0, 0, 1));
   wait_quiet(3000);
   void'(env.io.issue(ReqReadShared, a, 0, -1, 1));
   wait_quiet(3000);
@@ -790,7 +790,7 @@ initial begin
     "sf_ecc": test_sf_ecc();
     "reset_mid": test_reset_mid();
     "coarse_owner": test_coarse_owner();
-    default: fail($sformatf("unknown test %s", test_name));
+    default: run_io_test(test_name);
   endcase
   finish_test();
 end

@@ -242,5 +242,6 @@ module tb_shn_top;
   `include "tb_shn_secded.svh"
   `include "tb_shn_checks.svh"
   `include "tb_shn_tests.svh"
+  `include "tb_shn_tests_io.svh"
 
 endmodule
