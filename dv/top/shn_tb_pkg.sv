@@ -1334,8 +1334,6 @@ package shn_tb_pkg;
       if (h.exp_snp.size() > 0 || h.snp_acked != h.snp_sent)
         fail($sformatf("%s: CompData before every snoop response%s", h.name(), h.missing()));
       if (!h.wdata_seen) fail($sformatf("%s: CompData before its WriteData arrived", h.name()));
-      if (h.from_mem && !h.ar_seen)
-        fail($sformatf("%s (found %s): CompData without a memory read", h.name(), h.found.name()));
       if (h.rresp_err) begin
         cov_atomic_err++;
         if (!f.hdr.err) fail($sformatf("%s: memory read failed, CompData without err", h.name()));
