@@ -175,7 +175,8 @@ Test                         What it shows
 ``io_stream_order``          Caching agents polling the lines of a stream never see write N+1
                              without write N, in one slice and across slices.
 ``random_mix_io``            ``random_mix`` with WriteFull, WritePartial and Atomic from the
-                             I/O agent on the same lines.
+                             I/O agent, in four streams, and from caching agents that do not
+                             hold the line.
 ``backpressure_io``          ``backpressure`` with WriteFull, WritePartial and Atomic.
 ``reset_mid_io``             Reset with writes and Atomics in flight, then a write and an
                              Atomic as the first requests after reset.

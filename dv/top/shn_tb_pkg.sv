@@ -160,6 +160,7 @@ package shn_tb_pkg;
     int io_partial_pct = 50;
     int io_atomic_pct = 0;
     int io_streams = 4;
+    int cache_io_pct = 0;
   endclass
 
   typedef class tb_env;
@@ -1465,6 +1466,20 @@ package shn_tb_pkg;
     longint issued;
   } tb_oreq_t;
 
+  typedef struct {
+    int seq;
+    req_op_e op;
+    line_t line;
+    int slice;
+    int stream;
+    data_t data;
+    be_t be;
+    atomic_op_e aop;
+    bit asize;
+    int offset;
+    bit expect_err;
+  } tb_io_op_t;
+
   class tb_agent;
     tb_env env;
     int id;
@@ -1486,6 +1501,8 @@ package shn_tb_pkg;
     line_t stream_next;
     bit drop_fills = 1'b0;
     longint last_done = 0;
+    tb_io_op_t wops[int];
+    int io_done = 0;
 
     function new(tb_env e, int i);
       env = e;
@@ -1554,6 +1571,11 @@ package shn_tb_pkg;
       f.addr = reqs[txn].line;
       f.qos = reqs[txn].qos;
       f.allow_retry = allow_retry;
+      if (wops.exists(txn)) begin
+        f.aop = wops[txn].aop;
+        f.asize = wops[txn].asize;
+        f.offset = 6'(wops[txn].offset);
+      end
       env.send_req(reqs[txn].slice, f);
     endfunction
 
@@ -1564,6 +1586,56 @@ package shn_tb_pkg;
       if (line_txn.exists(line) && line_txn[line] == txn) line_txn.delete(line);
       done_count++;
       last_done = cycle;
+    endfunction
+
+    // write or atomic to a line this agent does not hold
+    function automatic int io_request(req_op_e op, line_t line, data_t data, be_t be,
+                                      atomic_op_e aop = AtoAdd, bit size64 = 0, int offset = 0);
+      tb_io_op_t o;
+      int txn;
+      if (cache.exists(line) || busy(line)) return -1;
+      txn = alloc_txn();
+      if (txn < 0) return -1;
+      o.seq = 0;
+      o.op = op;
+      o.line = line;
+      o.slice = home_slice(line);
+      o.stream = 0;
+      o.data = data;
+      o.be = be;
+      o.aop = aop;
+      o.asize = size64;
+      o.offset = offset;
+      o.expect_err = 0;
+      reqs[txn] = '{op, line, o.slice, 0, 0, 0, 0, cycle};
+      line_txn[line] = txn;
+      wops[txn] = o;
+      send_req(txn, 1'b1);
+      return txn;
+    endfunction
+
+    function automatic void io_finish(int txn, logic err);
+      if (err) fail($sformatf("agent %0d: %s answered with the error flag", id, wops[txn].op.name()));
+      io_done++;
+      wops.delete(txn);
+      finish(txn);
+    endfunction
+
+    function automatic void random_io(line_t line);
+      be_t be;
+      bit size64;
+      case ($urandom_range(2, 0))
+        0: void'(io_request(ReqWriteFull, line, random_data(), '1));
+        1: begin
+          be = {$urandom, $urandom};
+          void'(io_request(ReqWritePartial, line, random_data(), be));
+        end
+        default: begin
+          size64 = percent(50);
+          void'(io_request(ReqAtomic, line, random_data(), '0, atomic_op_e'($urandom_range(6, 0)),
+                           size64, $urandom_range(size64 ? 7 : 15, 0) * (size64 ? 8 : 4)));
+        end
+      endcase
     endfunction
 
     function automatic void send_ack(int txn, int htxn);
@@ -1603,6 +1675,17 @@ package shn_tb_pkg;
           retry_q[reqs[txn].qos].push_back(txn);
         end
         RspDataReq: begin
+          if (wops.exists(txn)) begin
+            d = '0;
+            d.hdr.op = DatWriteData;
+            d.hdr.src = node();
+            d.hdr.tgt = home_node(reqs[txn].slice);
+            d.hdr.txn = f.dbid;
+            d.be = wops[txn].be;
+            d.data = wops[txn].data;
+            env.send_dat(reqs[txn].slice, d, env.cfg.wdata_extra);
+            return;
+          end
           if (reqs[txn].op != ReqWriteBack || !wbuf.exists(reqs[txn].line)) begin
             fail($sformatf("agent %0d got DataReq for %s", id, reqs[txn].op.name()));
             return;
@@ -1625,6 +1708,11 @@ package shn_tb_pkg;
     function automatic void on_comp(int txn, rsp_flit_t f);
       tb_oreq_t o;
       o = reqs[txn];
+      if (wops.exists(txn)) begin
+        if (o.op == ReqAtomic) fail($sformatf("agent %0d: Atomic answered by Comp", id));
+        io_finish(txn, f.err);
+        return;
+      end
       case (o.op)
         ReqWriteBack, ReqEvict: begin
           wbuf.delete(o.line);
@@ -1668,6 +1756,10 @@ package shn_tb_pkg;
         return;
       end
       o = reqs[txn];
+      if (wops.exists(txn) && o.op == ReqAtomic) begin
+        io_finish(txn, f.hdr.err);
+        return;
+      end
       if (!(o.op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique})) begin
         fail($sformatf("agent %0d got CompData for %s", id, o.op.name()));
         return;
@@ -1845,6 +1937,10 @@ package shn_tb_pkg;
       if (!cfg.traffic) return;
       if (percent(cfg.store_pct) && pick_cached(line, 1)) void'(store(line));
       if (!percent(cfg.req_pct) || outstanding() >= cfg.max_out) return;
+      if (cfg.cache_io_pct > 0 && cfg.lines.size() > 0 && percent(cfg.cache_io_pct)) begin
+        random_io(cfg.lines[$urandom_range(cfg.lines.size()-1, 0)]);
+        return;
+      end
       qos = qos_t'($urandom_range(cfg.qos_mix - 1, 0));
       if ((cache.size() >= cfg.capacity || percent(cfg.evict_pct)) && pick_cached(line, 1)) begin
         evict(line, cfg.silent_pct);
@@ -1868,20 +1964,6 @@ package shn_tb_pkg;
   // ------------------------------------------------------------------
   // Behavioral I/O agent
   // ------------------------------------------------------------------
-
-  typedef struct {
-    int seq;
-    req_op_e op;
-    line_t line;
-    int slice;
-    int stream;
-    data_t data;
-    be_t be;
-    atomic_op_e aop;
-    bit asize;
-    int offset;
-    bit expect_err;
-  } tb_io_op_t;
 
   class tb_io_agent;
     tb_env env;
@@ -2198,6 +2280,8 @@ package shn_tb_pkg;
       be_t be;
       bit size64;
       int offset;
+      logic [63:0] compare;
+      data_t current;
       cfg = env.cfg;
       if (reqs.size() + queued() >= cfg.max_out) return;
       line = cfg.lines[$urandom_range(cfg.lines.size()-1, 0)];
@@ -2213,8 +2297,12 @@ package shn_tb_pkg;
       end else if (percent(cfg.io_atomic_pct)) begin
         size64 = percent(50);
         offset = $urandom_range(size64 ? 7 : 15, 0) * (size64 ? 8 : 4);
-        void'(atomic(line, atomic_op_e'($urandom_range(6, 0)), size64, offset,
-                     {$urandom, $urandom}, percent(30) ? '0 : {$urandom, $urandom}));
+        compare = {$urandom, $urandom};
+        current = env.shadow_of(line);
+        if (percent(50))
+          for (int b = 0; b < (size64 ? 8 : 4); b++) compare[b*8+:8] = current[(offset+b)*8+:8];
+        void'(atomic(line, atomic_op_e'($urandom_range(6, 0)), size64, offset, {$urandom, $urandom},
+                     compare));
       end
     endfunction
   endclass

@@ -806,6 +806,7 @@ task automatic io_traffic_knobs();
   env.cfg.io_write_pct = 6;
   env.cfg.io_atomic_pct = 4;
   env.cfg.io_streams = 4;
+  env.cfg.cache_io_pct = 10;
   env.cfg.max_out = 6;
 endtask
 
