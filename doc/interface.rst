@@ -401,7 +401,9 @@ Each slice has a 4 KiB window at ``slice << 12``. Bits 1 and 0 of
 ``paddr_i`` are ignored, and the registers are 32 bits wide. The slice
 answers each access without wait states. An access to a slice that is not
 built gets ``pslverr_o`` with zero read data. An offset that is not listed
-reads as zero and ignores writes, without an error.
+reads as zero and ignores writes, without an error. A write to a read-only
+register is ignored without an error. The only other accesses that get
+``pslverr_o`` are the refused writes listed in Maintenance operations.
 
 ============================ ====== ====== ==============================================
 Register                     Offset Access Contents
@@ -409,12 +411,13 @@ Register                     Offset Access Contents
 ``SHN_ID``                   0x000  RO     bits 31..16 0x5348, bits 15..8 version 0x01,
                                            bits 7..0 slice index
 ``SHN_CONFIG``               0x004  RO     build configuration, below
-``SHN_STATUS``               0x008  RO     bit 0 ``INIT_BUSY``, set while the
-                                           initialization sweep runs
+``SHN_STATUS``               0x008  RO     status, below
 ``SHN_ACTIVE_LO``            0x010  RW     active mask of caching agents 31..0
 ``SHN_ACTIVE_HI``            0x014  RW     active mask of caching agents 63..32
-``SHN_IRQ_STATUS``           0x020  W1C    bit ``n`` set by an event of error code ``n``
-``SHN_IRQ_ENABLE``           0x024  RW     bit ``n`` enables error code ``n``,
+``SHN_IRQ_STATUS``           0x020  W1C    bit ``n`` (1 to 9) set by an event of error
+                                           code ``n``, bit 10 by the end of a flush,
+                                           bit 11 by the end of an offboarding
+``SHN_IRQ_ENABLE``           0x024  RW     bit ``n`` enables status bit ``n``,
                                            reset 0x000003FC
 ``SHN_ERR_LOG_CODE``         0x030  RW     bit 31 valid, bits 3..0 code of the first
                                            error since the log was cleared, and
@@ -424,6 +427,10 @@ Register                     Offset Access Contents
 ``SHN_ERR_COUNT(code)``      0x040  RW     bits 15..0 event count of error code
                              + 4 x         ``code``, saturating at 0xFFFF, and any
                              code          write clears it
+``SHN_FLUSH``                0x080  RW     bits 12..0 set, bits 19..16 way; a write
+                                           starts a set/way flush
+``SHN_OFFBOARD``             0x084  RW     bits 5..0 caching agent; a write starts
+                                           its offboarding
 ============================ ====== ====== ==============================================
 
 ``SHN_CONFIG`` fields:
@@ -438,20 +445,93 @@ Bits        Field        Large build      Small build
 28          precise      0                1
 =========== ============ ================ ================
 
-A trackers value of 0 would mean 256. The active mask resets to ones for
-every caching agent that exists. Bits of agents that do not exist read as
-zero and ignore writes. ``irq_o`` is high while any slice has a bit set in
-both ``SHN_IRQ_STATUS`` and ``SHN_IRQ_ENABLE``. Bits 0 and 10 to 31 of
-these two registers read as zero.
+A trackers value of 0 would mean 256.
+
+``SHN_STATUS`` fields (other bits read as zero):
+
+=========== ================ ===================================================
+Bits        Field            Meaning
+=========== ================ ===================================================
+0           ``INIT_BUSY``    the initialization sweep runs
+1           ``FLUSH_BUSY``   a flush runs
+2           ``FLUSH_DONE``   the last flush has ended
+3           ``OFFB_BUSY``    an offboarding runs
+4           ``OFFB_DONE``    the last offboarding has ended
+10..8       ``OFFB_STEP``    step of the running offboarding: 0 none, 1 draining
+                             the agent's reads, retries and grants, 2 sweeping
+                             the filter, 3 draining transactions and evictions,
+                             4 draining snoops to the agent
+=========== ================ ===================================================
+
+The active mask resets to ones for every caching agent that exists. Bits of
+agents that do not exist read as zero and ignore writes. ``irq_o`` is high
+while any slice has a bit set in both ``SHN_IRQ_STATUS`` and
+``SHN_IRQ_ENABLE``. Bits 0 and 12 to 31 of these two registers read as
+zero and ignore writes. Bits 10 and 11 count no event and are never logged.
 
 When an event and a clearing write fall in the same cycle, the event is
 kept: the status bit stays set, the counter reads 1 and the log holds the
 event. All events are counted. When several events occur in one cycle,
 the log takes the one with the lowest code.
 
-Clear an agent's active bit only when it holds no line and has no request
-in flight. Otherwise coherence of its lines is lost, because snoops skip
-inactive agents. Offboarding will do this safely once it is built.
+Clear an agent's active bit directly only when it holds no line and has no
+request in flight, because snoops skip inactive agents and coherence of its
+lines would otherwise be lost. To remove an agent that may hold lines, use
+offboarding.
+
+Maintenance operations
+~~~~~~~~~~~~~~~~~~~~~~
+
+A slice runs at most one maintenance operation at a time, either a set/way
+flush or the offboarding of one caching agent. The sequences are given in
+:doc:`protocol` (Maintenance). A write to ``SHN_FLUSH`` or
+``SHN_OFFBOARD`` that starts an operation sets its ``*_BUSY`` bit and clears
+its ``*_DONE`` bit, both visible from the next access. When the operation
+ends, ``*_BUSY`` clears, ``*_DONE`` and the matching ``SHN_IRQ_STATUS`` bit
+(10 or 11) are set in the same cycle, and ``*_DONE`` stays set until the next
+operation of the same kind starts or the home is reset. Reading
+``SHN_FLUSH`` or ``SHN_OFFBOARD`` returns the fields of the last operation of
+that kind that was started (zero after reset).
+
+A write is refused when any of the conditions below holds. A refused write
+gets ``pslverr_o`` and changes nothing. Reads never get an error, and every
+register can be read while an operation runs.
+
+==================================== ================================================
+Write                                Refused when
+==================================== ================================================
+``SHN_FLUSH``                        ``INIT_BUSY`` is set, a flush or an offboarding
+                                     runs, or the set is not below the filter's set
+                                     count (1,024 in the small build)
+``SHN_OFFBOARD``                     ``INIT_BUSY`` is set, a flush or an offboarding
+                                     runs, the agent does not exist, or its active
+                                     bit is clear
+``SHN_ACTIVE_LO``, ``SHN_ACTIVE_HI``  an offboarding runs
+==================================== ================================================
+
+A second command before the first has ended is therefore refused and does
+not queue, and you must poll ``SHN_STATUS`` or take the interrupt before you
+issue the next one. Bits outside the fields of ``SHN_FLUSH`` and
+``SHN_OFFBOARD`` are ignored. A flush may run while other agents'
+traffic runs, and so may an offboarding. Every other register behaves as
+described above while an operation runs. A reset abandons a running
+operation, clears both ``*_BUSY`` and ``*_DONE`` bits and loses the filter,
+as described in Reset.
+
+Offboarding works on one slice. To remove an agent from the home, start its
+offboarding in every slice (the slices run in parallel) and wait for
+``OFFB_DONE`` in each. When all have ended, the home holds no line for the
+agent, expects no response from it and sends it nothing more, and the
+agent's active bit is clear in every slice. A request that the agent sends
+from then on is answered with the error flag (``ErrReqAgent``). Power the
+agent down only when it also has no request of its own outstanding, that
+is, every request it sent has received its Comp or CompData.
+
+To bring an agent back, first make sure that its caches hold no line (it
+was powered down or reset after its offboarding ended), then set its bit in
+``SHN_ACTIVE_LO`` or ``SHN_ACTIVE_HI`` in every slice, and only then let it
+send requests. A request that reaches a slice before its bit is set there
+is answered with the error flag.
 
 Reset
 -----
@@ -502,8 +582,11 @@ any other opcode                            Comp with ``err``, state I
 An erroneous request gets no DataReq, and a caching requester still sends
 CompAck for ReadShared, ReadUnique and CleanUnique. A request with
 ``allow_retry`` set can receive RetryAck first when no tracker is free, and
-is checked again when it is resent. The request errors are checked in the
-order of the table below, and the first that applies is reported.
+is checked again when it is resent. A request from a caching agent whose
+active bit is clear, or from the agent being offboarded, never receives
+RetryAck. It waits in the REQ buffer until a tracker is free instead. The
+request errors are checked in the order of the table below, and the first
+that applies is reported.
 
 .. list-table::
    :header-rows: 1
@@ -519,9 +602,10 @@ order of the table below, and the first that applies is reported.
        opcode from the I/O agent
      - ``ErrReqOpcode`` (6)
      - as above
-   * - source neither an active caching agent nor the I/O agent, or a
-       resend (``allow_retry`` clear) without an outstanding grant to its
-       agent and class
+   * - source neither an active caching agent nor the I/O agent, a
+       ReadShared, ReadUnique, CleanUnique, ReadOnce or Atomic from the
+       agent being offboarded, or a resend (``allow_retry`` clear) without
+       an outstanding grant to its agent and class
      - ``ErrReqAgent`` (7)
      - as above
 
@@ -636,9 +720,22 @@ Where requests meet
    * - one writeback buffer entry
      - Held until its B response and until every read that matched it has
        copied the data.
+   * - a flush or an offboarding removal and transactions on the line
+     - Ordered in the line's chain as a filter eviction is. Transactions
+       that have looked up come first, and those that have not look up
+       after the removal has ended.
+   * - a maintenance operation and requests on other lines
+     - Independent. The operation takes only filter pipeline cycles that no
+       replay or new request uses.
+   * - offboarding of an agent and that agent's requests
+     - A request that reaches the REQ port after the ``SHN_OFFBOARD`` write
+       is handled by the offboarding rules. For one already in the REQ
+       buffer at that time the order is free, and it is handled either way.
    * - APB and fabric traffic
-     - Independent, apart from the effect of the active mask on later
-       requests and snoops.
+     - Independent, apart from the effect of the active mask and of a
+       running offboarding on later requests and snoops. A change of the
+       active mask applies to requests that reach the REQ port after the
+       write, and for a request already in the REQ buffer the order is free.
 
 Known limitations
 -----------------
@@ -653,9 +750,6 @@ The eviction engine is not built. A slice therefore cannot replace a valid
 filter entry, and you must keep at most 16 lines of one set recorded in the
 filter at a time. A line stays recorded after its holder drops it silently,
 until a WriteBack, Evict or invalidating request removes it.
-
-Set/way flush and offboarding are not built, and they have no registers
-yet.
 
 ``ErrFwdMissing`` can be reported without any data loss. If a forwarding
 snoop to the owner of an E entry finds the line dropped, the entry is still

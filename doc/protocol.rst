@@ -360,6 +360,115 @@ REQ buffer until the release. A resend is never retried, so no request is
 retried twice. A resend without an outstanding grant to its agent and class
 is an error (``ErrReqAgent``).
 
+Maintenance
+-----------
+
+Software starts a set/way flush or an offboarding through the slice's
+registers, as described in :doc:`interface` (Maintenance operations). Both
+work through filter pipeline operations of the lowest priority, which take
+a cycle only when no replay and no new request is taken. Each such
+operation reads its set, checks and corrects it as a lookup does, reports
+``ErrSfSec`` or ``ErrSfDed`` in the same way, and writes the set back. It
+never changes the LRU order.
+
+Removal of an entry
+~~~~~~~~~~~~~~~~~~~
+
+Both operations remove holders from a filter entry as a filter eviction
+does (Ordering and races, rule 11). The removed part of the entry leaves
+the array at once and is placed in an eviction entry. The eviction is placed
+in the line's chain directly behind a transaction that has already looked
+up, or at its head if none has, so requests on the line that have not looked
+up yet do so after the eviction has ended. The eviction then snoops the
+removed holders:
+
+* the owner gets SnpCleanInv, and a line it returns with ``dirty`` set is
+  written to memory as a full line (WSTRB all ones),
+* every other removed holder gets SnpInv, and for a coarse group bit this
+  is every active agent of the group other than the owner.
+
+A line returned clean is not written. The eviction ends when every snoop
+response has arrived and its dirty line, if any, has been posted to the
+writeback buffer. A later read of the line is served from the writeback
+buffer or after the write, as for any buffered write.
+
+Set/way flush
+~~~~~~~~~~~~~
+
+A flush names a set and a way. The home looks the set up once. If the way
+holds a valid entry, the whole entry is removed (the way is written free)
+and evicted as above, and the flush ends when that eviction ends. A free
+way, or a way with an uncorrectable error, is left as it is, and the flush
+ends without a snoop.
+
+The flush is ordered on the line only by the chain. A transaction that
+looked up before the flush completes first, and the flush then removes the
+state that transaction wrote. A request on the line that looks up after the
+flush misses. A WriteBack or Evict that crosses the flush's SnpCleanInv is
+handled as when it crosses any SnpCleanInv (Ordering and races, rule 4).
+
+Offboarding
+~~~~~~~~~~~
+
+Offboarding removes caching agent A from a slice while the other agents
+keep running. It runs in the steps below, and ``SHN_STATUS.OFFB_STEP``
+shows the step that waits.
+
+1. From the ``SHN_OFFBOARD`` write on, every ReadShared, ReadUnique,
+   CleanUnique, ReadOnce and Atomic from A is answered with the error flag
+   (``ErrReqAgent``), a resend included, which frees its granted tracker.
+   WriteBack and Evict from A are still served. No request from A receives
+   RetryAck, and each waits in the REQ buffer for a tracker instead.
+2. Wait until every tracker that was active when step 1 began has
+   completed, A has no retried request waiting and no CreditGrant to A is
+   outstanding (``OFFB_STEP`` 1). Because A's reads are refused from step
+   1 on, no tracker then holds a read or upgrade from A, and A can no
+   longer gain a line.
+3. Sweep every set of the slice (``OFFB_STEP`` 2). For each entry that
+   records A, remove A as follows, one entry per pipeline operation.
+
+   ============================================ ========================================
+   A is recorded as                             Removal
+   ============================================ ========================================
+   covered by a coarse group bit (large build)  the whole entry is removed, as a flush
+   the owner, and no coarse bit covers it       A alone, and A gets SnpCleanInv. E
+                                                becomes I, and O becomes S with the same
+                                                sharers.
+   a precise sharer (pointer or vector bit)     A alone, and A gets SnpInv. S loses A,
+                                                or becomes I if none is left. O loses A,
+                                                or becomes E if none is left.
+   ============================================ ========================================
+
+4. Wait until every tracker and every eviction that was active when the
+   sweep ended has completed (``OFFB_STEP`` 3).
+5. Clear A in the active mask, so that snoops skip A from then on.
+6. Wait until every snoop already sent to A has been answered
+   (``OFFB_STEP`` 4), then report the end (``OFFB_DONE`` and
+   ``SHN_IRQ_STATUS`` bit 11).
+
+Between the end of the sweep and step 5, another agent of A's coarse group
+can become a sharer of a line, and a later transaction then still snoops A,
+which answers SnpResp I. Step 6 waits for those answers too. A WriteBack or
+Evict that A sent before the sweep removed its line crosses the sweep's
+snoop as it would cross any snoop, and its data is dropped if A is no longer
+the owner at its lookup.
+
+Step 4 and the condition of step 6 amend the architecture (Maintenance). A
+transaction that looked up before the sweep can still snoop A for its data,
+and would otherwise find A gone. Step 2 waits for every tracker active at
+its start rather than only for A's, which is a superset of the
+architecture's condition and ends as soon as those trackers complete.
+
+Offboarding and a resend
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A retried request of A that is still waiting when offboarding starts is
+granted in its turn, as every retry is (Retry and credit grant). The resend
+of a read is then answered with the error flag and frees its tracker, and a
+resent WriteBack or Evict is served. Step 2 therefore ends only once A has
+resent every retried request, so that no reserved tracker stays granted to
+an agent that has been powered down.
+
 Not built in this release
 -------------------------
 
@@ -397,31 +506,3 @@ An Atomic whose memory read returns an error cancels its write to memory,
 answers CompData with the error flag and releases the line. Memory keeps
 its old contents. This amends the architecture (Errors), which would have
 written a line computed from bad data back as good.
-
-Set/way flush
-~~~~~~~~~~~~~
-
-A flush evicts one entry as if it were a victim. The owner gets
-SnpCleanInv, the sharers get SnpInv, and dirty data is written to memory.
-
-Offboarding
-~~~~~~~~~~~
-
-Offboarding removes caching agent A while the other agents keep running.
-
-1. Answer new ReadShared, ReadUnique, CleanUnique, ReadOnce and Atomic from
-   A with the error flag, never with RetryAck. WriteBack and Evict from A
-   are still served.
-2. Wait until no tracker holds a read or upgrade from A, no retry of A is
-   waiting and no grant to A is outstanding. A resend of such a read gets
-   the error flag and frees its tracker.
-3. Sweep all sets at the lowest pipeline priority and flush each entry
-   that records A, as owner, pointer, precise bit or coarse group.
-4. Wait until all trackers and eviction entries that were active when the
-   sweep ended has completed.
-5. Clear A in the active mask, so that snoops skip it from then on.
-6. Report done once every snoop already sent to A has been answered.
-
-Step 4 and the condition of step 6 amend the architecture (Maintenance). A
-transaction that looked up before the sweep can still snoop A for its data,
-and would otherwise find A gone or powered down.

@@ -26,16 +26,30 @@
 #define SHN_CONFIG_PRECISE      0x10000000u /* precise sharer vector */
 
 /* Status, read only */
-#define SHN_STATUS           0x008u
-#define SHN_STATUS_INIT_BUSY 0x00000001u /* initialization sweep running */
+#define SHN_STATUS                 0x008u
+#define SHN_STATUS_INIT_BUSY       0x00000001u /* initialization sweep running */
+#define SHN_STATUS_FLUSH_BUSY      0x00000002u /* a flush runs */
+#define SHN_STATUS_FLUSH_DONE      0x00000004u /* the last flush has ended */
+#define SHN_STATUS_OFFB_BUSY       0x00000008u /* an offboarding runs */
+#define SHN_STATUS_OFFB_DONE       0x00000010u /* the last offboarding has ended */
+#define SHN_STATUS_OFFB_STEP_SHIFT 8
+#define SHN_STATUS_OFFB_STEP_MASK  0x00000700u
+#define SHN_OFFB_STEP_NONE         0u /* no offboarding runs */
+#define SHN_OFFB_STEP_DRAIN_READS  1u /* agent's reads, retries and grants */
+#define SHN_OFFB_STEP_SWEEP        2u /* filter sweep */
+#define SHN_OFFB_STEP_DRAIN_TRK    3u /* trackers and evictions */
+#define SHN_OFFB_STEP_DRAIN_SNOOPS 4u /* snoops sent to the agent */
 
 /* Active-agent mask, one bit per caching agent, reset to all ones */
 #define SHN_ACTIVE_LO 0x010u /* agents 31..0 */
 #define SHN_ACTIVE_HI 0x014u /* agents 63..32 */
 
-/* Interrupt status (write one to clear) and enable; bit n is error code n */
-#define SHN_IRQ_STATUS 0x020u
-#define SHN_IRQ_ENABLE 0x024u /* reset value SHN_IRQ_ENABLE_RESET */
+/* Interrupt status (write one to clear) and enable; bits 1 to 9 are the
+   error codes, bits 10 and 11 the end of a flush and of an offboarding */
+#define SHN_IRQ_STATUS     0x020u
+#define SHN_IRQ_ENABLE     0x024u /* reset value SHN_IRQ_ENABLE_RESET */
+#define SHN_IRQ_FLUSH_DONE 0x00000400u
+#define SHN_IRQ_OFFB_DONE  0x00000800u
 
 /* Error codes */
 #define SHN_ERR_SF_SEC         1u /* filter single-bit error, corrected */
@@ -61,6 +75,24 @@
 
 /* Per-code event counters, 16 bits, saturating, cleared by any write */
 #define SHN_ERR_COUNT(code) (0x040u + 4u * (unsigned)(code))
+
+/* Set/way flush: a write starts it, a read returns the last one started.
+   Refused with PSLVERR while INIT_BUSY is set, while a flush or an
+   offboarding runs, or for a set at or above the filter's set count. */
+#define SHN_FLUSH            0x080u
+#define SHN_FLUSH_SET_MASK   0x00001fffu
+#define SHN_FLUSH_WAY_SHIFT  16
+#define SHN_FLUSH_WAY_MASK   0x000f0000u
+#define SHN_FLUSH_CMD(set, way) \
+  (((unsigned)(set) & SHN_FLUSH_SET_MASK) | \
+   (((unsigned)(way) << SHN_FLUSH_WAY_SHIFT) & SHN_FLUSH_WAY_MASK))
+
+/* Offboarding of a caching agent: a write starts it, a read returns the
+   last agent. Refused with PSLVERR while INIT_BUSY is set, while a flush or
+   an offboarding runs, or for an agent that does not exist or is inactive.
+   Writes to SHN_ACTIVE_LO and SHN_ACTIVE_HI are refused while it runs. */
+#define SHN_OFFBOARD            0x084u
+#define SHN_OFFBOARD_AGENT_MASK 0x0000003fu
 
 /* Log info by code:
    SF_SEC, SF_DED          bits 7..0 way, bits 31..8 set
