@@ -12,12 +12,14 @@ rtl/core/shn_egress.sv
 rtl/core/shn_hazard.sv
 rtl/core/shn_ingress.sv
 rtl/core/shn_maint.sv
+rtl/core/shn_maint_ctrl.sv
 rtl/core/shn_rsp_rx.sv
 rtl/core/shn_secded_dec.sv
 rtl/core/shn_secded_enc.sv
 rtl/core/shn_sf_check.sv
 rtl/core/shn_sf_decide.sv
 rtl/core/shn_sf_lru.sv
+rtl/core/shn_sf_maint.sv
 rtl/core/shn_sf_pipe.sv
 rtl/core/shn_sf_victim.sv
 rtl/core/shn_sf_wq.sv

@@ -7,24 +7,47 @@ module shn_maint
     parameter int SliceId   = 0,
     parameter int NumErrSrc = 6
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
     // APB
-    input  logic                        psel_i,
-    input  logic                        penable_i,
-    input  logic                        pwrite_i,
-    input  logic        [         11:0] paddr_i,
-    input  logic        [         31:0] pwdata_i,
-    output logic        [         31:0] prdata_o,
-    output logic                        pready_o,
-    output logic                        pslverr_o,
+    input  logic                          psel_i,
+    input  logic                          penable_i,
+    input  logic                          pwrite_i,
+    input  logic          [         11:0] paddr_i,
+    input  logic          [         31:0] pwdata_i,
+    output logic          [         31:0] prdata_o,
+    output logic                          pready_o,
+    output logic                          pslverr_o,
     // error events
-    input  logic        [NumErrSrc-1:0] err_valid_i,
-    input  err_evt_t    [NumErrSrc-1:0] err_i,
+    input  logic          [NumErrSrc-1:0] err_valid_i,
+    input  err_evt_t      [NumErrSrc-1:0] err_i,
     // status and control
-    input  logic                        init_busy_i,
-    output agent_mask_t                 active_o,
-    output logic                        irq_o
+    input  logic                          init_busy_i,
+    output agent_mask_t                   active_o,
+    output logic                          irq_o,
+    // filter pipeline maintenance operations
+    output logic                          maint_valid_o,
+    output sf_maint_op_t                  maint_op_o,
+    input  logic                          maint_ready_i,
+    input  logic                          maint_res_valid_i,
+    input  sf_maint_res_t                 maint_res_i,
+    // trackers
+    input  logic                          alloc_valid_i,
+    input  trk_t                          alloc_trk_i,
+    input  logic                          release_valid_i,
+    input  trk_t                          release_trk_i,
+    // eviction entries
+    input  logic                          evict_ins_valid_i,
+    input  evict_t                        evict_ins_idx_i,
+    input  logic                          evict_release_valid_i,
+    input  evict_t                        evict_release_idx_i,
+    // snoop responses owed
+    input  logic          [   NumTrk-1:0] snp_exp_trk_i,
+    input  logic          [ NumEvict-1:0] snp_exp_evict_i,
+    // offboarding towards ingress
+    output logic                          offb_valid_o,
+    output agent_t                        offb_agent_o,
+    input  logic                          offb_clear_i
 );
 
   `include "shn_assert.svh"
@@ -41,16 +64,28 @@ module shn_maint
   localparam logic [11:0] RegLogInfoLo = 12'h034;
   localparam logic [11:0] RegLogInfoHi = 12'h038;
   localparam logic [11:0] RegCountBase = 12'h040;
+  localparam logic [11:0] RegFlush = 12'h080;
+  localparam logic [11:0] RegOffboard = 12'h084;
 
   // identification and reset values
   localparam logic [15:0] IdMagic = 16'h5348;
   localparam logic [7:0] IdVersion = 8'h01;
   localparam int NumCodes = 10;
-  localparam logic [NumCodes-1:0] IrqEnableReset = 10'h3fc;
+  localparam int IrqW = 12;
+  localparam int IrqFlush = 10;
+  localparam int IrqOffb = 11;
+  localparam logic [IrqW-1:0] IrqEnableReset = 12'h3fc;
   localparam int MaxAgents = 64;
 
-  // Code 0 means no error, so it has no status bit and no counter.
+  // Code 0 means no error, so it has no status bit and no counter. Status
+  // bits above the codes report the end of a maintenance operation.
   localparam logic [NumCodes-1:0] CodeBits = {{(NumCodes - 1) {1'b1}}, 1'b0};
+  localparam logic [IrqW-1:0] IrqBits = {{(IrqW - 1) {1'b1}}, 1'b0};
+
+  // maintenance command fields
+  localparam int FlushSetW = 13;
+  localparam int FlushWayLsb = 16;
+  localparam int OffbAgentW = 6;
 
   localparam int CountW = 16;
   localparam int IncW = $clog2(NumErrSrc + 1);
@@ -70,18 +105,28 @@ module shn_maint
 
   logic access;
   logic write;
-  logic addr_hit;
   logic [31:0] read_data;
   logic [3:0] count_index;
   logic count_hit;
 
   logic [MaxAgents-1:0] active_wide;
-  logic [NumCodes-1:0] irq_status_q;
-  logic [NumCodes-1:0] irq_enable_q;
+  logic [IrqW-1:0] irq_status_q;
+  logic [IrqW-1:0] irq_enable_q;
   logic log_valid_q;
   err_code_e log_code_q;
   logic [PaW-1:0] log_info_q;
   count_t count_q[NumCodes];
+  logic [SetW-1:0] flush_set_q;
+  logic [WayW-1:0] flush_way_q;
+  logic flush_done_q;
+  agent_t offb_agent_q;
+  logic offb_done_q;
+  logic flush_busy;
+  logic flush_end;
+  logic offb_busy;
+  logic offb_end;
+  logic offb_deactivate;
+  logic [2:0] offb_step;
 
   assign access = psel_i && penable_i;
   assign write = access && pwrite_i;
@@ -92,7 +137,6 @@ module shn_maint
       int'(count_index) < NumCodes && CodeBits[count_index];
 
   always_comb begin
-    addr_hit  = 1'b1;
     read_data = '0;
     unique case (paddr_i)
       RegId: read_data = {IdMagic, IdVersion, 8'(SliceId)};
@@ -103,27 +147,129 @@ module shn_maint
         read_data[27:24] = 4'(NumSlices);
         read_data[28] = SfPrecise;
       end
-      RegStatus: read_data[0] = init_busy_i;
+      RegStatus: begin
+        read_data[0] = init_busy_i;
+        read_data[1] = flush_busy;
+        read_data[2] = flush_done_q;
+        read_data[3] = offb_busy;
+        read_data[4] = offb_done_q;
+        read_data[10:8] = offb_step;
+      end
       RegActiveLo: read_data = active_wide[31:0];
       RegActiveHi: read_data = active_wide[63:32];
-      RegIrqStatus: read_data[NumCodes-1:0] = irq_status_q;
-      RegIrqEnable: read_data[NumCodes-1:0] = irq_enable_q;
+      RegIrqStatus: read_data[IrqW-1:0] = irq_status_q;
+      RegIrqEnable: read_data[IrqW-1:0] = irq_enable_q;
       RegLogCode: begin
         read_data[31]  = log_valid_q;
         read_data[3:0] = log_code_q;
       end
       RegLogInfoLo: read_data = log_info_q[InfoLoW-1:0];
       RegLogInfoHi: read_data[InfoHiW-1:0] = log_info_q[PaW-1:InfoLoW];
+      RegFlush: begin
+        read_data[FlushSetW-1:0] = FlushSetW'(flush_set_q);
+        read_data[FlushWayLsb+:WayW] = flush_way_q;
+      end
+      RegOffboard: read_data[OffbAgentW-1:0] = OffbAgentW'(offb_agent_q);
       default: begin
-        addr_hit = count_hit;
         if (count_hit) read_data[CountW-1:0] = count_q[count_index];
       end
     endcase
   end
 
-  assign prdata_o  = read_data;
-  assign pready_o  = 1'b1;
-  assign pslverr_o = access && !addr_hit;
+  // ------------------------------------------------------------------
+  // Maintenance commands
+  // ------------------------------------------------------------------
+
+  logic [FlushSetW-1:0] cmd_set;
+  logic [OffbAgentW-1:0] cmd_agent;
+  logic maint_busy;
+  logic flush_write;
+  logic offb_write;
+  logic active_write;
+  logic flush_ok;
+  logic offb_ok;
+  logic refused;
+  logic flush_start;
+  logic offb_start;
+
+  assign cmd_set = pwdata_i[FlushSetW-1:0];
+  assign cmd_agent = pwdata_i[OffbAgentW-1:0];
+  assign maint_busy = flush_busy || offb_busy;
+  assign flush_write = write && paddr_i == RegFlush;
+  assign offb_write = write && paddr_i == RegOffboard;
+  assign active_write = write && (paddr_i == RegActiveLo || paddr_i == RegActiveHi);
+
+  // A refused write changes nothing and answers with an error.
+  assign flush_ok = !init_busy_i && !maint_busy && int'(cmd_set) < SfSets;
+  assign offb_ok = !init_busy_i && !maint_busy && int'(cmd_agent) < NumCaching &&
+      active_wide[cmd_agent];
+  assign flush_start = flush_write && flush_ok;
+  assign offb_start = offb_write && offb_ok;
+  assign refused = (flush_write && !flush_ok) || (offb_write && !offb_ok) ||
+      (active_write && offb_busy);
+
+  assign prdata_o = read_data;
+  assign pready_o = 1'b1;
+  assign pslverr_o = refused;
+
+  shn_maint_ctrl u_ctrl (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .flush_start_i        (flush_start),
+      .flush_set_i          (flush_set_q),
+      .flush_way_i          (flush_way_q),
+      .offb_start_i         (offb_start),
+      .offb_agent_i         (offb_agent_q),
+      .flush_busy_o         (flush_busy),
+      .flush_end_o          (flush_end),
+      .offb_busy_o          (offb_busy),
+      .offb_step_o          (offb_step),
+      .offb_end_o           (offb_end),
+      .offb_deactivate_o    (offb_deactivate),
+      .maint_valid_o        (maint_valid_o),
+      .maint_op_o           (maint_op_o),
+      .maint_ready_i        (maint_ready_i),
+      .maint_res_valid_i    (maint_res_valid_i),
+      .maint_res_i          (maint_res_i),
+      .alloc_valid_i        (alloc_valid_i),
+      .alloc_trk_i          (alloc_trk_i),
+      .release_valid_i      (release_valid_i),
+      .release_trk_i        (release_trk_i),
+      .evict_ins_valid_i    (evict_ins_valid_i),
+      .evict_ins_idx_i      (evict_ins_idx_i),
+      .evict_release_valid_i(evict_release_valid_i),
+      .evict_release_idx_i  (evict_release_idx_i),
+      .snp_exp_trk_i        (snp_exp_trk_i),
+      .snp_exp_evict_i      (snp_exp_evict_i),
+      .ing_offb_valid_o     (offb_valid_o),
+      .ing_offb_clear_i     (offb_clear_i)
+  );
+
+  assign offb_agent_o = offb_agent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_set_q  <= '0;
+      flush_way_q  <= '0;
+      flush_done_q <= 1'b0;
+      offb_agent_q <= '0;
+      offb_done_q  <= 1'b0;
+    end else begin
+      if (flush_start) begin
+        flush_set_q  <= cmd_set[SetW-1:0];
+        flush_way_q  <= pwdata_i[FlushWayLsb+:WayW];
+        flush_done_q <= 1'b0;
+      end else if (flush_end) begin
+        flush_done_q <= 1'b1;
+      end
+      if (offb_start) begin
+        offb_agent_q <= agent_t'(cmd_agent);
+        offb_done_q  <= 1'b0;
+      end else if (offb_end) begin
+        offb_done_q <= 1'b1;
+      end
+    end
+  end
 
   // ------------------------------------------------------------------
   // Error event decode
@@ -167,9 +313,9 @@ module shn_maint
   // Registers
   // ------------------------------------------------------------------
 
-  logic [NumCodes-1:0] evt_seen;
-  logic [NumCodes-1:0] irq_status_d;
-  logic [NumCodes-1:0] irq_enable_d;
+  logic [IrqW-1:0] evt_seen;
+  logic [IrqW-1:0] irq_status_d;
+  logic [IrqW-1:0] irq_enable_d;
   agent_mask_t active_d;
   agent_mask_t active_q;
   logic log_clear;
@@ -182,7 +328,10 @@ module shn_maint
   assign active_wide = MaxAgents'(active_q);
 
   always_comb begin
+    evt_seen = '0;
     for (int c = 0; c < NumCodes; c++) evt_seen[c] = evt_inc_q[c] != '0;
+    evt_seen[IrqFlush] = flush_end;
+    evt_seen[IrqOffb]  = offb_end;
   end
 
   // A write and an event in the same cycle both take effect. The write
@@ -190,15 +339,18 @@ module shn_maint
   always_comb begin
     active_d = active_q;
     for (int a = 0; a < NumCaching; a++) begin
-      if (write && paddr_i == ((a < 32) ? RegActiveLo : RegActiveHi)) active_d[a] = pwdata_i[a&31];
+      if (active_write && !offb_busy && paddr_i == ((a < 32) ? RegActiveLo : RegActiveHi)) begin
+        active_d[a] = pwdata_i[a&31];
+      end
     end
+    if (offb_deactivate) active_d[offb_agent_q] = 1'b0;
 
     irq_enable_d = irq_enable_q;
-    if (write && paddr_i == RegIrqEnable) irq_enable_d = pwdata_i[NumCodes-1:0] & CodeBits;
+    if (write && paddr_i == RegIrqEnable) irq_enable_d = pwdata_i[IrqW-1:0] & IrqBits;
 
     irq_status_d = irq_status_q;
-    if (write && paddr_i == RegIrqStatus) irq_status_d = irq_status_q & ~pwdata_i[NumCodes-1:0];
-    irq_status_d = irq_status_d | (evt_seen & CodeBits);
+    if (write && paddr_i == RegIrqStatus) irq_status_d = irq_status_q & ~pwdata_i[IrqW-1:0];
+    irq_status_d = irq_status_d | (evt_seen & IrqBits);
 
     log_clear = write && paddr_i == RegLogCode;
     log_valid_d = log_valid_q && !log_clear;
@@ -262,6 +414,8 @@ module shn_maint
   `SHN_ASSERT(err_code_defined_a, (err_valid_i & ~err_code_ok) == '0)
   `SHN_ASSERT(log_valid_has_code_a, !log_valid_q || log_code_q != ErrNone)
   `SHN_ASSERT(status_no_code_zero_a, !irq_status_q[0] && !irq_enable_q[0])
+  `SHN_ASSERT(deactivate_when_busy_a, offb_deactivate |-> offb_busy)
+  `SHN_ASSERT(one_command_a, !(flush_start && offb_start))
   `SHN_ASSERT(apb_access_follows_setup_a, psel_i && !penable_i |=> psel_i && penable_i && $stable
                                           ({pwrite_i, paddr_i, pwdata_i}))
   `SHN_ASSERT_KNOWN(err_valid_known_a, err_valid_i)

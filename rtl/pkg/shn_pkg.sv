@@ -413,6 +413,45 @@ package shn_pkg;
   } err_evt_t;
 
   // ------------------------------------------------------------------
+  // Maintenance
+  // ------------------------------------------------------------------
+
+  typedef enum logic {
+    MaintFlush = 1'b0,
+    MaintSweep = 1'b1
+  } maint_kind_e;
+
+  // sequencer state; the offboarding step shown in SHN_STATUS follows it
+  typedef enum logic [3:0] {
+    MaintIdle       = 4'd0,
+    MaintFlushIssue = 4'd1,
+    MaintFlushWait  = 4'd2,
+    MaintFlushEvict = 4'd3,
+    MaintOffbStart  = 4'd4,
+    MaintOffbDrain  = 4'd5,
+    MaintOffbSweep  = 4'd6,
+    MaintOffbQuiet  = 4'd7,
+    MaintOffbClear  = 4'd8,
+    MaintOffbSnoop  = 4'd9
+  } maint_state_e;
+
+  // filter pipeline operation of the lowest priority
+  typedef struct packed {
+    maint_kind_e kind;
+    logic [SetW-1:0] set;
+    logic [WayW-1:0] way;
+    agent_t agent;
+  } sf_maint_op_t;
+
+  // S4 result of a maintenance operation; more asks for the set again
+  typedef struct packed {
+    logic   retry;
+    logic   evicted;
+    evict_t idx;
+    logic   more;
+  } sf_maint_res_t;
+
+  // ------------------------------------------------------------------
   // Node and identifier helpers
   // ------------------------------------------------------------------
 
