@@ -27,6 +27,10 @@ module shn_ingress
     // control
     input  logic        init_busy_i,
     input  agent_mask_t active_i,
+    // offboarding
+    input  logic        offb_valid_i,
+    input  agent_t      offb_agent_i,
+    output logic        offb_clear_o,
     output logic        err_valid_o,
     output err_evt_t    err_o
 );
@@ -228,6 +232,22 @@ module shn_ingress
   logic retry;
   logic retry_queue;
   logic pop;
+  logic head_caching;
+  logic head_offb;
+  logic head_refused;
+  logic head_no_retry;
+  logic no_retry_take;
+
+  // Refuse an offboarding agent's reads, and never retry it or an inactive agent
+  always_comb begin
+    head_caching = is_caching(buf_q[buf_rd_q].flit.src);
+    head_offb = head_caching && offb_valid_i && agent_t'(buf_q[buf_rd_q].flit.src) == offb_agent_i;
+    head_refused = head_caching && buf_q[buf_rd_q].err == ReqOk &&
+        (!active_i[agent_t'(buf_q[buf_rd_q].flit.src)] ||
+         (head_offb && buf_q[buf_rd_q].flit.op inside {ReqReadShared, ReqReadUnique,
+                                                       ReqCleanUnique, ReqReadOnce, ReqAtomic}));
+    head_no_retry = head_caching && (head_offb || !active_i[agent_t'(buf_q[buf_rd_q].flit.src)]);
+  end
 
   always_comb begin
     head = buf_q[buf_rd_q];
@@ -248,11 +268,18 @@ module shn_ingress
     alloc_valid_o = 1'b0;
     alloc_o = '0;
     alloc_o.req = head.flit;
-    alloc_o.err = head.err;
+    alloc_o.err = head_refused ? ReqErrAgent : head.err;
     retry = 1'b0;
+    no_retry_take = 1'b0;
     if (head_valid && head.resend) begin
       alloc_valid_o = head.trk_freed;
       alloc_o.trk   = head.trk;
+    end else if (head_valid && head_no_retry) begin
+      // Take a free tracker ahead of the waiting classes. Their resends may
+      // be queued behind this request, so waiting for them could deadlock.
+      alloc_valid_o = |shared_free || free_q[trk_t'(head.qos_class)];
+      alloc_o.trk   = (|shared_free) ? lowest_trk(shared_free) : trk_t'(head.qos_class);
+      no_retry_take = alloc_valid_o;
     end else if (head_valid) begin
       alloc_valid_o = shared_ok || reserved_ok;
       alloc_o.trk = shared_ok ? lowest_trk(shared_free) : trk_t'(head.qos_class);
@@ -293,7 +320,9 @@ module shn_ingress
     grant_valid = 1'b0;
     grant_trk   = '0;
     grant_class = '0;
-    if (rsp_room_one && any_waiting && |shared_candidate) begin
+    if (no_retry_take) begin
+      grant_valid = 1'b0;
+    end else if (rsp_room_one && any_waiting && |shared_candidate) begin
       grant_valid = 1'b1;
       grant_trk   = lowest_trk(shared_candidate);
       grant_class = highest_class(waiting);
@@ -487,6 +516,32 @@ module shn_ingress
   assign rsp_o = rsp_mem_q[rsp_rd_q];
 
   // ------------------------------------------------------------------
+  // Offboarding agent's retries and grants
+  // ------------------------------------------------------------------
+
+  logic offb_retry_any;
+  logic offb_hold_any;
+  logic offb_clear_q;
+
+  always_comb begin
+    offb_retry_any = 1'b0;
+    offb_hold_any  = 1'b0;
+    for (int k = 0; k < NumQos; k++) begin
+      if (retry_count_q[k][agent_idx_t'(offb_agent_i)] != '0) offb_retry_any = 1'b1;
+    end
+    for (int t = 0; t < NumTrk; t++) begin
+      if (hold_q[t] && hold_agent_q[t] == agent_idx_t'(offb_agent_i)) offb_hold_any = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) offb_clear_q <= 1'b0;
+    else offb_clear_q <= !offb_retry_any && !offb_hold_any;
+  end
+
+  assign offb_clear_o = offb_clear_q;
+
+  // ------------------------------------------------------------------
   // Error report
   // ------------------------------------------------------------------
 
@@ -548,6 +603,7 @@ module shn_ingress
   `SHN_ASSERT(grant_head_a,
               grant_valid |-> grant_agent == wait_mem_q[grant_class][wait_rd_q[grant_class]])
   `SHN_ASSERT(resend_never_retried_a, !(retry && head.resend))
+  `SHN_ASSERT(offb_never_retried_a, !(retry && head_no_retry))
   `SHN_ASSERT(free_busy_disjoint_a, (free_q & (busy_q | hold_q)) == '0)
   `SHN_ASSERT(trk_count_a, $countones(free_q) + $countones(busy_q) + $countones(hold_q & ~busy_q)
               == NumTrk)
