@@ -160,6 +160,20 @@ module shn_slice
   logic [BufRdPorts-1:0] buf_rd_data_valid;
   buf_rd_t [BufRdPorts-1:0] buf_rd_data;
 
+  // maintenance
+  logic maint_valid;
+  sf_maint_op_t maint_op;
+  logic maint_ready;
+  logic maint_res_valid;
+  sf_maint_res_t maint_res;
+  logic evict_ins_valid;
+  evict_t evict_ins_idx;
+  logic evict_release_valid;
+  evict_t evict_release_idx;
+  logic offb_valid;
+  agent_t offb_agent;
+  logic offb_clear;
+
   // control and errors
   agent_mask_t active;
   logic [NumErrSrc-1:0] err_valid;
@@ -185,6 +199,9 @@ module shn_slice
       .rsp_ready_i          (ing_rsp_ready),
       .init_busy_i          (init_busy),
       .active_i             (active),
+      .offb_valid_i         (offb_valid),
+      .offb_agent_i         (offb_agent),
+      .offb_clear_o         (offb_clear),
       .err_valid_o          (err_valid[ErrIngress]),
       .err_o                (err[ErrIngress])
   );
@@ -457,21 +474,52 @@ module shn_slice
       .SliceId  (SliceId),
       .NumErrSrc(NumErrSrc)
   ) u_maint (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .psel_i     (psel_i),
-      .penable_i  (penable_i),
-      .pwrite_i   (pwrite_i),
-      .paddr_i    (paddr_i),
-      .pwdata_i   (pwdata_i),
-      .prdata_o   (prdata_o),
-      .pready_o   (pready_o),
-      .pslverr_o  (pslverr_o),
-      .err_valid_i(err_valid),
-      .err_i      (err),
-      .init_busy_i(init_busy),
-      .active_o   (active),
-      .irq_o      (irq_o)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .psel_i               (psel_i),
+      .penable_i            (penable_i),
+      .pwrite_i             (pwrite_i),
+      .paddr_i              (paddr_i),
+      .pwdata_i             (pwdata_i),
+      .prdata_o             (prdata_o),
+      .pready_o             (pready_o),
+      .pslverr_o            (pslverr_o),
+      .err_valid_i          (err_valid),
+      .err_i                (err),
+      .init_busy_i          (init_busy),
+      .active_o             (active),
+      .irq_o                (irq_o),
+      .maint_valid_o        (maint_valid),
+      .maint_op_o           (maint_op),
+      .maint_ready_i        (maint_ready),
+      .maint_res_valid_i    (maint_res_valid),
+      .maint_res_i          (maint_res),
+      .alloc_valid_i        (alloc_valid),
+      .alloc_trk_i          (alloc.trk),
+      .release_valid_i      (release_valid),
+      .release_trk_i        (release_trk),
+      .evict_ins_valid_i    (evict_ins_valid),
+      .evict_ins_idx_i      (evict_ins_idx),
+      .evict_release_valid_i(evict_release_valid),
+      .evict_release_idx_i  (evict_release_idx),
+      .snp_exp_trk_i        (snp_exp_trk),
+      .snp_exp_evict_i      (snp_exp_evict),
+      .offb_valid_o         (offb_valid),
+      .offb_agent_o         (offb_agent),
+      .offb_clear_i         (offb_clear)
   );
+
+  // The filter pipeline takes no maintenance operation, and no eviction
+  // entry is used, until the eviction engine is in the slice.
+  assign maint_ready = 1'b0;
+  assign maint_res_valid = 1'b0;
+  assign maint_res = '0;
+  assign evict_ins_valid = 1'b0;
+  assign evict_ins_idx = '0;
+  assign evict_release_valid = 1'b0;
+  assign evict_release_idx = '0;
+
+  logic unused_maint;
+  assign unused_maint = maint_valid ^ (^maint_op);
 
 endmodule
