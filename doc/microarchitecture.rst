@@ -49,7 +49,10 @@ Unit                         Contents
                              byte-valid mask
 ``shn_axi_master``           AR, R, writeback buffer, AW, W, B
 ``shn_egress``               outbound RSP and DAT arbitration and link credits
-``shn_maint``                APB registers, error logs, interrupt
+``shn_maint``                APB registers, error logs, interrupt, maintenance
+                             command checks
+``shn_maint_ctrl``           flush and offboarding sequencer, sweep issue
+``shn_sf_maint``             filter decision of a maintenance operation
 ``shn_slice_hash``           line address to slice index
 ============================ ===================================================
 
@@ -214,6 +217,48 @@ Outbound RSP takes the tracker table and ingress in round-robin order.
 Outbound DAT takes memory data bypassed from the AXI master first, then slot
 reads requested by the tracker table. Egress reserves a link credit before it
 reads a slot, so a read slot never waits for a credit.
+
+Maintenance
+~~~~~~~~~~~
+
+``shn_maint`` checks each write to ``SHN_FLUSH`` and ``SHN_OFFBOARD`` and
+starts ``shn_maint_ctrl``, which runs one operation at a time. The
+sequencer offers operations to S0 on ``maint_valid``, and S0 takes one
+(``maint_ready``) only in a cycle in which it takes no replay and no new
+request. S4 answers each operation taken with exactly one ``maint_res``, in
+order. ``shn_sf_maint`` computes that answer from the corrected set: the way
+to remove, the victim image handed to the eviction engine, the entry left in
+the way, and ``more`` when another way of the set still records the agent.
+A result with ``retry`` changed nothing (the eviction buffer was full), and
+the operation is offered again. A result that took an eviction entry comes
+in the same cycle as that entry's insertion into the hazard unit.
+
+The sweep offers sets back to back. A set whose result asks for more, or was
+retried, goes into a redo queue that is served ahead of new sets. The sets
+in the pipeline and in the redo queue are kept in two 8-entry queues, and a
+new set is offered only while the two together hold fewer than 8, so
+neither can overflow. The same-set hold of S0 to S5 keeps a redone set from
+meeting its own earlier operation.
+
+The sequencer follows tracker allocation and release, and eviction insertion
+and release, in its own busy vectors. A wait step loads a snapshot of them
+(or of the snoop unit's expectation bits ``exp_trk`` and ``exp_evict``) and
+clears a bit at each release, or when the expectation bit drops, until none
+is left. The snapshot of expectations is taken in the cycle in which the
+active bit is cleared. Any snoop to the agent sent up to that cycle has
+raised the bit of its transaction, and the fan-out skips the agent from the
+next cycle on.
+
+``shn_ingress`` receives the agent being offboarded. It checks each request
+at the head of its buffer, so a request that was buffered before the
+command is also refused. A read from that agent, or any request from an
+inactive caching agent, is marked ``ReqErrAgent``, and such requests never
+get RetryAck. They take a free shared tracker, or their class's reserved
+one, ahead of the waiting classes, and no grant is made in that cycle.
+Waiting for the classes could deadlock, because their resends may be queued
+behind the request. ``offb_clear`` tells the sequencer that the agent has no
+retry counted in any class and no grant outstanding. It is registered from
+the ingress state and therefore lags by one cycle.
 
 Pipelines and latency budget
 ----------------------------
