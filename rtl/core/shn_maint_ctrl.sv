@@ -3,43 +3,39 @@ module shn_maint_ctrl
   import shn_pkg::*;
   import shn_cfg_pkg::*;
 (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
     // commands, already checked; the fields hold while busy
-    input  logic                         flush_start_i,
-    input  logic          [    SetW-1:0] flush_set_i,
-    input  logic          [    WayW-1:0] flush_way_i,
-    input  logic                         offb_start_i,
-    input  agent_t                       offb_agent_i,
+    input  logic                       flush_start_i,
+    input  logic        [    SetW-1:0] flush_set_i,
+    input  logic        [    WayW-1:0] flush_way_i,
+    input  logic                       offb_start_i,
+    input  agent_t                     offb_agent_i,
     // progress
-    output logic                         flush_busy_o,
-    output logic                         flush_end_o,
-    output logic                         offb_busy_o,
-    output logic          [         2:0] offb_step_o,
-    output logic                         offb_end_o,
-    output logic                         offb_deactivate_o,
+    output logic                       flush_busy_o,
+    output logic                       flush_end_o,
+    output logic                       offb_busy_o,
+    output logic        [         2:0] offb_step_o,
+    output logic                       offb_end_o,
+    output logic                       offb_deactivate_o,
     // filter pipeline
-    output logic                         maint_valid_o,
-    output sf_maint_op_t                 maint_op_o,
-    input  logic                         maint_ready_i,
-    input  logic                         maint_res_valid_i,
-    input  sf_maint_res_t                maint_res_i,
-    // trackers
-    input  logic                         alloc_valid_i,
-    input  trk_t                         alloc_trk_i,
-    input  logic                         release_valid_i,
-    input  trk_t                         release_trk_i,
-    // eviction entries
-    input  logic                         evict_ins_valid_i,
-    input  evict_t                       evict_ins_idx_i,
-    input  logic                         evict_release_valid_i,
-    input  evict_t                       evict_release_idx_i,
+    output logic                       maint_valid_o,
+    output maint_op_t                  maint_op_o,
+    input  logic                       maint_ready_i,
+    input  logic                       maint_done_valid_i,
+    input  maint_done_t                maint_done_i,
+    // trackers and eviction entries
+    input  logic                       alloc_valid_i,
+    input  trk_t                       alloc_trk_i,
+    input  logic                       release_valid_i,
+    input  trk_t                       release_trk_i,
+    input  logic        [NumEvict-1:0] evict_valid_i,
     // snoop responses owed per home transaction
-    input  logic          [  NumTrk-1:0] snp_exp_trk_i,
-    input  logic          [NumEvict-1:0] snp_exp_evict_i,
+    input  logic        [  NumTrk-1:0] snp_exp_trk_i,
+    input  logic        [NumEvict-1:0] snp_exp_evict_i,
     // ingress
-    output logic                         ing_offb_valid_o,
-    input  logic                         ing_offb_clear_i
+    output logic                       ing_offb_valid_o,
+    input  logic                       ing_offb_clear_i
 );
 
   `include "shn_assert.svh"
@@ -51,40 +47,23 @@ module shn_maint_ctrl
   typedef logic [SetW-1:0] set_t;
 
   // ------------------------------------------------------------------
-  // Busy trackers and eviction entries
+  // Busy trackers
   // ------------------------------------------------------------------
 
-  logic [  NumTrk-1:0] trk_busy_q;
-  logic [  NumTrk-1:0] trk_busy_d;
-  logic [NumEvict-1:0] evict_busy_q;
-  logic [NumEvict-1:0] evict_busy_d;
-  logic [  NumTrk-1:0] trk_release;
-  logic [NumEvict-1:0] evict_release;
+  logic [NumTrk-1:0] trk_busy_q;
+  logic [NumTrk-1:0] trk_busy_d;
+  logic [NumTrk-1:0] trk_release;
 
-  // Decode the release events once
   always_comb begin
-    trk_release   = '0;
-    evict_release = '0;
+    trk_release = '0;
     if (release_valid_i) trk_release[release_trk_i] = 1'b1;
-    if (evict_release_valid_i) evict_release[evict_release_idx_i] = 1'b1;
-  end
-
-  // Follow allocation and release
-  always_comb begin
-    trk_busy_d   = trk_busy_q & ~trk_release;
-    evict_busy_d = evict_busy_q & ~evict_release;
+    trk_busy_d = trk_busy_q & ~trk_release;
     if (alloc_valid_i) trk_busy_d[alloc_trk_i] = 1'b1;
-    if (evict_ins_valid_i) evict_busy_d[evict_ins_idx_i] = 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      trk_busy_q   <= '0;
-      evict_busy_q <= '0;
-    end else begin
-      trk_busy_q   <= trk_busy_d;
-      evict_busy_q <= evict_busy_d;
-    end
+    if (!rst_ni) trk_busy_q <= '0;
+    else trk_busy_q <= trk_busy_d;
   end
 
   // ------------------------------------------------------------------
@@ -94,11 +73,12 @@ module shn_maint_ctrl
   maint_state_e state_q;
   maint_state_e state_d;
   logic [SweepPtrW-1:0] sweep_next_q;
+  logic offer_valid_q;
+  set_t offer_set_q;
+  logic offer_take;
+  logic offer_load;
   logic sweep_all_issued;
   logic sweep_room;
-  logic sweep_valid;
-  set_t sweep_set;
-  logic sweep_take;
   logic sweep_result;
   logic sweep_redo;
   logic sweep_end;
@@ -111,17 +91,18 @@ module shn_maint_ctrl
   logic [SweepCountW-1:0] redo_count;
   logic unused_redo_full;
 
-  // Sets that need another look go ahead of new sets. The two queues
-  // together never hold more than SweepDepth sets.
+  // The offered set waits in a register until S0 takes it. Sets that need
+  // another look go ahead of new sets, and the offer, the pipeline and the
+  // redo queue together never hold more than SweepDepth sets.
   assign sweep_all_issued = int'(sweep_next_q) == SfSets;
-  assign sweep_room = int'(flight_count) + int'(redo_count) < SweepDepth;
-  assign sweep_valid = state_q == MaintOffbSweep &&
+  assign sweep_room = int'(flight_count) + int'(redo_count) + int'(offer_valid_q) < SweepDepth;
+  assign offer_take = offer_valid_q && maint_ready_i && state_q == MaintOffbSweep;
+  assign offer_load = state_q == MaintOffbSweep && (!offer_valid_q || offer_take) &&
       (!redo_empty || (!sweep_all_issued && sweep_room));
-  assign sweep_set = redo_empty ? set_t'(sweep_next_q) : redo_head;
-  assign sweep_take = sweep_valid && maint_ready_i;
-  assign sweep_result = maint_res_valid_i && state_q == MaintOffbSweep;
-  assign sweep_redo = sweep_result && (maint_res_i.retry || maint_res_i.more);
-  assign sweep_end = state_q == MaintOffbSweep && sweep_all_issued && flight_empty && redo_empty;
+  assign sweep_result = maint_done_valid_i && state_q == MaintOffbSweep;
+  assign sweep_redo = sweep_result && (maint_done_i.full || maint_done_i.more);
+  assign sweep_end = state_q == MaintOffbSweep && sweep_all_issued && !offer_valid_q &&
+      flight_empty && redo_empty;
 
   shn_fifo #(
       .T    (set_t),
@@ -129,8 +110,8 @@ module shn_maint_ctrl
   ) u_flight (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .push_i (sweep_take),
-      .data_i (sweep_set),
+      .push_i (offer_take),
+      .data_i (offer_set_q),
       .pop_i  (sweep_result),
       .data_o (flight_head),
       .empty_o(flight_empty),
@@ -146,7 +127,7 @@ module shn_maint_ctrl
       .rst_ni (rst_ni),
       .push_i (sweep_redo),
       .data_i (flight_head),
-      .pop_i  (sweep_take && !redo_empty),
+      .pop_i  (offer_load && !redo_empty),
       .data_o (redo_head),
       .empty_o(redo_empty),
       .full_o (unused_redo_full),
@@ -155,11 +136,19 @@ module shn_maint_ctrl
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sweep_next_q <= '0;
-    end else if (state_q == MaintOffbDrain) begin
-      sweep_next_q <= '0;
-    end else if (sweep_take && redo_empty) begin
-      sweep_next_q <= sweep_next_q + 1'b1;
+      sweep_next_q  <= '0;
+      offer_valid_q <= 1'b0;
+      offer_set_q   <= '0;
+    end else begin
+      if (state_q == MaintOffbDrain) sweep_next_q <= '0;
+      else if (offer_load && redo_empty) sweep_next_q <= sweep_next_q + 1'b1;
+
+      if (offer_load) begin
+        offer_valid_q <= 1'b1;
+        offer_set_q   <= redo_empty ? set_t'(sweep_next_q) : redo_head;
+      end else if (offer_take) begin
+        offer_valid_q <= 1'b0;
+      end
     end
   end
 
@@ -167,21 +156,18 @@ module shn_maint_ctrl
   // Sequence
   // ------------------------------------------------------------------
 
-  logic   [  NumTrk-1:0] trk_wait_q;
-  logic   [  NumTrk-1:0] trk_wait_d;
-  logic   [NumEvict-1:0] evict_wait_q;
-  logic   [NumEvict-1:0] evict_wait_d;
-  logic                  wait_empty;
-  evict_t                flush_idx_q;
-  logic                  flush_take;
+  logic [  NumTrk-1:0] trk_wait_q;
+  logic [  NumTrk-1:0] trk_wait_d;
+  logic [NumEvict-1:0] evict_wait_q;
+  logic [NumEvict-1:0] evict_wait_d;
+  logic                wait_empty;
 
   assign wait_empty = trk_wait_q == '0 && evict_wait_q == '0;
-  assign flush_take = state_q == MaintFlushIssue && maint_ready_i;
 
   always_comb begin
     state_d = state_q;
     trk_wait_d = trk_wait_q & ~trk_release;
-    evict_wait_d = evict_wait_q & ~evict_release;
+    evict_wait_d = evict_wait_q & evict_valid_i;
     flush_end_o = 1'b0;
     offb_end_o = 1'b0;
     offb_deactivate_o = 1'b0;
@@ -193,21 +179,28 @@ module shn_maint_ctrl
       end
 
       // Look the way up until the eviction buffer takes it
-      MaintFlushIssue: if (flush_take) state_d = MaintFlushWait;
+      MaintFlushIssue: if (maint_ready_i) state_d = MaintFlushWait;
       MaintFlushWait: begin
-        if (maint_res_valid_i) begin
-          if (maint_res_i.retry) begin
+        if (maint_done_valid_i) begin
+          if (maint_done_i.full) begin
             state_d = MaintFlushIssue;
-          end else if (maint_res_i.evicted) begin
-            state_d = MaintFlushEvict;
+          end else if (maint_done_i.evicted) begin
+            state_d = MaintFlushTaken;
           end else begin
             state_d = MaintIdle;
             flush_end_o = 1'b1;
           end
         end
       end
+
+      // The new eviction entry shows in the valid vector from here on.
+      MaintFlushTaken: begin
+        state_d = MaintFlushEvict;
+        trk_wait_d = '0;
+        evict_wait_d = evict_valid_i;
+      end
       MaintFlushEvict: begin
-        if (evict_release[flush_idx_q]) begin
+        if (wait_empty) begin
           state_d = MaintIdle;
           flush_end_o = 1'b1;
         end
@@ -226,7 +219,7 @@ module shn_maint_ctrl
         if (sweep_end) begin
           state_d = MaintOffbQuiet;
           trk_wait_d = trk_busy_d;
-          evict_wait_d = evict_busy_d;
+          evict_wait_d = evict_valid_i;
         end
       end
       MaintOffbQuiet: if (wait_empty) state_d = MaintOffbClear;
@@ -256,12 +249,10 @@ module shn_maint_ctrl
       state_q      <= MaintIdle;
       trk_wait_q   <= '0;
       evict_wait_q <= '0;
-      flush_idx_q  <= '0;
     end else begin
       state_q      <= state_d;
       trk_wait_q   <= trk_wait_d;
       evict_wait_q <= evict_wait_d;
-      if (state_q == MaintFlushWait && maint_res_valid_i) flush_idx_q <= maint_res_i.idx;
     end
   end
 
@@ -271,16 +262,15 @@ module shn_maint_ctrl
 
   always_comb begin
     maint_op_o = '0;
-    maint_valid_o = 1'b0;
     if (state_q == MaintFlushIssue) begin
-      maint_valid_o   = 1'b1;
-      maint_op_o.kind = MaintFlush;
-      maint_op_o.set  = flush_set_i;
-      maint_op_o.way  = flush_way_i;
+      maint_valid_o  = 1'b1;
+      maint_op_o.op  = MaintFlushWay;
+      maint_op_o.set = flush_set_i;
+      maint_op_o.way = flush_way_i;
     end else begin
-      maint_valid_o    = sweep_valid;
-      maint_op_o.kind  = MaintSweep;
-      maint_op_o.set   = sweep_set;
+      maint_valid_o = offer_valid_q && state_q == MaintOffbSweep;
+      maint_op_o.op = MaintSweepAgent;
+      maint_op_o.set = offer_set_q;
       maint_op_o.agent = offb_agent_i;
     end
   end
@@ -296,7 +286,7 @@ module shn_maint_ctrl
   end
 
   assign flush_busy_o = state_q == MaintFlushIssue || state_q == MaintFlushWait ||
-      state_q == MaintFlushEvict;
+      state_q == MaintFlushTaken || state_q == MaintFlushEvict;
   assign offb_busy_o = offb_step_o != 3'd0;
   assign ing_offb_valid_o = offb_busy_o;
 
@@ -307,20 +297,15 @@ module shn_maint_ctrl
   `SHN_ASSERT(start_when_idle_a, (flush_start_i || offb_start_i) |-> state_q == MaintIdle)
   `SHN_ASSERT(one_start_a, !(flush_start_i && offb_start_i))
   `SHN_ASSERT(
-      result_expected_a,
-      maint_res_valid_i |-> state_q == MaintFlushWait || (state_q == MaintOffbSweep && !flight_empty))
-  `SHN_ASSERT(sweep_bound_a, int'(flight_count) + int'(redo_count) <= SweepDepth)
-  `SHN_ASSERT(
-      evicted_inserted_a,
-      maint_res_valid_i && maint_res_i.evicted && !maint_res_i.retry |-> evict_ins_valid_i && evict_ins_idx_i == maint_res_i.idx)
+      done_expected_a,
+      maint_done_valid_i |-> state_q == MaintFlushWait || (state_q == MaintOffbSweep && !flight_empty))
+  `SHN_ASSERT(done_one_kind_a, maint_done_valid_i |-> !(maint_done_i.full && maint_done_i.evicted))
+  `SHN_ASSERT(sweep_bound_a,
+              int'(flight_count) + int'(redo_count) + int'(offer_valid_q) <= SweepDepth)
+  `SHN_ASSERT(evicted_shown_a, maint_done_valid_i && maint_done_i.evicted |=> evict_valid_i != '0)
   `SHN_ASSERT(alloc_free_a, alloc_valid_i |-> !trk_busy_q[alloc_trk_i])
   `SHN_ASSERT(release_busy_a, release_valid_i |-> trk_busy_q[release_trk_i])
-  `SHN_ASSERT(evict_release_busy_a, evict_release_valid_i |-> evict_busy_q[evict_release_idx_i])
-  `SHN_ASSERT(
-      flush_not_released_early_a,
-      !(state_q == MaintFlushWait && maint_res_valid_i && evict_release_valid_i && evict_release_idx_i == maint_res_i.idx))
-  `SHN_ASSERT_STABLE(maint_op_stable_a, maint_valid_o && state_q == MaintFlushIssue, maint_ready_i,
-                     maint_op_o)
+  `SHN_ASSERT_STABLE(maint_op_stable_a, maint_valid_o, maint_ready_i, maint_op_o)
   `SHN_ASSERT_KNOWN(maint_valid_known_a, maint_valid_o)
   `SHN_ASSERT_KNOWN(progress_known_a, {flush_end_o, offb_end_o, offb_deactivate_o})
 

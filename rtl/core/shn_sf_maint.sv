@@ -4,17 +4,17 @@ module shn_sf_maint
   import shn_cfg_pkg::*;
 (
     // operation and its set, after correction
-    input  maint_kind_e              kind_i,
-    input  logic        [  WayW-1:0] way_i,
-    input  agent_t                   agent_i,
-    input  sf_way_t     [SfWays-1:0] ways_i,
-    input  logic        [SfWays-1:0] ded_i,
+    input  maint_op_e              kind_i,
+    input  logic      [  WayW-1:0] way_i,
+    input  agent_t                 agent_i,
+    input  sf_way_t   [SfWays-1:0] ways_i,
+    input  logic      [SfWays-1:0] ded_i,
     // removal
-    output logic                     evict_o,
-    output logic        [  WayW-1:0] way_o,
-    output sf_entry_t                victim_o,
-    output sf_entry_t                next_o,
-    output logic                     more_o
+    output logic                   evict_o,
+    output logic      [  WayW-1:0] way_o,
+    output sf_entry_t              victim_o,
+    output sf_entry_t              next_o,
+    output logic                   more_o
 );
 
   `include "shn_assert.svh"
@@ -55,7 +55,7 @@ module shn_sf_maint
     others = records & (records - 1'b1);
   end
 
-  assign way_o = (kind_i == MaintFlush) ? way_i : first;
+  assign way_o = (kind_i == MaintFlushWay) ? way_i : first;
   assign entry = ways_i[way_o].entry;
   assign pick_owns = owns[way_o];
   assign pick_precise = precise[way_o];
@@ -66,7 +66,7 @@ module shn_sf_maint
   always_comb begin
     victim_o = entry;
     next_o   = '0;
-    if (kind_i == MaintFlush) begin
+    if (kind_i == MaintFlushWay) begin
       evict_o = valid[way_i];
       more_o  = 1'b0;
     end else begin

@@ -417,9 +417,24 @@ package shn_pkg;
   // ------------------------------------------------------------------
 
   typedef enum logic {
-    MaintFlush = 1'b0,
-    MaintSweep = 1'b1
-  } maint_kind_e;
+    MaintFlushWay   = 1'b0,
+    MaintSweepAgent = 1'b1
+  } maint_op_e;
+
+  // filter pipeline operation of the lowest priority
+  typedef struct packed {
+    maint_op_e op;
+    logic [SetW-1:0] set;
+    logic [WayW-1:0] way;
+    agent_t agent;
+  } maint_op_t;
+
+  // S4 answer; full changed nothing, more asks for the set again
+  typedef struct packed {
+    logic evicted;
+    logic full;
+    logic more;
+  } maint_done_t;
 
   // sequencer state; the offboarding step shown in SHN_STATUS follows it
   typedef enum logic [3:0] {
@@ -432,24 +447,9 @@ package shn_pkg;
     MaintOffbSweep  = 4'd6,
     MaintOffbQuiet  = 4'd7,
     MaintOffbClear  = 4'd8,
-    MaintOffbSnoop  = 4'd9
+    MaintOffbSnoop  = 4'd9,
+    MaintFlushTaken = 4'd10
   } maint_state_e;
-
-  // filter pipeline operation of the lowest priority
-  typedef struct packed {
-    maint_kind_e kind;
-    logic [SetW-1:0] set;
-    logic [WayW-1:0] way;
-    agent_t agent;
-  } sf_maint_op_t;
-
-  // S4 result of a maintenance operation; more asks for the set again
-  typedef struct packed {
-    logic   retry;
-    logic   evicted;
-    evict_t idx;
-    logic   more;
-  } sf_maint_res_t;
 
   // ------------------------------------------------------------------
   // Node and identifier helpers

@@ -162,14 +162,11 @@ module shn_slice
 
   // maintenance
   logic maint_valid;
-  sf_maint_op_t maint_op;
+  maint_op_t maint_op;
   logic maint_ready;
-  logic maint_res_valid;
-  sf_maint_res_t maint_res;
-  logic evict_ins_valid;
-  evict_t evict_ins_idx;
-  logic evict_release_valid;
-  evict_t evict_release_idx;
+  logic maint_done_valid;
+  maint_done_t maint_done;
+  logic [NumEvict-1:0] evict_valid;
   logic offb_valid;
   agent_t offb_agent;
   logic offb_clear;
@@ -492,16 +489,13 @@ module shn_slice
       .maint_valid_o        (maint_valid),
       .maint_op_o           (maint_op),
       .maint_ready_i        (maint_ready),
-      .maint_res_valid_i    (maint_res_valid),
-      .maint_res_i          (maint_res),
+      .maint_done_valid_i   (maint_done_valid),
+      .maint_done_i         (maint_done),
       .alloc_valid_i        (alloc_valid),
       .alloc_trk_i          (alloc.trk),
       .release_valid_i      (release_valid),
       .release_trk_i        (release_trk),
-      .evict_ins_valid_i    (evict_ins_valid),
-      .evict_ins_idx_i      (evict_ins_idx),
-      .evict_release_valid_i(evict_release_valid),
-      .evict_release_idx_i  (evict_release_idx),
+      .evict_valid_i        (evict_valid),
       .snp_exp_trk_i        (snp_exp_trk),
       .snp_exp_evict_i      (snp_exp_evict),
       .offb_valid_o         (offb_valid),
@@ -512,12 +506,9 @@ module shn_slice
   // The filter pipeline takes no maintenance operation, and no eviction
   // entry is used, until the eviction engine is in the slice.
   assign maint_ready = 1'b0;
-  assign maint_res_valid = 1'b0;
-  assign maint_res = '0;
-  assign evict_ins_valid = 1'b0;
-  assign evict_ins_idx = '0;
-  assign evict_release_valid = 1'b0;
-  assign evict_release_idx = '0;
+  assign maint_done_valid = 1'b0;
+  assign maint_done = '0;
+  assign evict_valid = '0;
 
   logic unused_maint;
   assign unused_maint = maint_valid ^ (^maint_op);

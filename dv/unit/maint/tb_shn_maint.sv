@@ -49,18 +49,15 @@ module tb_shn_maint;
   agent_mask_t active;
   logic irq;
   logic maint_valid;
-  sf_maint_op_t maint_op;
+  maint_op_t maint_op;
   logic maint_ready;
-  logic maint_res_valid;
-  sf_maint_res_t maint_res;
+  logic maint_done_valid;
+  maint_done_t maint_done;
   logic alloc_valid;
   trk_t alloc_trk;
   logic release_valid;
   trk_t release_trk;
-  logic evict_ins_valid;
-  evict_t evict_ins_idx;
-  logic evict_release_valid;
-  evict_t evict_release_idx;
+  logic [NumEvict-1:0] evict_valid;
   logic [NumTrk-1:0] snp_exp_trk;
   logic [NumEvict-1:0] snp_exp_evict;
   logic offb_valid;
@@ -90,16 +87,13 @@ module tb_shn_maint;
       .maint_valid_o        (maint_valid),
       .maint_op_o           (maint_op),
       .maint_ready_i        (maint_ready),
-      .maint_res_valid_i    (maint_res_valid),
-      .maint_res_i          (maint_res),
+      .maint_done_valid_i   (maint_done_valid),
+      .maint_done_i         (maint_done),
       .alloc_valid_i        (alloc_valid),
       .alloc_trk_i          (alloc_trk),
       .release_valid_i      (release_valid),
       .release_trk_i        (release_trk),
-      .evict_ins_valid_i    (evict_ins_valid),
-      .evict_ins_idx_i      (evict_ins_idx),
-      .evict_release_valid_i(evict_release_valid),
-      .evict_release_idx_i  (evict_release_idx),
+      .evict_valid_i        (evict_valid),
       .snp_exp_trk_i        (snp_exp_trk),
       .snp_exp_evict_i      (snp_exp_evict),
       .offb_valid_o         (offb_valid),
@@ -108,7 +102,7 @@ module tb_shn_maint;
   );
 
   // The decision module is checked on every set the pipeline model decides.
-  maint_kind_e dec_kind;
+  maint_op_e dec_kind;
   logic [WayW-1:0] dec_way_in;
   agent_t dec_agent;
   sf_way_t [SfWays-1:0] dec_ways;
@@ -210,13 +204,13 @@ module tb_shn_maint;
     bit more;
   } outcome_t;
 
-  function automatic outcome_t decide(input maint_kind_e kind, input int set, input int way_in,
+  function automatic outcome_t decide(input maint_op_e kind, input int set, input int way_in,
                                       input agent_t a);
     outcome_t o;
     sf_entry_t e;
     int found;
     o = '{default: 0};
-    if (kind == MaintFlush) begin
+    if (kind == MaintFlushWay) begin
       o.way = way_in;
       e = filter[set][way_in];
       o.evict = !ded_map[set][way_in] && e.state != SfI;
@@ -291,7 +285,7 @@ module tb_shn_maint;
   // ------------------------------------------------------------------
 
   typedef struct {
-    sf_maint_op_t op;
+    maint_op_t op;
     longint due;
   } flight_t;
 
@@ -310,15 +304,12 @@ module tb_shn_maint;
 
   // The pipeline model takes an operation when it likes and answers in order.
   always @(negedge clk) begin
-    sf_maint_op_t op;
+    maint_op_t op;
     outcome_t o;
     int free_idx;
     maint_ready <= 1'b0;
-    maint_res_valid <= 1'b0;
-    maint_res <= '0;
-    evict_ins_valid <= 1'b0;
-    evict_ins_idx <= '0;
-    evict_release_valid <= 1'b0;
+    maint_done_valid <= 1'b0;
+    maint_done <= '0;
     alloc_valid <= 1'b0;
     release_valid <= 1'b0;
     if (rst_n) begin
@@ -328,10 +319,10 @@ module tb_shn_maint;
       if (flight_q.size() != 0 && flight_q[0].due <= cycle) begin
         op = flight_q[0].op;
         void'(flight_q.pop_front());
-        o = decide(op.kind, int'(op.set), int'(op.way), op.agent);
+        o = decide(op.op, int'(op.set), int'(op.way), op.agent);
 
         // check the decision module on the same set
-        dec_kind = op.kind;
+        dec_kind = op.op;
         dec_way_in = op.way;
         dec_agent = op.agent;
         for (int w = 0; w < SfWays; w++) begin
@@ -350,12 +341,12 @@ module tb_shn_maint;
 
         free_idx = -1;
         for (int i = NumEvict - 1; i >= 0; i--) if (!evict_used[i]) free_idx = i;
-        maint_res_valid <= 1'b1;
+        maint_done_valid <= 1'b1;
         if ($urandom_range(99) < pipe_retry_pct || (o.evict && free_idx < 0)) begin
-          maint_res.retry <= 1'b1;
+          maint_done.full <= 1'b1;
         end else begin
-          maint_res.more <= o.more;
-          if (op.kind == MaintSweep) begin
+          maint_done.more <= o.more;
+          if (op.op == MaintSweepAgent) begin
             sweep_results++;
             if (!o.more) set_looks[op.set]++;
           end else begin
@@ -363,10 +354,7 @@ module tb_shn_maint;
           end
           if (o.evict) begin
             filter[op.set][o.way] = o.next;
-            maint_res.evicted <= 1'b1;
-            maint_res.idx <= evict_t'(free_idx);
-            evict_ins_valid <= 1'b1;
-            evict_ins_idx <= evict_t'(free_idx);
+            maint_done.evicted <= 1'b1;
             evict_used[free_idx] = 1;
             evict_due[free_idx] = cycle + $urandom_range(40, 3);
           end
@@ -374,13 +362,13 @@ module tb_shn_maint;
       end else begin
         // release one eviction whose time has come
         for (int i = 0; i < NumEvict; i++) begin
-          if (evict_used[i] && evict_due[i] <= cycle && !evict_release_valid) begin
+          if (evict_used[i] && evict_due[i] <= cycle) begin
             evict_used[i] = 0;
-            evict_release_valid <= 1'b1;
-            evict_release_idx <= evict_t'(i);
+            break;
           end
         end
       end
+      for (int i = 0; i < NumEvict; i++) evict_valid[i] <= evict_used[i];
 
       // tracker traffic
       if (traffic_on && $urandom_range(3) == 0) begin
@@ -415,7 +403,7 @@ module tb_shn_maint;
   always @(posedge clk) begin
     if (rst_n && maint_valid && maint_ready) begin
       flight_q.push_back('{op: maint_op, due: cycle + PipeLatency});
-      if (maint_op.kind == MaintSweep && maint_op.agent != offb_who) begin
+      if (maint_op.op == MaintSweepAgent && maint_op.agent != offb_who) begin
         fail("sweep for another agent");
       end
     end
@@ -501,7 +489,7 @@ module tb_shn_maint;
         start_busy[t] = 0;
         end_busy_trk[t] = 0;
       end
-      if (evict_release_valid) end_busy_evict[evict_release_idx] = 0;
+      for (int i = 0; i < NumEvict; i++) if (!evict_valid[i]) end_busy_evict[i] = 0;
 
       // the active bit clears only after the sweep and the drain
       if (!cleared && !active[offb_who]) begin
@@ -560,7 +548,7 @@ module tb_shn_maint;
   task automatic do_flush(input int set, input int way);
     outcome_t o;
     logic [31:0] v;
-    o = decide(MaintFlush, set, way, '0);
+    o = decide(MaintFlushWay, set, way, '0);
     pipe_hold = 1;
     wr_expect(RegFlush, 32'(set) | (32'(way) << 16), 0);
     rd_expect(RegStatus, StFlushBusy, StFlushBusy | StFlushDone);
@@ -594,6 +582,7 @@ module tb_shn_maint;
     init_busy = 1'b1;
     snp_exp_trk = '0;
     snp_exp_evict = '0;
+    evict_valid = '0;
     offb_clear = 1'b1;
     retry_left = 0;
     traffic_on = 0;
