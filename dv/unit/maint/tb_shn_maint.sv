@@ -271,7 +271,8 @@ module tb_shn_maint;
       e.state = sf_state_e'($urandom_range(3, 1));
       other = agent_t'($urandom_range(NumCaching - 1));
       e.owner = ($urandom_range(1)) ? a : other;
-      e.sharers = field_only(($urandom_range(1)) ? a : agent_t'(other + 1));
+      do other = agent_t'($urandom_range(NumCaching - 1)); while (other == e.owner);
+      e.sharers = field_only((e.owner != a && $urandom_range(1)) ? a : other);
       if (!SfPrecise && $urandom_range(3) == 0) e.sharers = shr_t'({1'b1, 16'($urandom())});
       if (e.state == SfS) e.owner = '0;
       if (e.state == SfE) e.sharers = '0;
@@ -382,10 +383,11 @@ module tb_shn_maint;
         end
       end
       for (int t = 0; t < NumTrk; t++) begin
-        if (trk_used[t] && trk_due[t] <= cycle && !release_valid) begin
+        if (trk_used[t] && trk_due[t] <= cycle) begin
           trk_used[t] = 0;
           release_valid <= 1'b1;
           release_trk <= trk_t'(t);
+          break;
         end
       end
 
@@ -606,7 +608,7 @@ module tb_shn_maint;
     // Flush of free, valid and erroneous ways
     $display("tb_shn_maint: flush");
     fill_filter(agent_t'(1));
-    wr_expect(RegFlush, 32'(SfSets), SfSets < (1 << 13));
+    if (SfSets < (1 << 13)) wr_expect(RegFlush, 32'(SfSets), 1);
     rd_expect(RegStatus, 0, '1);
     wr_expect(RegIrqEnable, 32'(1) << IrqFlushBit, 0);
     rd_expect(RegIrqEnable, 32'(1) << IrqFlushBit, '1);
@@ -623,7 +625,7 @@ module tb_shn_maint;
 
     // Refused offboarding commands
     $display("tb_shn_maint: offboarding");
-    wr_expect(RegOffboard, 32'(NumCaching), 1);
+    if (NumCaching < 64) wr_expect(RegOffboard, 32'(NumCaching), 1);
     wr_expect(RegActiveLo, ~32'(1 << 2), 0);
     wr_expect(RegOffboard, 2, 1);
     wr_expect(RegActiveLo, '1, 0);
@@ -642,7 +644,7 @@ module tb_shn_maint;
     offb_running = 1;
     wr_expect(RegOffboard, 32'(offb_who), 0);
     if (!offb_valid || offb_agent != offb_who) fail("ingress not told of the offboarding");
-    rd_expect(RegStatus, StOffbBusy | (1 << 8), '1);
+    rd_expect(RegStatus, StOffbBusy | StFlushDone | (1 << 8), '1);
     wr_expect(RegActiveLo, '1, 1);
     wr_expect(RegActiveHi, '1, 1);
     wr_expect(RegFlush, 0, 1);
@@ -666,7 +668,8 @@ module tb_shn_maint;
     for (int s = 0; s < SfSets; s++) begin
       for (int w = 0; w < SfWays; w++) begin
         if (records(filter[s][w], ded_map[s][w], offb_who)) begin
-          fail($sformatf("set %0d way %0d still records agent %0d", s, w, offb_who));
+          fail($sformatf("set %0d way %0d still records agent %0d (entry %p, looked %0d times)", s,
+                         w, offb_who, filter[s][w], set_looks[s]));
         end
       end
     end

@@ -63,7 +63,9 @@ filter cut to 1,024 sets, for placement).
 - Data buffer with one slot per tracker, a byte-valid mask and byte-masked
   merge.
 - APB registers for identification, status, the active-agent mask, error
-  logs, counters and the interrupt (`sw/shn_regs.h`).
+  logs, counters and the interrupt (`sw/shn_regs.h`), and the commands for
+  set/way flush and agent offboarding, with a sequencer that sweeps the
+  filter at the lowest pipeline priority while traffic runs.
 
 The specification is in `doc/` (start at `doc/index.rst`).
 
