@@ -229,22 +229,24 @@ request. S4 answers each operation taken with exactly one ``maint_res``, in
 order. ``shn_sf_maint`` computes that answer from the corrected set: the way
 to remove, the victim image handed to the eviction engine, the entry left in
 the way, and ``more`` when another way of the set still records the agent.
-A result with ``retry`` changed nothing (the eviction buffer was full), and
-the operation is offered again. A result that took an eviction entry comes
-in the same cycle as that entry's insertion into the hazard unit.
+A result with ``full`` changed nothing (the eviction buffer was full), and
+the operation is offered again. An eviction entry taken at S4 shows in the
+eviction engine's valid vector from the next cycle on, so a flush waits, from
+that cycle, for every entry then valid.
 
-The sweep offers sets back to back. A set whose result asks for more, or was
-retried, goes into a redo queue that is served ahead of new sets. The sets
-in the pipeline and in the redo queue are kept in two 8-entry queues, and a
-new set is offered only while the two together hold fewer than 8, so
-neither can overflow. The same-set hold of S0 to S5 keeps a redone set from
-meeting its own earlier operation.
+The sweep offers sets back to back from a register that holds the set until
+S0 takes it. A set whose result asks for more, or was refused as full, goes
+into a redo queue that is served ahead of new sets. The sets in the
+pipeline and in the redo queue are kept in two 8-entry queues, and a new set
+is offered only while the offer and the two queues together hold fewer than
+8, so neither queue can overflow. The same-set hold of S0 to S5 keeps a
+redone set from meeting its own earlier operation.
 
-The sequencer follows tracker allocation and release, and eviction insertion
-and release, in its own busy vectors. A wait step loads a snapshot of them
+The sequencer follows tracker allocation and release in its own busy
+vector. A wait step loads a snapshot of it and of the eviction valid vector
 (or of the snoop unit's expectation bits ``exp_trk`` and ``exp_evict``) and
-clears a bit at each release, or when the expectation bit drops, until none
-is left. The snapshot of expectations is taken in the cycle in which the
+clears a bit at each release, or when the valid or expectation bit drops,
+until none is left. The snapshot of expectations is taken in the cycle in which the
 active bit is cleared. Any snoop to the agent sent up to that cycle has
 raised the bit of its transaction, and the fan-out skips the agent from the
 next cycle on.
