@@ -52,6 +52,9 @@ module tb_shn_ingress;
       .rsp_ready_i          (rsp_ready),
       .init_busy_i          (init_busy),
       .active_i             (active),
+      .offb_valid_i         (1'b0),
+      .offb_agent_i         ('0),
+      .offb_clear_o         (),
       .err_valid_o          (err_valid),
       .err_o                (err)
   );
@@ -393,6 +396,10 @@ module tb_shn_ingress;
     entry = pending[index];
     pending[index].done = 1'b1;
     cls = cls_of(entry.flit);
+
+    // the active bit is checked again when the request leaves the buffer
+    if (entry.err == ReqOk && int'(entry.flit.src) < NumCaching && !active[int'(entry.flit.src)])
+      entry.err = ReqErrAgent;
 
     // check the tracker and the error code
     if (alloc.err != entry.err)
