@@ -92,9 +92,11 @@ that cycle. A request with ``err`` other than ``ReqOk`` still gets a tracker,
 which answers with the error flag and waits for CompAck where one is due,
 but the hazard unit and the filter pipeline ignore it.
 
-In the allocation cycle the filter pipeline may take the request into S0.
-``alloc_spec_taken`` tells the tracker table in that same cycle whether it
-did. The hazard unit compares the line against every active tracker and
+The filter pipeline registers the request in the allocation cycle and may
+take it into S0 in the next cycle. ``alloc_spec_taken`` with
+``alloc_spec_trk`` tells the tracker table in that cycle that it did. A
+request that S0 does not take then is dropped, and its tracker replays once
+it is head of its chain. The hazard unit compares the line against every active tracker and
 eviction entry in the same cycle and reduces the result in the next. It
 reports ``hz_res`` (chained or head) at most two cycles after allocation,
 and sets ``hz_chained[t]`` no later than that. The bit stays set until the
@@ -123,9 +125,18 @@ Lookup and decision
 ~~~~~~~~~~~~~~~~~~~
 
 A tracker that is head of its chain and has no lookup in flight or done
-raises ``replay``. S0 takes replays first, then the new request, then the
-initialization sweep. Every lookup taken into S0, speculative or replayed,
-produces exactly one ``dec`` at S4. A decision with ``retry`` set changed
+raises ``replay``. The replay is accepted into an input register whenever
+that register is empty or is taken by S0 in the same cycle
+(``replay_ready``). S0 takes the registered replay first, then the
+registered new request, then the initialization sweep. Every lookup taken
+into S0, speculative or replayed, produces exactly one ``dec`` at S4.
+
+A speculative lookup is cancelled at S4 when the hazard unit has chained its
+tracker (``hz_chained``). A replayed lookup is cancelled at S4 when its
+tracker waited in its chain (``hz_waiting``) in any cycle from the cycle
+after the replay was accepted up to S4. This happens when an eviction is
+inserted ahead of a tracker that has not looked up, and the tracker learns it
+only later through the hazard result port. A decision with ``retry`` set changed
 nothing and wrote nothing; the tracker replays once it is head. Otherwise
 the filter's final state for the transaction has been written, and the
 decision tells the tracker what it owes:
@@ -226,10 +237,11 @@ and the SECDED check of a set and the 64-bit atomic add have a stage each.
 ======== ====================================================================
 Stage    Work
 ======== ====================================================================
+In       input registers for the replay and the new request.
 S0       arbitration between replay, new request, maintenance and the
-         initialization sweep, in that order. A candidate is skipped when an
-         operation in S1 to S5 holds its set or its bank is written this
-         cycle.
+         initialization sweep, in that order, from registers only. A
+         candidate is skipped when an operation in S1 to S5 holds its set or
+         the write queue is full and holds its bank.
 S1       RAM read. The newest image of the same set in the write queue
          replaces the RAM data.
 S2       SECDED check and correction of the 16 entries and the LRU field.
@@ -247,21 +259,25 @@ same-set hold, the write queue bypass in S1 and the full-queue stall are the
 only stalls and bypasses of the pipeline, and the pipeline model contains
 exactly these.
 
-The latency of an unloaded request counts register stages from the cycle in
-which ``req_valid_i`` is high.
+The latency of an unloaded request counts the cycles after the one in which
+``req_valid_i`` is high, up to the cycle in which the output is valid. The
+request is in the REQ input register in that first cycle.
 
 =========================== ======================================== ======
 Path                        Stages                                   Cycles
 =========================== ======================================== ======
-request to ``ar_valid_o``   input register, ingress with CAM compare 7
-                            and speculative S0, S1, S2, S3, S4, AR
-                            register
+request to ``ar_valid_o``   ingress with CAM compare (allocation,    7
+                            into the S0 input register), S0, S1, S2,
+                            S3, S4 into the AR queue, AR register
 request to ``snp_valid_o``  as above to S4, snoop job queue, SNP     8
                             register
 =========================== ======================================== ======
 
-The interface allows 8 and 9 cycles, which leaves one cycle of margin on
-each path.
+The S0 input register cuts the path from the tracker request field RAM and
+from ingress through the S0 choice to the enables of a bank, which drive
+every macro of a bank row. It costs one cycle on both paths. The interface
+allows 8 and 9 cycles, so one cycle of margin is left on each
+(``make test``, top tests ``lat_ar`` and ``lat_snp``).
 
 A streaming read holds its tracker for about 6 cycles to AR, 80 cycles of
 memory, 1 cycle to DAT and the CompAck round trip, about 100 cycles in all.

@@ -19,6 +19,7 @@ module shn_hazard
     output trk_t                hz_res_trk_o,
     output logic                hz_res_chained_o,
     output logic   [NumTrk-1:0] hz_chained_o,
+    output logic   [NumTrk-1:0] hz_waiting_o,
     // head of a chain handed to the next tracker
     output logic                wake_valid_o,
     output trk_t                wake_trk_o,
@@ -397,6 +398,7 @@ module shn_hazard
   end
 
   assign hz_chained_o = chained_q;
+  assign hz_waiting_o = waiting_q[NumTrk-1:0];
 
   // ------------------------------------------------------------------
   // Result port

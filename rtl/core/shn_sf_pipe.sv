@@ -9,7 +9,9 @@ module shn_sf_pipe
     input  logic                    alloc_valid_i,
     input  alloc_t                  alloc_i,
     output logic                    alloc_spec_taken_o,
+    output trk_t                    alloc_spec_trk_o,
     input  logic       [NumTrk-1:0] hz_chained_i,
+    input  logic       [NumTrk-1:0] hz_waiting_i,
     // replay from the tracker table
     input  logic                    replay_valid_i,
     input  alloc_t                  replay_i,
@@ -44,6 +46,7 @@ module shn_sf_pipe
   typedef struct packed {
     alloc_t op;
     logic   spec;
+    logic   stale;
   } sf_op_t;
 
   function automatic logic [RowW-1:0] row_of(input logic [SetW-1:0] set);
@@ -116,11 +119,15 @@ module shn_sf_pipe
   assign s3_set = s3_op_q.op.req.addr[SetW-1:0];
   assign s4_set = s4_op_q.op.req.addr[SetW-1:0];
 
-  // S0: arbitrate
+  // S0: arbitrate between the input registers
   logic                    wq_full;
   logic   [   SfBanks-1:0] wq_bank_held;
   logic   [HoldStages-1:0] hold_valid;
   logic   [      SetW-1:0] hold_set     [HoldStages];
+  logic                    replay_valid_q;
+  sf_op_t                  replay_q;
+  logic                    alloc_valid_q;
+  sf_op_t                  alloc_q;
   logic   [      SetW-1:0] replay_set;
   logic   [      SetW-1:0] alloc_set;
   logic                    replay_held;
@@ -139,8 +146,8 @@ module shn_sf_pipe
   assign hold_set[3] = s4_set;
   assign hold_set[4] = s5_set_q;
 
-  assign replay_set  = replay_i.req.addr[SetW-1:0];
-  assign alloc_set   = alloc_i.req.addr[SetW-1:0];
+  assign replay_set  = replay_q.op.req.addr[SetW-1:0];
+  assign alloc_set   = alloc_q.op.req.addr[SetW-1:0];
 
   always_comb begin
     replay_held = 1'b0;
@@ -152,18 +159,46 @@ module shn_sf_pipe
   end
 
   // A full write queue must drain, so reads of every bank it holds wait.
-  assign replay_ok = replay_valid_i && !init_busy_q && !replay_held &&
+  assign replay_ok = replay_valid_q && !replay_held &&
       !(wq_full && wq_bank_held[replay_set[BankW-1:0]]);
-  assign alloc_ok = alloc_valid_i && alloc_i.err == ReqOk && !init_busy_q && !alloc_held &&
+  assign alloc_ok = alloc_valid_q && !alloc_held &&
       !(wq_full && wq_bank_held[alloc_set[BankW-1:0]]);
 
   // Take replays first, then the new request
-  assign replay_ready_o = replay_ok;
   assign alloc_spec_taken_o = alloc_ok && !replay_ok;
+  assign alloc_spec_trk_o = alloc_q.op.trk;
   assign s0_valid = replay_ok || alloc_ok;
-  assign s0_op.op = replay_ok ? replay_i : alloc_i;
-  assign s0_op.spec = !replay_ok;
+  assign s0_op = replay_ok ? replay_q : alloc_q;
   assign s0_set = s0_op.op.req.addr[SetW-1:0];
+
+  // Register what S0 takes in, so that neither the tracker field RAM nor
+  // ingress reaches the bank enables. A replay waits in its register until
+  // S0 takes it, and a new request is looked up in the next cycle or not at all.
+  assign replay_ready_o = !init_busy_q && (!replay_valid_q || replay_ok);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      replay_valid_q <= 1'b0;
+      alloc_valid_q  <= 1'b0;
+    end else begin
+      if (replay_ready_o) replay_valid_q <= replay_valid_i;
+      alloc_valid_q <= alloc_valid_i && alloc_i.err == ReqOk && !init_busy_q;
+    end
+  end
+
+  // A replay whose tracker is pushed back in its chain is marked stale.
+  always_ff @(posedge clk_i) begin
+    if (replay_ready_o) begin
+      replay_q.op    <= replay_i;
+      replay_q.spec  <= 1'b0;
+      replay_q.stale <= 1'b0;
+    end else if (hz_waiting_i[replay_q.op.trk]) begin
+      replay_q.stale <= 1'b1;
+    end
+    alloc_q.op    <= alloc_i;
+    alloc_q.spec  <= 1'b1;
+    alloc_q.stale <= 1'b0;
+  end
 
   // Connect the banks and the write queue
   logic                  wq_push;
@@ -285,6 +320,7 @@ module shn_sf_pipe
 
   // S4: decide
   logic      s4_full_retry;
+  logic      s4_cancel;
   sf_dec_t   s4_dec;
   logic      s4_place;
   logic      s4_use_free;
@@ -309,8 +345,11 @@ module shn_sf_pipe
       .next_o      (s4_next)
   );
 
-  // A speculative lookup of a chained tracker is cancelled and writes nothing.
-  assign s4_retry = s4_full_retry || (s4_op_q.spec && hz_chained_i[s4_op_q.op.trk]);
+  // A speculative lookup of a chained tracker is cancelled and writes nothing,
+  // and so is a replay whose tracker was pushed back behind an eviction.
+  assign s4_cancel = s4_op_q.spec ? hz_chained_i[s4_op_q.op.trk] :
+      (s4_op_q.stale || hz_waiting_i[s4_op_q.op.trk]);
+  assign s4_retry = s4_full_retry || s4_cancel;
 
   always_comb begin
     dec_o = s4_dec;
@@ -425,6 +464,12 @@ module shn_sf_pipe
     s5_entry_q    <= s4_next;
     err_q.code    <= s2_err_code;
     err_q.info    <= {(PaW - 32)'(0), 24'(s2_set), s2_err_way};
+
+    // mark a replay whose tracker waits again in its chain
+    s1_op_q.stale <= s0_op.stale || hz_waiting_i[s0_op.op.trk];
+    s2_op_q.stale <= s1_op_q.stale || hz_waiting_i[s1_op_q.op.trk];
+    s3_op_q.stale <= s2_op_q.stale || hz_waiting_i[s2_op_q.op.trk];
+    s4_op_q.stale <= s3_op_q.stale || hz_waiting_i[s3_op_q.op.trk];
   end
 
   assign err_valid_o = err_valid_q;
@@ -444,8 +489,8 @@ module shn_sf_pipe
   end
 
   `SHN_ASSERT(one_lookup_per_set_a, !set_twice)
-  `SHN_ASSERT(one_taker_a, !(replay_ready_o && alloc_spec_taken_o))
-  `SHN_ASSERT(spec_only_ok_a, !alloc_spec_taken_o || alloc_i.err == ReqOk)
+  `SHN_ASSERT(one_taker_a, !(replay_ok && alloc_spec_taken_o))
+  `SHN_ASSERT(spec_only_ok_a, !alloc_spec_taken_o || alloc_q.op.err == ReqOk)
   `SHN_ASSERT(ar_push_ready_a, !ar_valid_o || ar_ready_i)
   `SHN_ASSERT(job_push_ready_a, !job_valid_o || job_ready_i)
   `SHN_ASSERT(sweep_no_write_a, !init_busy_q || (wq_bank_held == '0 && !s0_valid))

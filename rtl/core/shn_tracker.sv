@@ -9,7 +9,7 @@ module shn_tracker
     input  req_op_e alloc_op_i,
     input  logic    alloc_caching_i,
     input  logic    alloc_err_i,
-    input  logic    alloc_spec_i,
+    input  logic    spec_i,
     // chain position
     input  logic    hz_res_i,
     input  logic    hz_chained_i,
@@ -160,10 +160,13 @@ module shn_tracker
       state_d.op = alloc_op_i;
       state_d.caching = alloc_caching_i;
       state_d.err = alloc_err_i;
-      state_d.lookup_pending = alloc_spec_i;
+      state_d.lookup_pending = 1'b0;
       state_d.send_data = alloc_err_i && data_op(alloc_op_i);
       state_d.grant = CsI;
     end
+
+    // speculative lookup taken one cycle after allocation
+    if (spec_i) state_d.lookup_pending = 1'b1;
 
     // track the chain head; a wake wins over a late chained result
     if (hz_res_i) state_d.head = !hz_chained_i;
@@ -294,6 +297,7 @@ module shn_tracker
                         (!ack_owed || state_q.ack_in);
 
   `SHN_ASSERT(alloc_idle_a, alloc_i |-> !state_q.busy)
+  `SHN_ASSERT(spec_new_a, spec_i |-> state_q.busy && !state_q.head && !state_q.lookup_pending)
   `SHN_ASSERT(dec_pending_a, dec_i |-> state_q.busy && state_q.lookup_pending)
   `SHN_ASSERT(dec_read_or_fwd_a, dec_i && !dec_retry_i |-> !(dec_mem_read_i && dec_fwd_i))
   `SHN_ASSERT(one_job_a, job_sent_i |-> !job_outstanding)

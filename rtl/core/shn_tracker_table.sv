@@ -11,6 +11,7 @@ module shn_tracker_table
     input  logic                       alloc_valid_i,
     input  alloc_t                     alloc_i,
     input  logic                       alloc_spec_taken_i,
+    input  trk_t                       alloc_spec_trk_i,
     // hazard unit
     input  logic                       hz_res_valid_i,
     input  trk_t                       hz_res_trk_i,
@@ -77,6 +78,7 @@ module shn_tracker_table
 
   // per-tracker events
   logic [NumTrk-1:0] alloc_hit;
+  logic [NumTrk-1:0] spec_hit;
   logic [NumTrk-1:0] hz_hit;
   logic [NumTrk-1:0] wake_hit;
   logic [NumTrk-1:0] dec_hit;
@@ -176,6 +178,7 @@ module shn_tracker_table
   always_comb begin
     for (int t = 0; t < NumTrk; t++) begin
       alloc_hit[t] = alloc_valid_i && alloc_i.trk == trk_t'(t);
+      spec_hit[t] = alloc_spec_taken_i && alloc_spec_trk_i == trk_t'(t);
       hz_hit[t] = hz_res_valid_i && hz_res_trk_i == trk_t'(t);
       wake_hit[t] = wake_valid_i && wake_trk_i == trk_t'(t);
       dec_hit[t] = dec_valid_i && dec_i.trk == trk_t'(t);
@@ -196,7 +199,7 @@ module shn_tracker_table
         .alloc_op_i      (alloc_i.req.op),
         .alloc_caching_i (is_caching(alloc_i.req.src)),
         .alloc_err_i     (alloc_i.err != ReqOk),
-        .alloc_spec_i    (alloc_spec_taken_i),
+        .spec_i          (spec_hit[t]),
         .hz_res_i        (hz_hit[t]),
         .hz_chained_i    (hz_res_chained_i),
         .wake_i          (wake_hit[t]),

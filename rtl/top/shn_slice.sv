@@ -68,12 +68,14 @@ module shn_slice
   logic alloc_valid;
   alloc_t alloc;
   logic alloc_spec_taken;
+  trk_t alloc_spec_trk;
 
   // hazard
   logic hz_res_valid;
   trk_t hz_res_trk;
   logic hz_res_chained;
   logic [NumTrk-1:0] hz_chained;
+  logic [NumTrk-1:0] hz_waiting;
   logic wake_valid;
   trk_t wake_trk;
   logic release_valid;
@@ -202,6 +204,7 @@ module shn_slice
       .hz_res_trk_o         (hz_res_trk),
       .hz_res_chained_o     (hz_res_chained),
       .hz_chained_o         (hz_chained),
+      .hz_waiting_o         (hz_waiting),
       .wake_valid_o         (wake_valid),
       .wake_trk_o           (wake_trk),
       .evict_ins_valid_i    (1'b0),
@@ -219,7 +222,9 @@ module shn_slice
       .alloc_valid_i     (alloc_valid),
       .alloc_i           (alloc),
       .alloc_spec_taken_o(alloc_spec_taken),
+      .alloc_spec_trk_o  (alloc_spec_trk),
       .hz_chained_i      (hz_chained),
+      .hz_waiting_i      (hz_waiting),
       .replay_valid_i    (replay_valid),
       .replay_i          (replay),
       .replay_ready_o    (replay_ready),
@@ -247,6 +252,7 @@ module shn_slice
       .alloc_valid_i        (alloc_valid),
       .alloc_i              (alloc),
       .alloc_spec_taken_i   (alloc_spec_taken),
+      .alloc_spec_trk_i     (alloc_spec_trk),
       .hz_res_valid_i       (hz_res_valid),
       .hz_res_trk_i         (hz_res_trk),
       .hz_res_chained_i     (hz_res_chained),

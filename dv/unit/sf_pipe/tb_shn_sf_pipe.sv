@@ -37,6 +37,7 @@ module tb_shn_sf_pipe;
     RowAsIfOwner,
     RowFullRetry,
     RowSpecCancel,
+    RowStaleCancel,
     RowCoarse,
     RowCoarseReturn,
     RowSecEntry,
@@ -55,7 +56,9 @@ module tb_shn_sf_pipe;
   logic                    alloc_valid;
   alloc_t                  alloc;
   logic                    alloc_spec_taken;
+  trk_t                    alloc_spec_trk;
   logic       [NumTrk-1:0] hz_chained;
+  logic       [NumTrk-1:0] hz_waiting;
   logic                    replay_valid;
   alloc_t                  replay;
   logic                    replay_ready;
@@ -82,7 +85,9 @@ module tb_shn_sf_pipe;
       .alloc_valid_i     (alloc_valid),
       .alloc_i           (alloc),
       .alloc_spec_taken_o(alloc_spec_taken),
+      .alloc_spec_trk_o  (alloc_spec_trk),
       .hz_chained_i      (hz_chained),
+      .hz_waiting_i      (hz_waiting),
       .replay_valid_i    (replay_valid),
       .replay_i          (replay),
       .replay_ready_o    (replay_ready),
@@ -589,6 +594,7 @@ module tb_shn_sf_pipe;
     req_flit_t req;
     req_err_e err;
     bit spec;
+    int accept;
     int take;
     wbb_match_t wbb;
   } op_t;
@@ -598,6 +604,13 @@ module tb_shn_sf_pipe;
   op_t inflight[$];
   bit trk_busy[NumTrk];
   int chain_at[NumTrk];
+  int wait_from[NumTrk];
+  int wait_to[NumTrk];
+  // input registers of S0
+  bit rq_valid;
+  op_t rq_op;
+  bit aq_valid;
+  op_t aq_op;
   bit chain_pick[NumTrk];
   int ar_ready_pct = 80;
   int job_ready_pct = 80;
@@ -677,6 +690,7 @@ module tb_shn_sf_pipe;
     o.req.qos = qos_t'($urandom);
     o.err = ReqOk;
     o.spec = 0;
+    o.accept = -1;
     o.take = -1;
     o.wbb = '0;
     return o;
@@ -725,7 +739,10 @@ module tb_shn_sf_pipe;
     job_ready = $urandom_range(99) < job_ready_pct;
     wbb_cmp   = wbb_next;
     wbb_next  = wbb_match_t'($urandom);
-    for (int t = 0; t < NumTrk; t++) hz_chained[t] = chain_at[t] <= cycle;
+    for (int t = 0; t < NumTrk; t++) begin
+      hz_chained[t] = chain_at[t] <= cycle;
+      hz_waiting[t] = wait_from[t] <= cycle && cycle <= wait_to[t];
+    end
   endtask
 
   task automatic note_take(op_t o);
@@ -745,29 +762,29 @@ module tb_shn_sf_pipe;
     op_t o;
     bit  want_replay;
     bit  want_alloc;
+    bit  want_ready;
     int  read_bank;
     int  drained;
     int  count;
-    if (replay_ready && !replay_valid) fail("replay_ready without replay_valid");
-    if (alloc_spec_taken && !(alloc_valid && alloc.err == ReqOk))
-      fail("speculative take of an invalid or failed allocation");
-    if (alloc_spec_taken && replay_ready) fail("two lookups taken in one cycle");
     if (init_busy && (alloc_spec_taken || replay_ready)) fail("lookup taken during the sweep");
 
-    // expected takes: replays first, skipping a held set or a stalled bank
-    want_replay = replay_valid && !set_held(set_index(replay.req.addr)) &&
-        !bank_stalled(set_index(replay.req.addr));
-    want_alloc = alloc_valid && alloc.err == ReqOk && !want_replay &&
-        !set_held(set_index(alloc.req.addr)) && !bank_stalled(set_index(alloc.req.addr));
-    if (replay_ready !== want_replay)
-      fail($sformatf("replay_ready %0b, expected %0b", replay_ready, want_replay));
+    // S0 takes from its input registers: the replay first, skipping a held
+    // set or a stalled bank; a replay register that empties takes the next one
+    want_replay = rq_valid && !set_held(set_index(rq_op.req.addr)) &&
+        !bank_stalled(set_index(rq_op.req.addr));
+    want_alloc = aq_valid && !want_replay && !set_held(set_index(aq_op.req.addr)) &&
+        !bank_stalled(set_index(aq_op.req.addr));
+    want_ready = !init_busy && (!rq_valid || want_replay);
+    if (replay_ready !== want_ready)
+      fail($sformatf("replay_ready %0b, expected %0b", replay_ready, want_ready));
     if (alloc_spec_taken !== want_alloc)
       fail($sformatf("alloc_spec_taken %0b, expected %0b", alloc_spec_taken, want_alloc));
+    if (want_alloc) check_eq("alloc_spec_trk", 128'(alloc_spec_trk), 128'(aq_op.trk));
 
     // the oldest queued image whose bank is not read this cycle is written
     read_bank = -1;
-    if (replay_ready) read_bank = set_index(replay.req.addr) % SfBanks;
-    else if (alloc_spec_taken) read_bank = set_index(alloc.req.addr) % SfBanks;
+    if (want_replay) read_bank = set_index(rq_op.req.addr) % SfBanks;
+    else if (want_alloc) read_bank = set_index(aq_op.req.addr) % SfBanks;
     count = 0;
     foreach (queued[i]) if (queued[i].enter <= cycle) count++;
     if (count > 4) fail($sformatf("write queue model holds %0d images", count));
@@ -778,25 +795,45 @@ module tb_shn_sf_pipe;
     end
     if (drained >= 0) queued.delete(drained);
 
-    if (replay_valid && replay_ready) begin
-      o = replayq.pop_front();
+    if (want_replay) begin
+      o = rq_op;
       o.spec = 0;
       o.take = cycle;
       inflight.push_back(o);
       note_take(o);
+      rq_valid = 0;
     end
-    if (drive_alloc_valid) begin
-      o = drive_alloc;
-      if (alloc_spec_taken) begin
+    if (aq_valid) begin
+      o = aq_op;
+      if (want_alloc) begin
         o.spec = 1;
         o.take = cycle;
         inflight.push_back(o);
         note_take(o);
         if (chain_pick[o.trk]) chain_at[o.trk] = cycle + 1 + $urandom_range(1);
-      end else if (o.err == ReqOk) begin
-        replayq.push_back(o);
       end else begin
-        trk_busy[o.trk] = 0;
+        replayq.push_back(o);
+      end
+      aq_valid = 0;
+    end
+
+    // load the input registers
+    if (replay_valid && replay_ready) begin
+      rq_op = replayq.pop_front();
+      rq_op.accept = cycle;
+      rq_valid = 1;
+      // now and then the tracker is pushed back in its chain for a few cycles
+      if ($urandom_range(11) == 0) begin
+        wait_from[rq_op.trk] = cycle + 1 + $urandom_range(5);
+        wait_to[rq_op.trk]   = wait_from[rq_op.trk] + $urandom_range(2);
+      end
+    end
+    if (drive_alloc_valid) begin
+      if (drive_alloc.err == ReqOk) begin
+        aq_op = drive_alloc;
+        aq_valid = 1;
+      end else begin
+        trk_busy[drive_alloc.trk] = 0;
       end
     end
   endtask
@@ -883,7 +920,10 @@ module tb_shn_sf_pipe;
     pending_evt = 0;
     if (ms.lru_ded) ms.reset_order();
 
-    cancel = o.spec && chain_at[o.trk] <= cycle;
+    // a replay is cancelled when its tracker waited from the cycle after its
+    // acceptance up to S4
+    if (o.spec) cancel = chain_at[o.trk] <= cycle;
+    else cancel = wait_from[o.trk] <= cycle && wait_to[o.trk] >= o.accept + 1;
     full   = e.alloc && !present && ms.lru_free() == NoWay;
     retry  = cancel || full;
     check_eq("dec.retry", 128'(dec.retry), 128'(retry));
@@ -892,7 +932,10 @@ module tb_shn_sf_pipe;
     if (retry) begin
       if (ar_valid || job_valid) fail("push on a retried decision");
       if (cancel) begin
-        cov[RowSpecCancel]++;
+        if (o.spec) cov[RowSpecCancel]++;
+        else cov[RowStaleCancel]++;
+        wait_from[o.trk] = MaxCycles * 4;
+        wait_to[o.trk] = MaxCycles * 4;
       end else begin
         cov[RowFullRetry]++;
         // stand in for the eviction engine: an I/O write frees one way now and then
@@ -967,6 +1010,8 @@ module tb_shn_sf_pipe;
     queued.push_back('{set: set_index(o.req.addr), enter: cycle + 2});
     trk_busy[o.trk] = 0;
     chain_at[o.trk] = MaxCycles * 4;
+    wait_from[o.trk] = MaxCycles * 4;
+    wait_to[o.trk] = MaxCycles * 4;
   endtask
 
   task automatic step();
@@ -997,7 +1042,7 @@ module tb_shn_sf_pipe;
   task automatic drain();
     int guard;
     guard = 0;
-    while (newq.size() > 0 || replayq.size() > 0 || inflight.size() > 0) begin
+    while (newq.size() > 0 || replayq.size() > 0 || inflight.size() > 0 || rq_valid || aq_valid) begin
       step();
       guard++;
       if (guard > 20000) begin
@@ -1016,6 +1061,8 @@ module tb_shn_sf_pipe;
     newq.delete();
     replayq.delete();
     inflight.delete();
+    rq_valid = 0;
+    aq_valid = 0;
     recent.delete();
     queued.delete();
     lines.delete();
@@ -1024,6 +1071,8 @@ module tb_shn_sf_pipe;
     for (int t = 0; t < NumTrk; t++) begin
       trk_busy[t]   = 0;
       chain_at[t]   = MaxCycles * 4;
+      wait_from[t]  = MaxCycles * 4;
+      wait_to[t]    = MaxCycles * 4;
       chain_pick[t] = 0;
     end
     repeat (3) @(posedge clk);
@@ -1208,6 +1257,7 @@ module tb_shn_sf_pipe;
     alloc_pct = 100;
     issue(ReqReadShared, 1, l);
     step();
+    step();
     alloc_pct = 90;
     if (take_log.size() == 0 || take_log[$] != cycle)
       fail("first request after the sweep not taken");
@@ -1346,6 +1396,7 @@ module tb_shn_sf_pipe;
     wbb_cmp = '0;
     wbb_next = '0;
     hz_chained = '0;
+    hz_waiting = '0;
     alloc = '0;
     replay = '0;
     for (int i = 0; i < RowCount; i++) cov[i] = 0;

@@ -97,9 +97,9 @@ are before placement, at the slow corner, with an ideal clock.
 
 | Figure | Target | Small build | Large build | Measured by |
 |---|---|---|---|---|
-| Request to AXI AR on a filter miss | at most 8 cycles | 6 | 6 | `make test` (`top lat_ar`) |
-| Request to forwarding snoop | at most 9 cycles | 7 | 7 | `make test` (`top lat_snp`) |
-| R-channel use, 8 agents streaming read misses | 45% small, 85% large | **43.2%** | 100.0% | `make test` (`top perf_stream`) |
+| Request to AXI AR on a filter miss | at most 8 cycles | 7 | 6 | `make test` (`top lat_ar`) |
+| Request to forwarding snoop | at most 9 cycles | 8 | 7 | `make test` (`top lat_snp`) |
+| R-channel use, 8 agents streaming read misses | 45% small, 85% large | **42.9%** | 100.0% | `make test` (`top perf_stream`) |
 | One line hammered with ReadUnique for 20,000 cycles, completions per agent max minus min | at most 1, no request retried twice | 1 | 1 | `make test` (`top perf_hammer`) |
 | Worst setup slack at 600 MHz | 0 or more | +120 ps | **-1,634 ps** | `make synth` |
 | Cells, flops, RAM macros (one slice) | 55,000 cells small | 238,672, 37,854, 38 | 291,545, 44,277, 156 | `make synth` |
@@ -109,7 +109,7 @@ are before placement, at the slow corner, with an ideal clock.
 
 ## Known issues
 
-- The small build reaches 43.2% R-channel use against its 45% target
+- The small build reaches 42.9% R-channel use against its 45% target
   (`make test`, `small top perf_stream`). Every request of the test is
   retried once and a tracker is held about 104 cycles, against the budget's
   100. The test stays in the suite and is listed in
