@@ -616,6 +616,7 @@ module tb_shn_sf_pipe;
   int job_ready_pct = 80;
   int replay_pct = 90;
   int alloc_pct = 90;
+  int stale_pct = 8;
   bit pending_evt;
   err_evt_t pending_err;
   wbb_match_t wbb_next;
@@ -823,7 +824,7 @@ module tb_shn_sf_pipe;
       rq_op.accept = cycle;
       rq_valid = 1;
       // now and then the tracker is pushed back in its chain for a few cycles
-      if ($urandom_range(11) == 0) begin
+      if ($urandom_range(99) < stale_pct) begin
         wait_from[rq_op.trk] = cycle + 1 + $urandom_range(5);
         wait_to[rq_op.trk]   = wait_from[rq_op.trk] + $urandom_range(2);
       end
@@ -1165,7 +1166,7 @@ module tb_shn_sf_pipe;
 
   task automatic random_round(int cycles);
     for (int c = 0; c < cycles; c++) begin
-      if (newq.size() + replayq.size() + inflight.size() < NumTrk - 2 && $urandom_range(
+      if (newq.size() + replayq.size() + inflight.size() + 2 < NumTrk - 2 && $urandom_range(
               99
           ) < 70) begin
         if ($urandom_range(30) == 0) begin
@@ -1407,6 +1408,8 @@ module tb_shn_sf_pipe;
     $display("sf_pipe: build %s, %0d sets, %0d ways, set word %0d bits", BuildName, SfSets, SfWays,
              SetWordW);
     do_reset(1);
+    // the directed phases expect every lookup to decide
+    stale_pct = 0;
     first_access();
     same_set();
     queue_full();
@@ -1414,6 +1417,7 @@ module tb_shn_sf_pipe;
     coarse_sharers();
     upgrades();
     check_backdoor();
+    stale_pct = 8;
 
     for (int r = 0; r < Rounds; r++) begin
       random_round(RoundCycles);
