@@ -228,9 +228,12 @@ Field           Large  Small  Meaning
 ``data``        512    512    the line, byte ``i`` in bits ``8i+7`` to ``8i``
 =============== ====== ====== ==================================================
 
-The home transaction ID is the tracker index, zero-extended to 8 bits. The
-eviction engine will use IDs with bit 7 set (large) or bit 6 set (small),
-followed by its entry index.
+The home transaction ID is the tracker index, zero-extended to 8 bits. A
+snoop of a filter eviction carries an ID with bit 7 set (large) or bit 6
+set (small) and the eviction entry index below it (0x80 to 0x8F large, 0x40
+to 0x47 small), its ``fwd_node`` is the home node and its ``fwd_txn`` is 0.
+It is SnpCleanInv to the recorded owner or SnpInv to a sharer, and the agent
+answers it like any other snoop.
 
 Encodings
 ~~~~~~~~~
@@ -648,11 +651,6 @@ answered with the error flag and ``ErrReqOpcode`` until their units exist,
 so the I/O agent can only read. Their rules are given in :doc:`protocol`.
 The layout of atomic operands in WriteData will be given with the atomic
 unit.
-
-The eviction engine is not built. A slice therefore cannot replace a valid
-filter entry, and you must keep at most 16 lines of one set recorded in the
-filter at a time. A line stays recorded after its holder drops it silently,
-until a WriteBack, Evict or invalidating request removes it.
 
 Set/way flush and offboarding are not built, and they have no registers
 yet.

@@ -43,6 +43,8 @@ Unit                         Contents
                              storage, message arbiters
 ``shn_sf_pipe``              filter banks, stages S0 to S5, write queue, SECDED,
                              LRU, protocol decision, initialization sweep
+``shn_sf_evict``             eviction buffer, back-invalidation, recalled data
+                             to memory
 ``shn_snoop``                snoop job queue, fan-out, response counting
 ``shn_rsp_rx``               inbound RSP and DAT receive, link credits, dispatch
 ``shn_databuf``              one line slot per tracker and eviction entry with
@@ -135,8 +137,10 @@ A speculative lookup is cancelled at S4 when the hazard unit has chained its
 tracker (``hz_chained``). A replayed lookup is cancelled at S4 when its
 tracker waited in its chain (``hz_waiting``) in any cycle from the cycle
 after the replay was accepted up to S4. This happens when an eviction is
-inserted ahead of a tracker that has not looked up, and the tracker learns it
-only later through the hazard result port. A decision with ``retry`` set changed
+inserted ahead of a tracker that has not looked up. The tracker learns it
+from the hazard result port only when that port is free of allocation
+results, so it also holds its replay request while ``hz_waiting`` is set,
+and a replay already on its way is cancelled by the rule above. A decision with ``retry`` set changed
 nothing and wrote nothing; the tracker replays once it is head. Otherwise
 the filter's final state for the transaction has been written, and the
 decision tells the tracker what it owes:
@@ -185,6 +189,56 @@ to the owner goes first. Every snoop sent is owed exactly one response, and
 if the job sent no snoop. ``done.fwd`` reports that the owner forwarded,
 ``done.data`` that a SnpRespData arrived (already written to the slot) and
 ``done.dirty`` that it was dirty.
+
+Eviction engine
+~~~~~~~~~~~~~~~
+
+``shn_sf_evict`` holds ``NumEvict`` eviction entries. S4 hands it the victim
+of an allocating miss in a full set (``victim_valid``), or of a maintenance
+flush, whenever ``evict_free`` is high, and it takes the lowest free entry
+in that cycle. ``evict_free`` is high when an entry was free at the end of
+the previous cycle, and S4 cancels an allocation that needs a victim while
+it is low (``dec.retry`` with ``dec.evict_wait``). The tracker then holds its
+replay until it sees ``evict_free`` high.
+
+An entry goes through these steps, each taken by one entry a cycle:
+
+1. In the cycle after S4 the entry is inserted into the hazard unit under
+   the victim line, and its data buffer slot (``NumTrk + e``) is marked
+   empty.
+2. The hazard unit raises ``evict_wake`` once the entry heads its chain.
+3. The back-invalidation goes to the snoop unit as one job with home
+   transaction ID ``evict_htxn(e)`` and the home node as requester.
+4. The snoop unit reports ``done`` after the last response. SnpRespData has
+   already been written to the slot by then.
+5. If the recalled line was dirty, the slot is posted to the writeback
+   buffer through the AXI master's eviction port, which goes ahead of the
+   tracker table's writes.
+6. The entry releases its line in the hazard unit and frees.
+
+The hold of an entry, from S4 to its release, is given below for an entry
+that heads its chain at once, with the fabric hop of 4 cycles that the
+performance tests assume and an agent that answers in the cycle after the
+snoop arrives.
+
+============================== ======== ==================================
+Step                           Cycles   Notes
+============================== ======== ==================================
+S4 to hazard insert and wake   4        insert, compare, wake register
+job to SNP flit                3        job queue, fan-out, SNP register
+snoop and response on the link 9        two hops and the agent
+response to ``done``           3        RSP input, count, done register
+post of a dirty line           4        slot read, writeback buffer fill
+release                        1
+total, clean or no data        23
+total, dirty line              27
+============================== ======== ==================================
+
+Each further sharer adds one cycle of fan-out. With 27 cycles a slice
+sustains ``NumEvict / 27`` evictions a cycle, 0.59 in the large build and
+0.30 in the small build. A slice whose filter is full evicts once per
+allocating miss, so read misses into a full filter are limited to these
+rates. The test ``evict_rate`` measures the hold.
 
 Inbound responses
 ~~~~~~~~~~~~~~~~~
@@ -247,10 +301,13 @@ S1       RAM read. The newest image of the same set in the write queue
 S2       SECDED check and correction of the 16 entries and the LRU field.
          The writeback buffer compare is requested.
 S3       tag match, sharer decode, LRU victim, writeback buffer match.
-S4       decision. Cancel if the hazard unit chained the request. First AR
-         and first snoop job pushed, victim to the eviction buffer, decision
-         to the tracker.
-S5       new entry placed in the set image, SECDED encode, write queue load.
+S4       decision. Cancel if the hazard unit chained the request, if a
+         replay went stale, or if a victim is needed and no eviction entry
+         is free. First AR and first snoop job pushed, victim to the
+         eviction buffer, decision to the tracker.
+S5       new entry placed in the set image (in the victim's way after an
+         eviction), SECDED encode, write queue load. A maintenance eviction
+         clears its way and leaves the LRU order alone.
 ======== ====================================================================
 
 The write queue holds 4 sets. A write goes to its bank in a cycle when that

@@ -264,6 +264,51 @@ Comp or CompData for CleanUnique) is sent only after all invalidation
 acks have arrived. Memory data that comes back earlier waits in the tracker's
 line slot.
 
+Filter eviction
+---------------
+
+An allocating miss in a set whose 16 ways all hold valid entries evicts the
+least recently used entry of the set. The victim leaves the array in the
+same lookup, its way takes the new line, and its entry moves to an eviction
+buffer entry, which counts as part of the filter until it frees. A slice
+has ``NumEvict`` eviction entries (16 large, 8 small).
+
+The eviction is placed in the victim line's chain directly behind a
+transaction on that line that has already looked up, or at the head if none
+has. Requests waiting on the line therefore look up after the eviction and
+miss, including a request from one of the victim's own holders. A tracker
+that was head of the line without having looked up is pushed back behind
+the eviction, and a lookup of it already under way is cancelled.
+
+Once the eviction heads its chain, the home back-invalidates every recorded
+holder with one snoop job:
+
+===================== =========================================================
+Entry state           Snoops
+===================== =========================================================
+E                     SnpCleanInv to the owner
+S                     SnpInv to each sharer
+O                     SnpCleanInv to the owner, SnpInv to each sharer
+===================== =========================================================
+
+The fan-out rules of the sharer field apply as for any transaction. In the
+large build a coarse group bit sends SnpInv to every active agent of the
+group, and each of them owes one response. An owner that holds the line in
+M or O returns it as SnpRespData marked dirty, and the home writes it to
+memory through the writeback buffer. Clean data and SnpResp are counted and
+dropped. A later read of the line takes the recalled line from the
+writeback buffer or from memory after the write, by the same-line write
+order of the AXI4 memory port.
+
+An eviction entry frees when every response has arrived and its dirty line,
+if any, has been posted to the writeback buffer. The line is then released
+and its next transaction wakes up.
+
+An allocation that finds every eviction entry busy is cancelled. Its
+tracker looks up again once an eviction entry is free at the end of a
+cycle. The condition is held as a level rather than sent as an event, so an
+entry freed in the same cycle as the cancel still wakes the tracker.
+
 Ordering and races
 ------------------
 
@@ -306,16 +351,18 @@ Ordering and races
 10. **Read meeting a buffered write.** A read never takes memory data older
     than a write that the home has posted to the same line, as described in
     :doc:`interface` (AXI4 memory port).
-11. **Filter eviction (not built).** A victim leaves the array at once, and
-    its entry moves to the eviction buffer, which counts as part of the
-    filter. Its back-invalidation is placed in the victim line's chain
-    directly behind the transaction that has already looked up, or at the
-    head if none has. Requests still waiting on that line look up after the
-    eviction and miss, including a request from one of the victim's own
-    sharers. An allocation that finds the eviction buffer full is cancelled
-    and looks up again whenever an eviction entry is free at the end of a
-    cycle. A wake-up sent only in the cycle an entry frees is missed by an
-    allocation cancelled in that same cycle, and the slice then deadlocks.
+11. **Filter eviction.** The eviction is ordered in the victim line's chain
+    as given in Filter eviction above. A request from one of the victim's
+    own holders waits behind it, answers its snoop as any agent does (agent
+    rule 1) and then misses. A CleanUnique from that holder is then no
+    longer recorded precisely and gets the line as ReadUnique does. A
+    WriteBack waiting behind the eviction answers the SnpCleanInv from its
+    writeback buffer (agent rule 4), so the eviction writes the dirty line
+    and the WriteBack finds its writer no longer owner and drops its data.
+    An allocation cancelled on a full eviction buffer is woken by the free
+    level, never by an event sent in the cycle an entry frees, because an
+    allocation cancelled in that same cycle would miss the event and the
+    slice would deadlock.
 12. **CompAck overtaking the snoop response.** A forwarding owner sends
     CompData to the requester and SnpResp to the home at the same time, so
     the requester's CompAck can reach the home first. The home accepts

@@ -202,6 +202,34 @@ errors                         Each error code 1 to 9, each request error cause,
 reset                          Reset during traffic, first APB access, first REQ flit.
 ============================== =============================================================
 
+Backdoor
+--------
+
+The testbench reads the filter through hierarchical paths into the RAM
+models and the eviction buffer, below the slice instance
+``u_dut.g_slice[s].u_slice`` of slice ``s``. An entry of the eviction buffer
+is part of the filter from the lookup that evicted it until it frees, so a
+line is recorded when either the array or a valid eviction entry holds it.
+
+=============================================== ===============================================
+Path below the slice                            Content
+=============================================== ===============================================
+``u_sf_pipe.g_bank[b].u_ram.mem[r]``            set word (``sf_set_t``) of set ``4r + b``, as
+                                                laid out in :doc:`protocol` (Set word and
+                                                banks). The write queue can hold a newer image
+                                                for a few cycles after a lookup, so read it
+                                                when the slice is idle.
+``u_sf_evict.valid_q[e]``                       eviction entry ``e`` is valid (``NumEvict``
+                                                bits)
+``u_sf_evict.entry_q[e]``                       recorded holders of entry ``e``
+                                                (``sf_victim_t``): line address (42 bits),
+                                                state (``sf_state_e``), owner (``agent_t``)
+                                                and sharer field (``shr_t``), from the most
+                                                significant bit down. The fields keep the
+                                                encoding of a filter entry and are meaningful
+                                                only while the entry is valid.
+=============================================== ===============================================
+
 Results
 -------
 

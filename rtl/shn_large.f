@@ -17,6 +17,7 @@ rtl/core/shn_secded_dec.sv
 rtl/core/shn_secded_enc.sv
 rtl/core/shn_sf_check.sv
 rtl/core/shn_sf_decide.sv
+rtl/core/shn_sf_evict.sv
 rtl/core/shn_sf_lru.sv
 rtl/core/shn_sf_pipe.sv
 rtl/core/shn_sf_victim.sv

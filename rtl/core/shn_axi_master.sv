@@ -19,6 +19,9 @@ module shn_axi_master
     input  logic       wr_req_valid_i,
     input  wr_req_t    wr_req_i,
     output logic       wr_req_ready_o,
+    input  logic       evict_wr_valid_i,
+    input  wr_req_t    evict_wr_i,
+    output logic       evict_wr_ready_o,
     output logic       rd_done_valid_o,
     output rd_done_t   rd_done_o,
     output logic       wr_posted_valid_o,
@@ -108,12 +111,23 @@ module shn_axi_master
   line_t berr_line;
   logic berr_ready;
 
+  // Post eviction data ahead of tracker writes, because trackers may wait
+  // for an eviction entry to free.
+  logic post_valid;
+  wr_req_t post;
+  logic post_ready;
+
+  assign post_valid       = evict_wr_valid_i || wr_req_valid_i;
+  assign post             = evict_wr_valid_i ? evict_wr_i : wr_req_i;
+  assign evict_wr_ready_o = post_ready;
+  assign wr_req_ready_o   = post_ready && !evict_wr_valid_i;
+
   shn_axi_wbb u_wbb (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .wr_req_valid_i     (wr_req_valid_i),
-      .wr_req_i           (wr_req_i),
-      .wr_req_ready_o     (wr_req_ready_o),
+      .wr_req_valid_i     (post_valid),
+      .wr_req_i           (post),
+      .wr_req_ready_o     (post_ready),
       .wr_posted_valid_o  (wr_posted_valid_o),
       .wr_posted_o        (wr_posted_o),
       .buf_rd_valid_o     (buf_rd_valid_o),

@@ -8,6 +8,8 @@ module shn_databuf
     // slot clear at allocation
     input  logic                     clr_valid_i,
     input  slot_t                    clr_slot_i,
+    input  logic                     evict_clr_valid_i,
+    input  slot_t                    evict_clr_slot_i,
     // writes, port BufWrRx never stalls
     input  logic    [BufWrPorts-1:0] wr_valid_i,
     input  buf_wr_t [BufWrPorts-1:0] wr_i,
@@ -121,6 +123,7 @@ module shn_databuf
     stale_d = stale_q;
     if (w1_valid_q) stale_d[w1_q.slot] = 1'b0;
     if (clr_valid_i) stale_d[clr_slot_i] = 1'b1;
+    if (evict_clr_valid_i) stale_d[evict_clr_slot_i] = 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -278,6 +281,9 @@ module shn_databuf
   `SHN_ASSERT(wr_slot_range_a, !wr_take || int'(wr_req.slot) < NumSlots)
   `SHN_ASSERT(rd_slot_range_a, !rd_take || int'(rd_slot_i[rd_sel]) < NumSlots)
   `SHN_ASSERT(clr_meets_write_a, !(clr_valid_i && wr_take && clr_slot_i == wr_req.slot))
+  `SHN_ASSERT(evict_clr_slot_a, !evict_clr_valid_i || int'(evict_clr_slot_i) >= NumTrk)
+  `SHN_ASSERT(evict_clr_meets_write_a,
+              !(evict_clr_valid_i && wr_take && evict_clr_slot_i == wr_req.slot))
   `SHN_ASSERT_KNOWN(wr_valid_known_a, wr_valid_i)
   `SHN_ASSERT_KNOWN(rd_valid_known_a, rd_valid_i)
   `SHN_ASSERT_KNOWN(clr_valid_known_a, clr_valid_i)

@@ -15,7 +15,7 @@ module shn_sf_decide
     input  shr_t      sharers_i,
     input  logic      has_free_i,
     // decision, before the speculative cancel and the pushes
-    output logic      full_retry_o,
+    output logic      victim_o,
     output sf_dec_t   dec_o,
     // set update
     output logic      place_o,
@@ -201,9 +201,9 @@ module shn_sf_decide
     endcase
   end
 
-  // Retry an allocating miss in a full set
-  assign full_retry_o = need_way && !has_free_i;
-  assign use_free_o   = need_way;
-  assign place_o      = hit_i || (need_way && has_free_i);
+  // An allocating miss in a full set takes the way of an evicted entry
+  assign victim_o   = need_way && !has_free_i;
+  assign use_free_o = need_way;
+  assign place_o    = hit_i || need_way;
 
 endmodule

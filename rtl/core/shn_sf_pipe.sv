@@ -3,38 +3,48 @@ module shn_sf_pipe
   import shn_pkg::*;
   import shn_cfg_pkg::*;
 (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
     // new request, looked up speculatively
-    input  logic                    alloc_valid_i,
-    input  alloc_t                  alloc_i,
-    output logic                    alloc_spec_taken_o,
-    output trk_t                    alloc_spec_trk_o,
-    input  logic       [NumTrk-1:0] hz_chained_i,
-    input  logic       [NumTrk-1:0] hz_waiting_i,
+    input  logic                     alloc_valid_i,
+    input  alloc_t                   alloc_i,
+    output logic                     alloc_spec_taken_o,
+    output trk_t                     alloc_spec_trk_o,
+    input  logic        [NumTrk-1:0] hz_chained_i,
+    input  logic        [NumTrk-1:0] hz_waiting_i,
     // replay from the tracker table
-    input  logic                    replay_valid_i,
-    input  alloc_t                  replay_i,
-    output logic                    replay_ready_o,
+    input  logic                     replay_valid_i,
+    input  alloc_t                   replay_i,
+    output logic                     replay_ready_o,
+    // maintenance operation, lowest priority, driven from registers
+    input  logic                     maint_valid_i,
+    input  maint_op_t                maint_i,
+    output logic                     maint_ready_o,
+    output logic                     maint_done_valid_o,
+    output maint_done_t              maint_done_o,
+    // victim to the eviction buffer
+    output logic                     victim_valid_o,
+    output sf_victim_t               victim_o,
+    input  logic                     evict_free_i,
     // decision at S4
-    output logic                    dec_valid_o,
-    output sf_dec_t                 dec_o,
+    output logic                     dec_valid_o,
+    output sf_dec_t                  dec_o,
     // first memory read
-    output logic                    ar_valid_o,
-    output sf_ar_t                  ar_o,
-    input  logic                    ar_ready_i,
+    output logic                     ar_valid_o,
+    output sf_ar_t                   ar_o,
+    input  logic                     ar_ready_i,
     // writeback-buffer compare, S2 request and S3 result
-    output logic                    wbb_cmp_valid_o,
-    output line_t                   wbb_cmp_addr_o,
-    input  wbb_match_t              wbb_cmp_i,
+    output logic                     wbb_cmp_valid_o,
+    output line_t                    wbb_cmp_addr_o,
+    input  wbb_match_t               wbb_cmp_i,
     // first snoop job
-    output logic                    job_valid_o,
-    output snp_job_t                job_o,
-    input  logic                    job_ready_i,
+    output logic                     job_valid_o,
+    output snp_job_t                 job_o,
+    input  logic                     job_ready_i,
     // status and errors
-    output logic                    init_busy_o,
-    output logic                    err_valid_o,
-    output err_evt_t                err_o
+    output logic                     init_busy_o,
+    output logic                     err_valid_o,
+    output err_evt_t                 err_o
 );
 
   `include "shn_assert.svh"
@@ -44,9 +54,11 @@ module shn_sf_pipe
 
   // Lookup carried down the pipeline
   typedef struct packed {
-    alloc_t op;
-    logic   spec;
-    logic   stale;
+    alloc_t    op;
+    logic      spec;
+    logic      stale;
+    logic      maint;
+    maint_op_t mop;
   } sf_op_t;
 
   function automatic logic [RowW-1:0] row_of(input logic [SetW-1:0] set);
@@ -104,6 +116,10 @@ module shn_sf_pipe
   logic       [  LruW-1:0] s5_lru_q;
   logic       [SfWays-1:0] s5_ded_q;
   logic                    s5_place_q;
+  logic                    s5_touch_q;
+  logic       [  WayW-1:0] s4_maint_way_q;
+  logic                    s4_maint_found_q;
+  logic                    s4_maint_more_q;
   logic       [  WayW-1:0] s5_way_q;
   sf_entry_t               s5_entry_q;
   logic                    err_valid_q;
@@ -123,7 +139,7 @@ module shn_sf_pipe
   logic                    wq_full;
   logic   [   SfBanks-1:0] wq_bank_held;
   logic   [HoldStages-1:0] hold_valid;
-  logic   [      SetW-1:0] hold_set     [HoldStages];
+  logic   [      SetW-1:0] hold_set       [HoldStages];
   logic                    replay_valid_q;
   sf_op_t                  replay_q;
   logic                    alloc_valid_q;
@@ -134,6 +150,9 @@ module shn_sf_pipe
   logic                    alloc_held;
   logic                    replay_ok;
   logic                    alloc_ok;
+  logic                    maint_held;
+  logic                    maint_ok;
+  sf_op_t                  maint_op;
   logic                    s0_valid;
   sf_op_t                  s0_op;
   logic   [      SetW-1:0] s0_set;
@@ -152,10 +171,21 @@ module shn_sf_pipe
   always_comb begin
     replay_held = 1'b0;
     alloc_held  = 1'b0;
+    maint_held  = 1'b0;
     for (int i = 0; i < HoldStages; i++) begin
       if (hold_valid[i] && hold_set[i] == replay_set) replay_held = 1'b1;
       if (hold_valid[i] && hold_set[i] == alloc_set) alloc_held = 1'b1;
+      if (hold_valid[i] && hold_set[i] == maint_i.set) maint_held = 1'b1;
     end
+  end
+
+  // Carry a maintenance operation with its set in the address field
+  always_comb begin
+    maint_op                       = '0;
+    maint_op.op.req.op             = ReqWriteBack;
+    maint_op.op.req.addr[SetW-1:0] = maint_i.set;
+    maint_op.maint                 = 1'b1;
+    maint_op.mop                   = maint_i;
   end
 
   // A full write queue must drain, so reads of every bank it holds wait.
@@ -164,11 +194,21 @@ module shn_sf_pipe
   assign alloc_ok = alloc_valid_q && !alloc_held &&
       !(wq_full && wq_bank_held[alloc_set[BankW-1:0]]);
 
-  // Take replays first, then the new request
+  assign maint_ok = maint_valid_i && !init_busy_q && !maint_held &&
+      !(wq_full && wq_bank_held[maint_i.set[BankW-1:0]]);
+
+  // Take replays first, then the new request, then maintenance
   assign alloc_spec_taken_o = alloc_ok && !replay_ok;
   assign alloc_spec_trk_o = alloc_q.op.trk;
-  assign s0_valid = replay_ok || alloc_ok;
-  assign s0_op = replay_ok ? replay_q : alloc_q;
+  assign maint_ready_o = maint_ok && !replay_ok && !alloc_ok;
+  assign s0_valid = replay_ok || alloc_ok || maint_ok;
+
+  always_comb begin
+    if (replay_ok) s0_op = replay_q;
+    else if (alloc_ok) s0_op = alloc_q;
+    else s0_op = maint_op;
+  end
+
   assign s0_set = s0_op.op.req.addr[SetW-1:0];
 
   // Register what S0 takes in, so that neither the tracker field RAM nor
@@ -192,12 +232,16 @@ module shn_sf_pipe
       replay_q.op    <= replay_i;
       replay_q.spec  <= 1'b0;
       replay_q.stale <= 1'b0;
+      replay_q.maint <= 1'b0;
+      replay_q.mop   <= '0;
     end else if (hz_waiting_i[replay_q.op.trk]) begin
       replay_q.stale <= 1'b1;
     end
     alloc_q.op    <= alloc_i;
     alloc_q.spec  <= 1'b1;
     alloc_q.stale <= 1'b0;
+    alloc_q.maint <= 1'b0;
+    alloc_q.mop   <= '0;
   end
 
   // Connect the banks and the write queue
@@ -293,7 +337,7 @@ module shn_sf_pipe
       .err_way_o  (s2_err_way)
   );
 
-  assign wbb_cmp_valid_o = s2_valid_q && is_read(s2_op_q.op.req.op);
+  assign wbb_cmp_valid_o = s2_valid_q && !s2_op_q.maint && is_read(s2_op_q.op.req.op);
   assign wbb_cmp_addr_o  = s2_op_q.op.req.addr;
 
   // S3: match the tag and select a way
@@ -318,8 +362,32 @@ module shn_sf_pipe
       .way_o (s3_victim)
   );
 
+  // Select the way of a maintenance operation
+  logic [SfWays-1:0] s3_records;
+  logic [SfWays-1:0] s3_rec_rest;
+  logic [  WayW-1:0] s3_maint_way;
+  logic              s3_maint_found;
+
+  always_comb begin
+    s3_maint_way = s3_op_q.mop.way;
+    for (int w = 0; w < SfWays; w++) begin
+      s3_records[w] = !s3_free[w] && (
+          ((s3_ways_q[w].entry.state == SfE || s3_ways_q[w].entry.state == SfO) &&
+           s3_ways_q[w].entry.owner == s3_op_q.mop.agent) ||
+          ((s3_ways_q[w].entry.state == SfS || s3_ways_q[w].entry.state == SfO) &&
+           shr_mask(s3_ways_q[w].entry.sharers) [s3_op_q.mop.agent]));
+    end
+    if (s3_op_q.mop.op == MaintSweepAgent) begin
+      for (int w = SfWays - 1; w >= 0; w--) begin
+        if (s3_records[w]) s3_maint_way = WayW'(w);
+      end
+    end
+    s3_rec_rest = s3_records & ~(SfWays'(1) << s3_maint_way);
+    s3_maint_found = (s3_op_q.mop.op == MaintSweepAgent) ? |s3_records : !s3_free[s3_op_q.mop.way];
+  end
+
   // S4: decide
-  logic      s4_full_retry;
+  logic      s4_need_victim;
   logic      s4_cancel;
   sf_dec_t   s4_dec;
   logic      s4_place;
@@ -328,50 +396,79 @@ module shn_sf_pipe
   logic      s4_retry;
 
   shn_sf_decide u_decide (
-      .trk_i       (s4_op_q.op.trk),
-      .op_i        (s4_op_q.op.req.op),
-      .src_i       (s4_op_q.op.req.src),
-      .txn_i       (s4_op_q.op.req.txn),
-      .addr_i      (s4_op_q.op.req.addr),
-      .hit_i       (s4_hit_q),
-      .state_i     (s4_state_q),
-      .owner_i     (s4_owner_q),
-      .sharers_i   (s4_sharers_q),
-      .has_free_i  (s4_has_free_q),
-      .full_retry_o(s4_full_retry),
-      .dec_o       (s4_dec),
-      .place_o     (s4_place),
-      .use_free_o  (s4_use_free),
-      .next_o      (s4_next)
+      .trk_i     (s4_op_q.op.trk),
+      .op_i      (s4_op_q.op.req.op),
+      .src_i     (s4_op_q.op.req.src),
+      .txn_i     (s4_op_q.op.req.txn),
+      .addr_i    (s4_op_q.op.req.addr),
+      .hit_i     (s4_hit_q),
+      .state_i   (s4_state_q),
+      .owner_i   (s4_owner_q),
+      .sharers_i (s4_sharers_q),
+      .has_free_i(s4_has_free_q),
+      .victim_o  (s4_need_victim),
+      .dec_o     (s4_dec),
+      .place_o   (s4_place),
+      .use_free_o(s4_use_free),
+      .next_o    (s4_next)
   );
 
   // A speculative lookup of a chained tracker is cancelled and writes nothing,
   // and so is a replay whose tracker was pushed back behind an eviction.
-  assign s4_cancel = s4_op_q.spec ? hz_chained_i[s4_op_q.op.trk] :
-      (s4_op_q.stale || hz_waiting_i[s4_op_q.op.trk]);
-  assign s4_retry = s4_full_retry || s4_cancel;
+  assign s4_cancel = !s4_op_q.maint && (s4_op_q.spec ? hz_chained_i[s4_op_q.op.trk] :
+      (s4_op_q.stale || hz_waiting_i[s4_op_q.op.trk]));
+
+  // Move the victim to the eviction buffer, or cancel when the buffer is full
+  logic                 s4_victim_req;
+  logic      [WayW-1:0] s4_victim_way;
+  sf_entry_t            s4_victim;
+  logic                 s4_full;
+  logic                 s4_evict;
+
+  // The operation's fields were used up at S3.
+  logic                 unused_s4_mop;
+
+  assign unused_s4_mop        = ^s4_op_q.mop;
+  assign s4_victim_req        = s4_op_q.maint ? s4_maint_found_q : s4_need_victim;
+  assign s4_victim_way        = s4_op_q.maint ? s4_maint_way_q : s4_free_way_q;
+  assign s4_victim            = s4_ways_q[s4_victim_way].entry;
+  assign s4_full              = s4_victim_req && !evict_free_i;
+  assign s4_evict             = s4_valid_q && s4_victim_req && evict_free_i && !s4_cancel;
+  assign s4_retry             = !s4_op_q.maint && (s4_cancel || s4_full);
+
+  assign victim_valid_o       = s4_evict;
+  assign victim_o.addr        = {s4_victim.tag, s4_set};
+  assign victim_o.state       = s4_victim.state;
+  assign victim_o.owner       = s4_victim.owner;
+  assign victim_o.sharers     = s4_victim.sharers;
+
+  assign maint_done_valid_o   = s4_valid_q && s4_op_q.maint;
+  assign maint_done_o.evicted = s4_evict;
+  assign maint_done_o.full    = s4_full;
+  assign maint_done_o.more    = s4_maint_more_q;
 
   always_comb begin
     dec_o = s4_dec;
     if (s4_retry) begin
-      dec_o       = '0;
-      dec_o.trk   = s4_dec.trk;
-      dec_o.state = s4_dec.state;
-      dec_o.retry = 1'b1;
+      dec_o            = '0;
+      dec_o.trk        = s4_dec.trk;
+      dec_o.state      = s4_dec.state;
+      dec_o.retry      = 1'b1;
+      dec_o.evict_wait = s4_full && !s4_cancel;
     end else begin
       dec_o.ar_pushed  = s4_dec.mem_read && ar_ready_i;
       dec_o.snp_pushed = s4_dec.snp_wait && job_ready_i;
     end
   end
 
-  assign dec_valid_o = s4_valid_q;
+  assign dec_valid_o = s4_valid_q && !s4_op_q.maint;
 
   // Push the first memory read and the first snoop job
-  assign ar_valid_o  = s4_valid_q && !s4_retry && s4_dec.mem_read && ar_ready_i;
+  assign ar_valid_o  = dec_valid_o && !s4_retry && s4_dec.mem_read && ar_ready_i;
   assign ar_o.trk    = s4_op_q.op.trk;
   assign ar_o.addr   = s4_op_q.op.req.addr;
   assign ar_o.wbb    = s4_wbb_q;
-  assign job_valid_o = s4_valid_q && !s4_retry && s4_dec.snp_wait && job_ready_i;
+  assign job_valid_o = dec_valid_o && !s4_retry && s4_dec.snp_wait && job_ready_i;
   assign job_o       = s4_dec.job;
 
   // S5: place, encode and queue
@@ -398,7 +495,7 @@ module shn_sf_pipe
 
   shn_sf_lru u_lru (
       .lru_i  (s5_lru_q),
-      .touch_i(s5_place_q),
+      .touch_i(s5_touch_q),
       .way_i  (s5_way_q),
       .lru_o  (s5_lru)
   );
@@ -436,34 +533,38 @@ module shn_sf_pipe
 
   // Move the payload, which has no reset
   always_ff @(posedge clk_i) begin
-    s1_op_q       <= s0_op;
-    s2_op_q       <= s1_op_q;
-    s2_word_q     <= s1_word;
-    s3_op_q       <= s2_op_q;
-    s3_ways_q     <= s2_ways;
-    s3_lru_q      <= s2_lru;
-    s3_ded_q      <= s2_ded;
-    s4_op_q       <= s3_op_q;
-    s4_ways_q     <= s3_ways_q;
-    s4_lru_q      <= s3_lru_q;
-    s4_ded_q      <= s3_ded_q;
-    s4_hit_q      <= |s3_match;
-    s4_hit_way_q  <= s3_hit_way;
-    s4_state_q    <= s3_ways_q[s3_hit_way].entry.state;
-    s4_owner_q    <= s3_ways_q[s3_hit_way].entry.owner;
-    s4_sharers_q  <= s3_ways_q[s3_hit_way].entry.sharers;
+    s1_op_q <= s0_op;
+    s2_op_q <= s1_op_q;
+    s2_word_q <= s1_word;
+    s3_op_q <= s2_op_q;
+    s3_ways_q <= s2_ways;
+    s3_lru_q <= s2_lru;
+    s3_ded_q <= s2_ded;
+    s4_op_q <= s3_op_q;
+    s4_ways_q <= s3_ways_q;
+    s4_lru_q <= s3_lru_q;
+    s4_ded_q <= s3_ded_q;
+    s4_hit_q <= |s3_match;
+    s4_hit_way_q <= s3_hit_way;
+    s4_state_q <= s3_ways_q[s3_hit_way].entry.state;
+    s4_owner_q <= s3_ways_q[s3_hit_way].entry.owner;
+    s4_sharers_q <= s3_ways_q[s3_hit_way].entry.sharers;
     s4_has_free_q <= |s3_free;
     s4_free_way_q <= s3_victim;
-    s4_wbb_q      <= wbb_cmp_i;
-    s5_set_q      <= s4_set;
-    s5_ways_q     <= s4_ways_q;
-    s5_lru_q      <= s4_lru_q;
-    s5_ded_q      <= s4_ded_q;
-    s5_place_q    <= s4_place;
-    s5_way_q      <= s4_use_free ? s4_free_way_q : s4_hit_way_q;
-    s5_entry_q    <= s4_next;
-    err_q.code    <= s2_err_code;
-    err_q.info    <= {(PaW - 32)'(0), 24'(s2_set), s2_err_way};
+    s4_wbb_q <= wbb_cmp_i;
+    s5_set_q <= s4_set;
+    s5_ways_q <= s4_ways_q;
+    s5_lru_q <= s4_lru_q;
+    s5_ded_q <= s4_ded_q;
+    s4_maint_way_q <= s3_maint_way;
+    s4_maint_found_q <= s3_maint_found;
+    s4_maint_more_q <= s3_op_q.mop.op == MaintSweepAgent && |s3_rec_rest;
+    s5_place_q <= s4_op_q.maint ? s4_evict : s4_place;
+    s5_touch_q <= !s4_op_q.maint && s4_place;
+    s5_way_q <= s4_op_q.maint ? s4_maint_way_q : (s4_use_free ? s4_free_way_q : s4_hit_way_q);
+    s5_entry_q <= s4_op_q.maint ? '0 : s4_next;
+    err_q.code <= s2_err_code;
+    err_q.info <= {(PaW - 32)'(0), 24'(s2_set), s2_err_way};
 
     // mark a replay whose tracker waits again in its chain
     s1_op_q.stale <= s0_op.stale || hz_waiting_i[s0_op.op.trk];
@@ -494,12 +595,16 @@ module shn_sf_pipe
   `SHN_ASSERT(ar_push_ready_a, !ar_valid_o || ar_ready_i)
   `SHN_ASSERT(job_push_ready_a, !job_valid_o || job_ready_i)
   `SHN_ASSERT(sweep_no_write_a, !init_busy_q || (wq_bank_held == '0 && !s0_valid))
-  `SHN_ASSERT(no_retry_leak_a, !(dec_valid_o && dec_o.retry) || !(ar_valid_o || job_valid_o))
+  `SHN_ASSERT(no_retry_leak_a,
+              !(dec_valid_o && dec_o.retry) || !(ar_valid_o || job_valid_o || victim_valid_o))
+  `SHN_ASSERT(victim_held_a, !victim_valid_o || victim_o.state != SfI)
+  `SHN_ASSERT(maint_victim_only_a, !maint_done_valid_o || !(ar_valid_o || job_valid_o))
   `SHN_ASSERT_ONEHOT0(match_onehot_a, s3_valid_q ? s3_match : '0)
   `SHN_ASSERT_KNOWN(dec_valid_known_a, dec_valid_o)
   `SHN_ASSERT_KNOWN(ar_valid_known_a, ar_valid_o)
   `SHN_ASSERT_KNOWN(job_valid_known_a, job_valid_o)
   `SHN_ASSERT_KNOWN(take_known_a, {replay_ready_o, alloc_spec_taken_o, init_busy_o, err_valid_o})
+  `SHN_ASSERT_KNOWN(victim_known_a, {victim_valid_o, maint_ready_o, maint_done_valid_o})
   `SHN_ASSERT_KNOWN(dec_known_a, dec_valid_o ? dec_o : '0)
 
 endmodule

@@ -14,6 +14,7 @@ module shn_tracker
     input  logic    hz_res_i,
     input  logic    hz_chained_i,
     input  logic    wake_i,
+    input  logic    waiting_i,
     // filter decision
     input  logic    dec_i,
     input  logic    dec_retry_i,
@@ -27,6 +28,8 @@ module shn_tracker
     input  logic    dec_send_data_i,
     input  cstate_e dec_grant_i,
     input  logic    dec_wb_post_i,
+    input  logic    dec_evict_wait_i,
+    input  logic    evict_free_i,
     // arrivals
     input  logic    snp_done_i,
     input  logic    snp_fwd_i,
@@ -78,6 +81,7 @@ module shn_tracker
     logic    head;
     logic    lookup_pending;
     logic    lookup_done;
+    logic    evict_wait;
     // decision
     logic    snp_wait;
     logic    snp2;
@@ -172,10 +176,16 @@ module shn_tracker
     if (hz_res_i) state_d.head = !hz_chained_i;
     if (wake_i) state_d.head = 1'b1;
 
+    // An allocation cancelled on a full eviction buffer replays once an entry
+    // is free. The free flag is a level, so a release in the cycle of the
+    // cancel is still seen afterwards.
+    if (evict_free_i) state_d.evict_wait = 1'b0;
+
     // replay and decision
     if (replay_sent_i) state_d.lookup_pending = 1'b1;
     if (dec_i) begin
       state_d.lookup_pending = 1'b0;
+      if (dec_retry_i && dec_evict_wait_i) state_d.evict_wait = 1'b1;
       if (!dec_retry_i && !state_q.err) begin
         state_d.lookup_done = 1'b1;
         state_d.rd_need = dec_mem_read_i;
@@ -242,7 +252,8 @@ module shn_tracker
 
   // lookup requests
   assign replay_req_o = state_q.busy && !state_q.err && state_q.head &&
-                        !state_q.lookup_pending && !state_q.lookup_done;
+                        !state_q.lookup_pending && !state_q.lookup_done && !state_q.evict_wait &&
+                        !waiting_i;
 
   // second job only after the first is done
   assign job_req_o = state_q.busy && state_q.lookup_done &&

@@ -18,6 +18,7 @@ module shn_tracker_table
     input  logic                       hz_res_chained_i,
     input  logic                       wake_valid_i,
     input  trk_t                       wake_trk_i,
+    input  logic          [NumTrk-1:0] hz_waiting_i,
     output logic                       release_valid_o,
     output trk_t                       release_trk_o,
     // ingress
@@ -29,6 +30,7 @@ module shn_tracker_table
     input  logic                       replay_ready_i,
     input  logic                       dec_valid_i,
     input  sf_dec_t                    dec_i,
+    input  logic                       evict_free_i,
     // snoop unit
     output logic                       job_valid_o,
     output snp_job_t                   job_o,
@@ -203,6 +205,7 @@ module shn_tracker_table
         .hz_res_i        (hz_hit[t]),
         .hz_chained_i    (hz_res_chained_i),
         .wake_i          (wake_hit[t]),
+        .waiting_i       (hz_waiting_i[t]),
         .dec_i           (dec_hit[t]),
         .dec_retry_i     (dec_i.retry),
         .dec_mem_read_i  (dec_i.mem_read),
@@ -215,6 +218,8 @@ module shn_tracker_table
         .dec_send_data_i (dec_i.send_data),
         .dec_grant_i     (dec_i.grant),
         .dec_wb_post_i   (dec_i.wb_post),
+        .dec_evict_wait_i(dec_i.evict_wait),
+        .evict_free_i    (evict_free_i),
         .snp_done_i      (done_hit[t]),
         .snp_fwd_i       (snp_done_i.fwd),
         .rd_done_i       (rd_done_hit[t]),

@@ -343,6 +343,7 @@ package shn_pkg;
     logic send_data;
     cstate_e grant;
     logic wb_post;
+    logic evict_wait;
   } sf_dec_t;
 
   // writeback-buffer match of a line, resolved in S3
@@ -411,6 +412,38 @@ package shn_pkg;
     err_code_e code;
     logic [PaW-1:0] info;
   } err_evt_t;
+
+  // ------------------------------------------------------------------
+  // Snoop-filter eviction and maintenance operations
+  // ------------------------------------------------------------------
+
+  // entry moved from the array to the eviction buffer
+  typedef struct packed {
+    line_t addr;
+    sf_state_e state;
+    agent_t owner;
+    shr_t sharers;
+  } sf_victim_t;
+
+  typedef enum logic [0:0] {
+    MaintFlushWay   = 1'b0,
+    MaintSweepAgent = 1'b1
+  } maint_op_e;
+
+  // maintenance operation on one set, taken into S0 at the lowest priority
+  typedef struct packed {
+    maint_op_e op;
+    logic [SetW-1:0] set;
+    logic [WayW-1:0] way;
+    agent_t agent;
+  } maint_op_t;
+
+  // outcome of a maintenance operation at S4
+  typedef struct packed {
+    logic evicted;
+    logic full;
+    logic more;
+  } maint_done_t;
 
   // ------------------------------------------------------------------
   // Node and identifier helpers

@@ -102,6 +102,34 @@ module shn_slice
   logic sf_job_ready;
   logic init_busy;
 
+  // eviction engine
+  logic victim_valid;
+  sf_victim_t victim;
+  logic evict_free;
+  logic [NumEvict-1:0] evict_valid;
+  logic evict_ins_valid;
+  evict_t evict_ins_idx;
+  line_t evict_ins_addr;
+  logic evict_wake_valid;
+  evict_t evict_wake_idx;
+  logic evict_release_valid;
+  evict_t evict_release_idx;
+  logic evict_job_valid;
+  snp_job_t evict_job;
+  logic evict_job_ready;
+  logic evict_clr_valid;
+  slot_t evict_clr_slot;
+  logic evict_wr_valid;
+  wr_req_t evict_wr;
+  logic evict_wr_ready;
+
+  // maintenance operations into the filter pipeline
+  logic maint_valid;
+  maint_op_t maint_op;
+  logic unused_maint_ready;
+  logic unused_maint_done_valid;
+  maint_done_t unused_maint_done;
+
   // snoop
   logic trk_job_valid;
   snp_job_t trk_job;
@@ -207,14 +235,21 @@ module shn_slice
       .hz_waiting_o         (hz_waiting),
       .wake_valid_o         (wake_valid),
       .wake_trk_o           (wake_trk),
-      .evict_ins_valid_i    (1'b0),
-      .evict_ins_idx_i      ('0),
-      .evict_ins_addr_i     ('0),
-      .evict_release_valid_i(1'b0),
-      .evict_release_idx_i  ('0),
-      .evict_wake_valid_o   (),
-      .evict_wake_idx_o     ()
+      .evict_ins_valid_i    (evict_ins_valid),
+      .evict_ins_idx_i      (evict_ins_idx),
+      .evict_ins_addr_i     (evict_ins_addr),
+      .evict_release_valid_i(evict_release_valid),
+      .evict_release_idx_i  (evict_release_idx),
+      .evict_wake_valid_o   (evict_wake_valid),
+      .evict_wake_idx_o     (evict_wake_idx)
   );
+
+  // maintenance operations are not driven yet
+  logic unused_evict_valid;
+
+  assign maint_valid = 1'b0;
+  assign maint_op = '0;
+  assign unused_evict_valid = ^evict_valid;
 
   shn_sf_pipe u_sf_pipe (
       .clk_i             (clk_i),
@@ -228,6 +263,14 @@ module shn_slice
       .replay_valid_i    (replay_valid),
       .replay_i          (replay),
       .replay_ready_o    (replay_ready),
+      .maint_valid_i     (maint_valid),
+      .maint_i           (maint_op),
+      .maint_ready_o     (unused_maint_ready),
+      .maint_done_valid_o(unused_maint_done_valid),
+      .maint_done_o      (unused_maint_done),
+      .victim_valid_o    (victim_valid),
+      .victim_o          (victim),
+      .evict_free_i      (evict_free),
       .dec_valid_o       (dec_valid),
       .dec_o             (dec),
       .ar_valid_o        (sf_ar_valid),
@@ -244,6 +287,36 @@ module shn_slice
       .err_o             (err[ErrSfPipe])
   );
 
+  shn_sf_evict #(
+      .SliceId(SliceId)
+  ) u_sf_evict (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .victim_valid_i   (victim_valid),
+      .victim_i         (victim),
+      .free_o           (evict_free),
+      .valid_o          (evict_valid),
+      .ins_valid_o      (evict_ins_valid),
+      .ins_idx_o        (evict_ins_idx),
+      .ins_addr_o       (evict_ins_addr),
+      .wake_valid_i     (evict_wake_valid),
+      .wake_idx_i       (evict_wake_idx),
+      .release_valid_o  (evict_release_valid),
+      .release_idx_o    (evict_release_idx),
+      .job_valid_o      (evict_job_valid),
+      .job_o            (evict_job),
+      .job_ready_i      (evict_job_ready),
+      .done_valid_i     (snp_done_valid),
+      .done_i           (snp_done),
+      .buf_clr_valid_o  (evict_clr_valid),
+      .buf_clr_slot_o   (evict_clr_slot),
+      .wr_valid_o       (evict_wr_valid),
+      .wr_o             (evict_wr),
+      .wr_ready_i       (evict_wr_ready),
+      .wr_posted_valid_i(wr_posted_valid),
+      .wr_posted_i      (wr_posted)
+  );
+
   shn_tracker_table #(
       .SliceId(SliceId)
   ) u_tracker_table (
@@ -258,6 +331,7 @@ module shn_slice
       .hz_res_chained_i     (hz_res_chained),
       .wake_valid_i         (wake_valid),
       .wake_trk_i           (wake_trk),
+      .hz_waiting_i         (hz_waiting),
       .release_valid_o      (release_valid),
       .release_trk_o        (release_trk),
       .trk_grantable_valid_o(trk_grantable_valid),
@@ -267,6 +341,7 @@ module shn_slice
       .replay_ready_i       (replay_ready),
       .dec_valid_i          (dec_valid),
       .dec_i                (dec),
+      .evict_free_i         (evict_free),
       .job_valid_o          (trk_job_valid),
       .job_o                (trk_job),
       .job_ready_i          (trk_job_ready),
@@ -314,9 +389,9 @@ module shn_slice
       .trk_job_valid_i  (trk_job_valid),
       .trk_job_i        (trk_job),
       .trk_job_ready_o  (trk_job_ready),
-      .evict_job_valid_i(1'b0),
-      .evict_job_i      ('0),
-      .evict_job_ready_o(),
+      .evict_job_valid_i(evict_job_valid),
+      .evict_job_i      (evict_job),
+      .evict_job_ready_o(evict_job_ready),
       .snp_valid_o      (snp_valid_o),
       .snp_flit_o       (snp_flit_o),
       .snp_credit_i     (snp_credit_i),
@@ -368,6 +443,8 @@ module shn_slice
       .rst_ni         (rst_ni),
       .clr_valid_i    (buf_clr_valid),
       .clr_slot_i     (buf_clr_slot),
+      .evict_clr_valid_i(evict_clr_valid),
+      .evict_clr_slot_i (evict_clr_slot),
       .wr_valid_i     (buf_wr_valid),
       .wr_i           (buf_wr),
       .wr_ready_o     (buf_wr_ready),
@@ -393,6 +470,9 @@ module shn_slice
       .wr_req_valid_i     (wr_req_valid),
       .wr_req_i           (wr_req),
       .wr_req_ready_o     (wr_req_ready),
+      .evict_wr_valid_i   (evict_wr_valid),
+      .evict_wr_i         (evict_wr),
+      .evict_wr_ready_o   (evict_wr_ready),
       .rd_done_valid_o    (rd_done_valid),
       .rd_done_o          (rd_done),
       .wr_posted_valid_o  (wr_posted_valid),

@@ -36,6 +36,10 @@ module tb_shn_sf_pipe;
     RowAtomicOwned,
     RowAsIfOwner,
     RowFullRetry,
+    RowEvict,
+    RowEvictOwned,
+    RowMaintFlush,
+    RowMaintSweep,
     RowSpecCancel,
     RowStaleCancel,
     RowCoarse,
@@ -51,31 +55,39 @@ module tb_shn_sf_pipe;
   // Clock, reset and DUT
   // ------------------------------------------------------------------
 
-  logic                    clk = 1'b0;
-  logic                    rst_n = 1'b0;
-  logic                    alloc_valid;
-  alloc_t                  alloc;
-  logic                    alloc_spec_taken;
-  trk_t                    alloc_spec_trk;
-  logic       [NumTrk-1:0] hz_chained;
-  logic       [NumTrk-1:0] hz_waiting;
-  logic                    replay_valid;
-  alloc_t                  replay;
-  logic                    replay_ready;
-  logic                    dec_valid;
-  sf_dec_t                 dec;
-  logic                    ar_valid;
-  sf_ar_t                  ar;
-  logic                    ar_ready;
-  logic                    wbb_cmp_valid;
-  line_t                   wbb_cmp_addr;
-  wbb_match_t              wbb_cmp;
-  logic                    job_valid;
-  snp_job_t                job;
-  logic                    job_ready;
-  logic                    init_busy;
-  logic                    err_valid;
-  err_evt_t                err;
+  logic                     clk = 1'b0;
+  logic                     rst_n = 1'b0;
+  logic                     alloc_valid;
+  alloc_t                   alloc;
+  logic                     alloc_spec_taken;
+  trk_t                     alloc_spec_trk;
+  logic        [NumTrk-1:0] hz_chained;
+  logic        [NumTrk-1:0] hz_waiting;
+  logic                     replay_valid;
+  alloc_t                   replay;
+  logic                     replay_ready;
+  logic                     dec_valid;
+  sf_dec_t                  dec;
+  logic                     ar_valid;
+  sf_ar_t                   ar;
+  logic                     ar_ready;
+  logic                     wbb_cmp_valid;
+  line_t                    wbb_cmp_addr;
+  wbb_match_t               wbb_cmp;
+  logic                     job_valid;
+  snp_job_t                 job;
+  logic                     job_ready;
+  logic                     init_busy;
+  logic                     maint_valid;
+  maint_op_t                maint_op;
+  logic                     maint_ready;
+  logic                     maint_done_valid;
+  maint_done_t              maint_done;
+  logic                     victim_valid;
+  sf_victim_t               victim;
+  logic                     evict_free;
+  logic                     err_valid;
+  err_evt_t                 err;
 
   always #5 clk = ~clk;
 
@@ -91,6 +103,14 @@ module tb_shn_sf_pipe;
       .replay_valid_i    (replay_valid),
       .replay_i          (replay),
       .replay_ready_o    (replay_ready),
+      .maint_valid_i     (maint_valid),
+      .maint_i           (maint_op),
+      .maint_ready_o     (maint_ready),
+      .maint_done_valid_o(maint_done_valid),
+      .maint_done_o      (maint_done),
+      .victim_valid_o    (victim_valid),
+      .victim_o          (victim),
+      .evict_free_i      (evict_free),
       .dec_valid_o       (dec_valid),
       .dec_o             (dec),
       .ar_valid_o        (ar_valid),
@@ -602,6 +622,13 @@ module tb_shn_sf_pipe;
   op_t newq[$];
   op_t replayq[$];
   op_t inflight[$];
+  typedef struct {
+    maint_op_t mop;
+    int take;
+  } mop_t;
+  mop_t mq[$];
+  mop_t minflight[$];
+  maint_done_t mlast;
   bit trk_busy[NumTrk];
   int chain_at[NumTrk];
   int wait_from[NumTrk];
@@ -624,7 +651,7 @@ module tb_shn_sf_pipe;
   bit drive_alloc_valid;
   int take_log[$];
   int dec_count = 0;
-  bit free_ways = 1;
+  int evict_free_pct = 85;
   bit in_cycle = 0;
 
   // recent lookups, for the same-set hold check
@@ -727,6 +754,9 @@ module tb_shn_sf_pipe;
       alloc.err = drive_alloc.err;
     end
 
+    maint_valid = mq.size() > 0;
+    maint_op = maint_valid ? mq[0].mop : maint_op_t'($urandom);
+
     replay_valid = 1'b0;
     replay = alloc_t'({$urandom, $urandom, $urandom, $urandom});
     if (replayq.size() > 0 && ($urandom_range(99) < replay_pct)) begin
@@ -736,10 +766,11 @@ module tb_shn_sf_pipe;
       replay.err   = ReqOk;
     end
 
-    ar_ready  = $urandom_range(99) < ar_ready_pct;
+    ar_ready = $urandom_range(99) < ar_ready_pct;
+    evict_free = $urandom_range(99) < evict_free_pct;
     job_ready = $urandom_range(99) < job_ready_pct;
-    wbb_cmp   = wbb_next;
-    wbb_next  = wbb_match_t'($urandom);
+    wbb_cmp = wbb_next;
+    wbb_next = wbb_match_t'($urandom);
     for (int t = 0; t < NumTrk; t++) begin
       hz_chained[t] = chain_at[t] <= cycle;
       hz_waiting[t] = wait_from[t] <= cycle && cycle <= wait_to[t];
@@ -764,6 +795,7 @@ module tb_shn_sf_pipe;
     bit  want_replay;
     bit  want_alloc;
     bit  want_ready;
+    bit  want_maint;
     int  read_bank;
     int  drained;
     int  count;
@@ -776,6 +808,10 @@ module tb_shn_sf_pipe;
     want_alloc = aq_valid && !want_replay && !set_held(set_index(aq_op.req.addr)) &&
         !bank_stalled(set_index(aq_op.req.addr));
     want_ready = !init_busy && (!rq_valid || want_replay);
+    want_maint = maint_valid && !init_busy && !want_replay && !want_alloc &&
+        !set_held(int'(maint_op.set)) && !bank_stalled(int'(maint_op.set));
+    if (maint_ready !== want_maint)
+      fail($sformatf("maint_ready %0b, expected %0b", maint_ready, want_maint));
     if (replay_ready !== want_ready)
       fail($sformatf("replay_ready %0b, expected %0b", replay_ready, want_ready));
     if (alloc_spec_taken !== want_alloc)
@@ -786,6 +822,7 @@ module tb_shn_sf_pipe;
     read_bank = -1;
     if (want_replay) read_bank = set_index(rq_op.req.addr) % SfBanks;
     else if (want_alloc) read_bank = set_index(aq_op.req.addr) % SfBanks;
+    else if (want_maint) read_bank = int'(maint_op.set) % SfBanks;
     count = 0;
     foreach (queued[i]) if (queued[i].enter <= cycle) count++;
     if (count > 4) fail($sformatf("write queue model holds %0d images", count));
@@ -796,6 +833,14 @@ module tb_shn_sf_pipe;
     end
     if (drained >= 0) queued.delete(drained);
 
+    if (want_maint) begin
+      mop_t mo;
+      mo = mq.pop_front();
+      mo.take = cycle;
+      minflight.push_back(mo);
+      recent.push_back('{set: int'(mo.mop.set), take: cycle, retried: 0});
+      take_log.push_back(cycle);
+    end
     if (want_replay) begin
       o = rq_op;
       o.spec = 0;
@@ -875,6 +920,81 @@ module tb_shn_sf_pipe;
     return way != NoWay;
   endfunction
 
+  // the victim leaves with its recorded holders
+  task automatic check_victim(line_t l);
+    mline_t v;
+    v = lines[l];
+    check_eq("victim.addr", 128'(victim.addr), 128'(l));
+    check_eq("victim.state", 128'(victim.state), 128'(v.st));
+    if (v.st == SfE || v.st == SfO) begin
+      check_eq("victim.owner", 128'(victim.owner), 128'(v.owner));
+      cov[RowEvictOwned]++;
+    end
+    if (v.st == SfS || v.st == SfO)
+      check_eq("victim.sharers", 128'(victim.sharers), 128'(m_enc(v)));
+  endtask
+
+  // agent recorded as owner, pointer, precise bit or coarse group
+  function automatic bit m_records(mline_t m, int a);
+    if ((m.st == SfE || m.st == SfO) && m.owner == a) return 1;
+    if (m.st == SfS || m.st == SfO) begin
+      if (m_has(m, a)) return 1;
+      if (!SfPrecise && m.coarse && m.groups[group_of(a)]) return 1;
+    end
+    return 0;
+  endfunction
+
+  task automatic observe_maint();
+    mop_t mo;
+    MSet  ms;
+    int   way;
+    int   count;
+    bit   found;
+    if (!maint_done_valid) begin
+      foreach (minflight[i])
+      if (minflight[i].take == cycle - 4) fail("maintenance operation produced no result at S4");
+      return;
+    end
+    if (minflight.size() == 0) begin
+      fail("maintenance result without an operation");
+      return;
+    end
+    mo = minflight.pop_front();
+    if (mo.take != cycle - 4)
+      fail($sformatf("maintenance result %0d cycles after the take", cycle - mo.take));
+    ms = set_model(int'(mo.mop.set));
+    way = NoWay;
+    count = 0;
+    if (mo.mop.op == MaintFlushWay) begin
+      if (ms.used[mo.mop.way]) way = mo.mop.way;
+      cov[RowMaintFlush]++;
+    end else begin
+      for (int w = SfWays - 1; w >= 0; w--) begin
+        if (ms.used[w] && m_records(lines[ms.line[w]], int'(mo.mop.agent))) begin
+          way = w;
+          count++;
+        end
+      end
+      cov[RowMaintSweep]++;
+    end
+    found = way != NoWay;
+    check_eq("maint.evicted", 128'(maint_done.evicted), 128'(found && evict_free));
+    check_eq("maint.full", 128'(maint_done.full), 128'(found && !evict_free));
+    check_eq("maint.more", 128'(maint_done.more), 128'(count > 1));
+    check_eq("maint victim_valid", 128'(victim_valid), 128'(found && evict_free));
+    if (found && evict_free) begin
+      check_victim(ms.line[way]);
+      lines.delete(ms.line[way]);
+      ms.used[way] = 0;
+    end
+    ms.sec_way = NoWay;
+    ms.lru_sec = 0;
+    if (ms.lru_ded) ms.reset_order();
+    ms.lru_ded = 0;
+    queued.push_back('{set: int'(mo.mop.set), enter: cycle + 2});
+    mlast = maint_done;
+  endtask
+
   task automatic observe_dec();
     op_t o;
     MSet ms;
@@ -883,6 +1003,7 @@ module tb_shn_sf_pipe;
     bit present;
     bit cancel;
     bit full;
+    bit need_victim;
     bit retry;
     int way;
     err_evt_t want_err;
@@ -925,10 +1046,15 @@ module tb_shn_sf_pipe;
     // acceptance up to S4
     if (o.spec) cancel = chain_at[o.trk] <= cycle;
     else cancel = wait_from[o.trk] <= cycle && wait_to[o.trk] >= o.accept + 1;
-    full   = e.alloc && !present && ms.lru_free() == NoWay;
-    retry  = cancel || full;
+    // an allocating miss in a full set evicts its least recently used way,
+    // or is cancelled when the eviction buffer has no free entry
+    need_victim = e.alloc && !present && ms.lru_free() == NoWay;
+    full = need_victim && !evict_free;
+    retry = cancel || full;
     check_eq("dec.retry", 128'(dec.retry), 128'(retry));
     check_eq("dec.state", 128'(dec.state), 128'(m.st));
+    if (retry) check_eq("dec.evict_wait", 128'(dec.evict_wait), 128'(full && !cancel));
+    check_eq("victim_valid", 128'(victim_valid), 128'(need_victim && !retry));
 
     if (retry) begin
       if (ar_valid || job_valid) fail("push on a retried decision");
@@ -936,13 +1062,9 @@ module tb_shn_sf_pipe;
         if (o.spec) cov[RowSpecCancel]++;
         else cov[RowStaleCancel]++;
         wait_from[o.trk] = MaxCycles * 4;
-        wait_to[o.trk] = MaxCycles * 4;
+        wait_to[o.trk]   = MaxCycles * 4;
       end else begin
         cov[RowFullRetry]++;
-        // stand in for the eviction engine: an I/O write frees one way now and then
-        if (free_ways && $urandom_range(3) == 0) begin
-          issue(ReqWriteFull, IoNode, ms.line[ms.order[$urandom_range(SfWays/2)]]);
-        end
       end
       foreach (recent[i]) if (recent[i].take == o.take) recent[i].retried = 1;
       replayq.push_back(o);
@@ -988,6 +1110,14 @@ module tb_shn_sf_pipe;
     // model update
     if (!SfPrecise && m.coarse && !e.next.coarse && e.next.st != SfI) cov[RowCoarseReturn]++;
     way = ms.find(o.req.addr);
+    if (need_victim) begin
+      int vway;
+      vway = ms.order[0];
+      check_victim(ms.line[vway]);
+      cov[RowEvict]++;
+      lines.delete(ms.line[vway]);
+      ms.used[vway] = 0;
+    end
     if (way == NoWay && e.alloc) begin
       way = ms.lru_free();
       ms.used[way] = 1;
@@ -1009,10 +1139,10 @@ module tb_shn_sf_pipe;
     ms.lru_sec = 0;
     ms.lru_ded = 0;
     queued.push_back('{set: set_index(o.req.addr), enter: cycle + 2});
-    trk_busy[o.trk] = 0;
-    chain_at[o.trk] = MaxCycles * 4;
+    trk_busy[o.trk]  = 0;
+    chain_at[o.trk]  = MaxCycles * 4;
     wait_from[o.trk] = MaxCycles * 4;
-    wait_to[o.trk] = MaxCycles * 4;
+    wait_to[o.trk]   = MaxCycles * 4;
   endtask
 
   task automatic step();
@@ -1032,6 +1162,7 @@ module tb_shn_sf_pipe;
       observe_takes();
       observe_wbb();
       observe_dec();
+      observe_maint();
       if (err_valid) begin
         pending_evt = 1;
         pending_err = err;
@@ -1043,7 +1174,8 @@ module tb_shn_sf_pipe;
   task automatic drain();
     int guard;
     guard = 0;
-    while (newq.size() > 0 || replayq.size() > 0 || inflight.size() > 0 || rq_valid || aq_valid) begin
+    while (newq.size() > 0 || replayq.size() > 0 || inflight.size() > 0 || rq_valid || aq_valid ||
+           mq.size() > 0 || minflight.size() > 0) begin
       step();
       guard++;
       if (guard > 20000) begin
@@ -1062,6 +1194,9 @@ module tb_shn_sf_pipe;
     newq.delete();
     replayq.delete();
     inflight.delete();
+    mq.delete();
+    minflight.delete();
+    maint_valid = 1'b0;
     rq_valid = 0;
     aq_valid = 0;
     recent.delete();
@@ -1315,27 +1450,70 @@ module tb_shn_sf_pipe;
     $display("[%0d] write queue full: reads of the bank stalled from the tenth", cycle);
   endtask
 
-  // sixteen lines fill a set; a seventeenth retries until one leaves
+  // sixteen lines fill a set; a seventeenth waits while the eviction buffer
+  // is full and then evicts the least recently used line
   task automatic full_set();
     int s;
     line_t l;
+    line_t first;
     MSet ms;
     s = 11;
-    free_ways = 0;
     for (int i = 0; i < SfWays; i++)
       issue(ReqReadUnique, 1, line_t'((longint'(100 + i) << SetW) | s));
     drain();
+    ms = set_model(s);
+    first = ms.line[ms.order[0]];
+    evict_free_pct = 0;
     l = line_t'((longint'(200) << SetW) | s);
     issue(ReqReadShared, 2, l);
-    repeat (12) step();
-    if (lines.exists(l)) fail("seventeenth line allocated in a full set");
-    ms = set_model(s);
-    issue(ReqEvict, 1, ms.line[5]);
+    repeat (14) step();
+    if (lines.exists(l)) fail("seventeenth line allocated with the eviction buffer full");
+    evict_free_pct = 100;
     drain();
-    if (!lines.exists(l)) fail("retried line not allocated after a way freed");
-    else check_eq("full-set way", 128'(ms.find(l)), 128'(5));
-    free_ways = 1;
-    $display("[%0d] full set: retried, then allocated in the freed way", cycle);
+    if (!lines.exists(l)) fail("seventeenth line not allocated once an entry was free");
+    if (lines.exists(first)) fail("least recently used line not evicted");
+    evict_free_pct = 85;
+    $display("[%0d] full set: cancelled while the buffer was full, then evicted the LRU line",
+             cycle);
+  endtask
+
+  task automatic maint(maint_op_e op, int s, int way, int agent);
+    mop_t mo;
+    mo.mop.op = op;
+    mo.mop.set = SetW'(s);
+    mo.mop.way = WayW'(way);
+    mo.mop.agent = agent_t'(agent);
+    mo.take = -1;
+    mq.push_back(mo);
+  endtask
+
+  // flush single ways, then sweep one agent out of a set
+  task automatic maint_ops();
+    int  s;
+    MSet ms;
+    s = 27;
+    for (int i = 0; i < 6; i++)
+      issue(ReqReadShared, agent_pool[i%3], line_t'((longint'(500 + i) << SetW) | s));
+    drain();
+    for (int i = 0; i < 6; i++)
+      issue(ReqReadShared, agent_pool[3], line_t'((longint'(500 + 2 * i) << SetW) | s));
+    drain();
+    ms = set_model(s);
+    evict_free_pct = 100;
+    maint(MaintFlushWay, s, ms.find(line_t'((longint'(501) << SetW) | s)), 0);
+    maint(MaintFlushWay, s, SfWays - 1, 0);
+    drain();
+    if (lines.exists(line_t'((longint'(501) << SetW) | s))) fail("flushed line still recorded");
+    for (int i = 0; i < 8; i++) begin
+      maint(MaintSweepAgent, s, 0, agent_pool[3]);
+      drain();
+      if (!mlast.more && !mlast.evicted) break;
+    end
+    foreach (ms.used[w])
+      if (ms.used[w] && m_records(lines[ms.line[w]], agent_pool[3]))
+        fail("swept agent still recorded in the set");
+    evict_free_pct = 85;
+    $display("[%0d] maintenance: ways flushed, agent swept out of a set", cycle);
   endtask
 
   // overflow to the coarse vector and back to pointers
@@ -1398,6 +1576,9 @@ module tb_shn_sf_pipe;
     wbb_next = '0;
     hz_chained = '0;
     hz_waiting = '0;
+    maint_valid = 1'b0;
+    maint_op = '0;
+    evict_free = 1'b1;
     alloc = '0;
     replay = '0;
     for (int i = 0; i < RowCount; i++) cov[i] = 0;
@@ -1414,6 +1595,7 @@ module tb_shn_sf_pipe;
     same_set();
     queue_full();
     full_set();
+    maint_ops();
     coarse_sharers();
     upgrades();
     check_backdoor();
