@@ -565,9 +565,10 @@ place and is not detected. Agent rule 1 and the exact-once proof exclude
 it.
 
 A forwarding snoop answered without forwarding is normal for an entry in E,
-because its owner may have dropped a clean line. The home then reads memory
-and answers the requester itself. For an entry in O it does the same and
-logs ``ErrFwdMissing``.
+because its owner may have dropped a clean line. The home then reads memory,
+answers the requester itself and removes that owner from the filter before
+the line is released. For an entry in O it does the same and logs
+``ErrFwdMissing``, which then always means that the owner lost its line.
 
 Latency and throughput
 ----------------------
@@ -655,8 +656,3 @@ unit.
 Set/way flush and offboarding are not built, and they have no registers
 yet.
 
-``ErrFwdMissing`` can be reported without any data loss. If a forwarding
-snoop to the owner of an E entry finds the line dropped, the entry is still
-written O with that owner (the final state is written at lookup). A later
-forwarding snoop to that owner is then answered without data on an entry in
-O and logged, although memory is current.

@@ -247,6 +247,18 @@ for ReadOnce). Memory is current because only a clean line can be dropped.
 This is normal for an entry found in E, and is logged as ``ErrFwdMissing``
 for an entry found in O.
 
+The lookup has already recorded that owner (O with the owner kept for
+ReadShared, the entry unchanged for ReadOnce), so the transaction corrects
+the entry before it completes. Its tracker looks the line up a second time
+and removes the recorded owner as an Evict from that owner would (E to I, O
+to S). The second pass sends no message and changes no other holder, and
+the line stays busy until it is done. A ReadUnique needs no repair, because
+its requester is already the owner. Every owner recorded in O therefore
+holds the line, and ``ErrFwdMissing`` means that an owner lost its line.
+This amends the architecture (Transactions), which writes the filter only
+at the lookup, because a phantom owner would otherwise raise the interrupt
+in ordinary operation.
+
 Completion
 ~~~~~~~~~~
 

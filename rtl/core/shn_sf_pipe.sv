@@ -15,6 +15,7 @@ module shn_sf_pipe
     // replay from the tracker table
     input  logic                     replay_valid_i,
     input  alloc_t                   replay_i,
+    input  logic                     replay_repair_i,
     output logic                     replay_ready_o,
     // maintenance operation, lowest priority, driven from registers
     input  logic                     maint_valid_i,
@@ -57,6 +58,7 @@ module shn_sf_pipe
     alloc_t    op;
     logic      spec;
     logic      stale;
+    logic      repair;
     logic      maint;
     maint_op_t mop;
   } sf_op_t;
@@ -185,6 +187,7 @@ module shn_sf_pipe
     maint_op.op.req.op             = ReqWriteBack;
     maint_op.op.req.addr[SetW-1:0] = maint_i.set;
     maint_op.maint                 = 1'b1;
+    maint_op.repair                = 1'b0;
     maint_op.mop                   = maint_i;
   end
 
@@ -232,6 +235,7 @@ module shn_sf_pipe
       replay_q.op    <= replay_i;
       replay_q.spec  <= 1'b0;
       replay_q.stale <= 1'b0;
+      replay_q.repair <= replay_repair_i;
       replay_q.maint <= 1'b0;
       replay_q.mop   <= '0;
     end else if (hz_waiting_i[replay_q.op.trk]) begin
@@ -240,6 +244,7 @@ module shn_sf_pipe
     alloc_q.op    <= alloc_i;
     alloc_q.spec  <= 1'b1;
     alloc_q.stale <= 1'b0;
+    alloc_q.repair <= 1'b0;
     alloc_q.maint <= 1'b0;
     alloc_q.mop   <= '0;
   end
@@ -337,8 +342,10 @@ module shn_sf_pipe
       .err_way_o  (s2_err_way)
   );
 
-  assign wbb_cmp_valid_o = s2_valid_q && !s2_op_q.maint && is_read(s2_op_q.op.req.op);
-  assign wbb_cmp_addr_o  = s2_op_q.op.req.addr;
+  assign wbb_cmp_valid_o = s2_valid_q && !s2_op_q.maint && !s2_op_q.repair && is_read(
+      s2_op_q.op.req.op
+  );
+  assign wbb_cmp_addr_o = s2_op_q.op.req.addr;
 
   // S3: match the tag and select a way
   logic [SfWays-1:0] s3_match;
@@ -395,10 +402,27 @@ module shn_sf_pipe
   sf_entry_t s4_next;
   logic      s4_retry;
 
+  // A repair pass removes the recorded owner as an Evict from it would, and
+  // leaves an entry without owner alone.
+  req_op_e   s4_dec_op;
+  node_t     s4_dec_src;
+  logic      s4_owned;
+
+  assign s4_owned = s4_hit_q && (s4_state_q == SfE || s4_state_q == SfO);
+
+  always_comb begin
+    s4_dec_op  = s4_op_q.op.req.op;
+    s4_dec_src = s4_op_q.op.req.src;
+    if (s4_op_q.repair) begin
+      s4_dec_op  = s4_owned ? ReqEvict : ReqWriteBack;
+      s4_dec_src = s4_owned ? node_t'(s4_owner_q) : node_t'(IoNode);
+    end
+  end
+
   shn_sf_decide u_decide (
       .trk_i     (s4_op_q.op.trk),
-      .op_i      (s4_op_q.op.req.op),
-      .src_i     (s4_op_q.op.req.src),
+      .op_i      (s4_dec_op),
+      .src_i     (s4_dec_src),
       .txn_i     (s4_op_q.op.req.txn),
       .addr_i    (s4_op_q.op.req.addr),
       .hit_i     (s4_hit_q),
@@ -598,6 +622,9 @@ module shn_sf_pipe
   `SHN_ASSERT(no_retry_leak_a,
               !(dec_valid_o && dec_o.retry) || !(ar_valid_o || job_valid_o || victim_valid_o))
   `SHN_ASSERT(victim_held_a, !victim_valid_o || victim_o.state != SfI)
+  `SHN_ASSERT(
+      repair_no_push_a,
+      !(s4_valid_q && s4_op_q.repair) || !(ar_valid_o || job_valid_o || victim_valid_o || dec_o.retry))
   `SHN_ASSERT(maint_victim_only_a, !maint_done_valid_o || !(ar_valid_o || job_valid_o))
   `SHN_ASSERT_ONEHOT0(match_onehot_a, s3_valid_q ? s3_match : '0)
   `SHN_ASSERT_KNOWN(dec_valid_known_a, dec_valid_o)

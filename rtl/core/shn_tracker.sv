@@ -50,6 +50,7 @@ module shn_tracker
     input  logic    release_sent_i,
     // message requests
     output logic    replay_req_o,
+    output logic    replay_repair_o,
     output logic    job_req_o,
     output logic    job_second_o,
     output logic    rd_req_o,
@@ -96,6 +97,8 @@ module shn_tracker
     logic    second_sent;
     logic    second_done;
     logic    fwd_missing;
+    logic    repair;
+    logic    repair_done;
     // memory
     logic    rd_need;
     logic    rd_sent;
@@ -151,7 +154,8 @@ module shn_tracker
   assign memory_done = !state_q.rd_need || state_q.rd_in;
   assign post_done = !state_q.wb_post || state_q.posted;
   assign wdata_done = !datareq_owed || state_q.wdata_in;
-  assign settled = jobs_done && memory_done && post_done && wdata_done && !state_q.lookup_pending;
+  assign settled = jobs_done && memory_done && post_done && wdata_done &&
+                   !state_q.lookup_pending && (!state_q.repair || state_q.repair_done);
 
   // next state
   always_comb begin
@@ -186,7 +190,8 @@ module shn_tracker
     if (dec_i) begin
       state_d.lookup_pending = 1'b0;
       if (dec_retry_i && dec_evict_wait_i) state_d.evict_wait = 1'b1;
-      if (!dec_retry_i && !state_q.err) begin
+      if (!dec_retry_i && state_q.lookup_done) state_d.repair_done = 1'b1;
+      if (!dec_retry_i && !state_q.err && !state_q.lookup_done) begin
         state_d.lookup_done = 1'b1;
         state_d.rd_need = dec_mem_read_i;
         state_d.rd_sent = dec_mem_read_i && dec_ar_pushed_i;
@@ -217,6 +222,9 @@ module shn_tracker
         end else begin
           state_d.fwd_missing = 1'b1;
           state_d.rd_need = 1'b1;
+          // The owner no longer holds the line, but a shared or one-time
+          // read left it recorded, so a second pass removes it.
+          state_d.repair = state_q.op == ReqReadShared || state_q.op == ReqReadOnce;
         end
       end
     end
@@ -251,9 +259,10 @@ module shn_tracker
   end
 
   // lookup requests
-  assign replay_req_o = state_q.busy && !state_q.err && state_q.head &&
-                        !state_q.lookup_pending && !state_q.lookup_done && !state_q.evict_wait &&
-                        !waiting_i;
+  assign replay_req_o = state_q.busy && !state_q.err && state_q.head && !state_q.lookup_pending &&
+                        ((!state_q.lookup_done && !state_q.evict_wait && !waiting_i) ||
+                         (state_q.repair && !state_q.repair_done));
+  assign replay_repair_o = state_q.lookup_done;
 
   // second job only after the first is done
   assign job_req_o = state_q.busy && state_q.lookup_done &&

@@ -27,6 +27,7 @@ module shn_tracker_table
     // filter pipeline
     output logic                       replay_valid_o,
     output alloc_t                     replay_o,
+    output logic                       replay_repair_o,
     input  logic                       replay_ready_i,
     input  logic                       dec_valid_i,
     input  sf_dec_t                    dec_i,
@@ -92,6 +93,7 @@ module shn_tracker_table
 
   // per-tracker requests and status
   logic [NumTrk-1:0] replay_req;
+  logic [NumTrk-1:0][0:0] replay_repair;
   logic [NumTrk-1:0] job_req;
   logic [NumTrk-1:0] job_second;
   logic [NumTrk-1:0] rd_req;
@@ -156,7 +158,6 @@ module shn_tracker_table
   node_t hdr_src;
   txn_t hdr_txn;
   logic [NumTrk-1:0][0:0] no_info;
-  logic unused_replay_info;
   logic unused_wr_info;
   logic unused_grantable_field_re;
   trk_t unused_grantable_field_trk;
@@ -237,6 +238,7 @@ module shn_tracker_table
         .grantable_sent_i(grantable_sent[t]),
         .release_sent_i  (release_sent[t]),
         .replay_req_o    (replay_req[t]),
+        .replay_repair_o (replay_repair[t]),
         .job_req_o       (job_req[t]),
         .job_second_o    (job_second[t]),
         .rd_req_o        (rd_req[t]),
@@ -308,12 +310,12 @@ module shn_tracker_table
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .req_i   (replay_req),
-      .info_i  (no_info),
+      .info_i  (replay_repair),
       .rd_en_o (replay_field_re),
       .rd_idx_o(replay_field_trk),
       .valid_o (replay_valid_o),
       .idx_o   (replay_trk),
-      .info_o(unused_replay_info),
+      .info_o  (replay_repair_o),
       .ready_i (replay_ready_i),
       .sent_o  (replay_sent)
   );

@@ -88,6 +88,7 @@ module shn_slice
   // filter pipeline
   logic replay_valid;
   alloc_t replay;
+  logic replay_repair;
   logic replay_ready;
   logic dec_valid;
   sf_dec_t dec;
@@ -262,6 +263,7 @@ module shn_slice
       .hz_waiting_i      (hz_waiting),
       .replay_valid_i    (replay_valid),
       .replay_i          (replay),
+      .replay_repair_i   (replay_repair),
       .replay_ready_o    (replay_ready),
       .maint_valid_i     (maint_valid),
       .maint_i           (maint_op),
@@ -338,6 +340,7 @@ module shn_slice
       .trk_grantable_o      (trk_grantable),
       .replay_valid_o       (replay_valid),
       .replay_o             (replay),
+      .replay_repair_o      (replay_repair),
       .replay_ready_i       (replay_ready),
       .dec_valid_i          (dec_valid),
       .dec_i                (dec),

@@ -42,6 +42,8 @@ module tb_shn_sf_pipe;
     RowMaintSweep,
     RowSpecCancel,
     RowStaleCancel,
+    RowRepair,
+    RowRepairOwned,
     RowCoarse,
     RowCoarseReturn,
     RowSecEntry,
@@ -66,6 +68,7 @@ module tb_shn_sf_pipe;
   logic                     replay_valid;
   alloc_t                   replay;
   logic                     replay_ready;
+  logic                     replay_repair;
   logic                     dec_valid;
   sf_dec_t                  dec;
   logic                     ar_valid;
@@ -102,6 +105,7 @@ module tb_shn_sf_pipe;
       .hz_waiting_i      (hz_waiting),
       .replay_valid_i    (replay_valid),
       .replay_i          (replay),
+      .replay_repair_i   (replay_repair),
       .replay_ready_o    (replay_ready),
       .maint_valid_i     (maint_valid),
       .maint_i           (maint_op),
@@ -617,6 +621,7 @@ module tb_shn_sf_pipe;
     int accept;
     int take;
     wbb_match_t wbb;
+    bit repair;
   } op_t;
 
   op_t newq[$];
@@ -721,6 +726,7 @@ module tb_shn_sf_pipe;
     o.accept = -1;
     o.take = -1;
     o.wbb = '0;
+    o.repair = 0;
     return o;
   endfunction
 
@@ -759,11 +765,13 @@ module tb_shn_sf_pipe;
 
     replay_valid = 1'b0;
     replay = alloc_t'({$urandom, $urandom, $urandom, $urandom});
+    replay_repair = 1'(($urandom));
     if (replayq.size() > 0 && ($urandom_range(99) < replay_pct)) begin
       replay_valid = 1'b1;
-      replay.trk   = replayq[0].trk;
-      replay.req   = replayq[0].req;
-      replay.err   = ReqOk;
+      replay.trk = replayq[0].trk;
+      replay.req = replayq[0].req;
+      replay.err = ReqOk;
+      replay_repair = replayq[0].repair;
     end
 
     ar_ready = $urandom_range(99) < ar_ready_pct;
@@ -995,6 +1003,32 @@ module tb_shn_sf_pipe;
     mlast = maint_done;
   endtask
 
+  // a repair pass removes the recorded owner, E to I and O to S
+  function automatic exp_t expect_repair(mline_t m);
+    exp_t e;
+    e.mem_read = 0;
+    e.snp_wait = 0;
+    e.own_valid = 0;
+    e.own_op = SnpInv;
+    e.shr_valid = 0;
+    e.snp2 = 0;
+    e.fwd = 0;
+    e.send_data = 0;
+    e.grant = CsI;
+    e.wb_post = 0;
+    e.alloc = 0;
+    e.view = m;
+    e.next = m;
+    e.row = RowRepair;
+    e.as_if = 0;
+    if (m.st == SfE || m.st == SfO) begin
+      e.row = RowRepairOwned;
+      if (m.st == SfO && !m_none(m)) e.next.st = SfS;
+      else e.next = m_empty();
+    end
+    return e;
+  endfunction
+
   task automatic observe_dec();
     op_t o;
     MSet ms;
@@ -1029,7 +1063,7 @@ module tb_shn_sf_pipe;
     ms = set_model(set_index(o.req.addr));
     present = lines.exists(o.req.addr);
     m = present ? lines[o.req.addr] : m_empty();
-    e = expect_dec(o.req, m);
+    e = o.repair ? expect_repair(m) : expect_dec(o.req, m);
 
     // errors of this set
     err_due = expect_err(ms, o.req.addr, want_err);
@@ -1260,6 +1294,18 @@ module tb_shn_sf_pipe;
     return line_t'((longint'(tag) << SetW) | s);
   endfunction
 
+  // queue a second pass that removes the recorded owner of a line
+  task automatic repair(line_t l);
+    int  t;
+    op_t o;
+    t = free_trk();
+    if (t < 0) return;
+    trk_busy[t] = 1;
+    o = make_op(trk_t'(t), ReqReadShared, agent_pool[$urandom_range(agent_pool.size()-1)], l);
+    o.repair = 1;
+    replayq.push_back(o);
+  endtask
+
   task automatic random_request();
     int r;
     int src;
@@ -1296,7 +1342,8 @@ module tb_shn_sf_pipe;
       foreach (agent_pool[i])
       if (m_has(lines[l], agent_pool[i]) && $urandom_range(1) == 0) src = agent_pool[i];
     end
-    issue(opc, src, l, $urandom_range(9) == 0);
+    if ($urandom_range(15) == 0) repair(l);
+    else issue(opc, src, l, $urandom_range(9) == 0);
   endtask
 
   task automatic random_round(int cycles);
@@ -1576,6 +1623,7 @@ module tb_shn_sf_pipe;
     wbb_next = '0;
     hz_chained = '0;
     hz_waiting = '0;
+    replay_repair = 1'b0;
     maint_valid = 1'b0;
     maint_op = '0;
     evict_free = 1'b1;

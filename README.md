@@ -54,6 +54,9 @@ filter cut to 1,024 sets, for placement).
 - Snoop-filter pipeline (S0 to S5) on four single-port banks per slice, true
   LRU over 16 ways, SECDED on every entry and on the LRU state, a write
   queue with forwarding, and an initialization sweep after reset.
+- Filter eviction engine: the LRU victim of a full set moves to an eviction
+  buffer (16 entries large, 8 small), is back-invalidated in its line's
+  chain, and its dirty data is written to memory.
 - Snoop fan-out of one flit a cycle with exact-once response counting and
   forwarding snoops for direct cache-to-cache transfer, including dirty
   sharing with an owner.
@@ -117,8 +120,9 @@ are before placement, at the slow corner, with an ideal clock.
 - The large build misses 600 MHz by 1,634 ps before placement (`make synth`).
   The failing paths run from the tracker request field RAM through the
   filter pipeline's S0 choice to the enables of a filter bank, whose last
-  gate drives all 29 macros of a bank row. The enable needs its own register
-  and buffering per row.
+  gate drives all 29 macros of a bank row. The S0 inputs are now registered,
+  which cuts the field RAM out of that path; the design has not been
+  synthesized again since.
 - The small slice synthesizes to 238,672 cells, about four times the aim of
   55,000. Tracker fields, byte masks and FIFOs of 4,096 bits or fewer stay in
   flops, against the design review's fix DR-7. The whole-slice layout
@@ -138,14 +142,9 @@ are before placement, at the slow corner, with an ideal clock.
   k-induction or PDR proof has closed. Every formal task together runs for
   well over two hours and has not been run as one job.
 - Not built yet: WriteFull, WritePartial and Atomic are answered with the
-  error flag; the filter eviction engine (an allocation into a full set
-  replays until a way frees, which can repeat for as long as the set stays
-  full); set/way flush and agent offboarding; ordered commit of I/O write
+  error flag; set/way flush and agent offboarding (the filter pipeline's
+  maintenance port exists and is tied off); ordered commit of I/O write
   streams; the atomic operand buffer and ALU.
-- A ReadShared that finds an E owner which has already dropped its clean
-  line records that agent as owner in O. A later forwarding snoop to it is
-  then logged as `ErrFwdMissing` and raises the interrupt, although memory
-  is current and no data is lost.
 - Mutants M18 and M25 (a loop bound in the hazard unit and one in the
   filter's LRU victim logic moved one past the last element) survive
   `make mutants`. The extra iteration reads or writes out of range, which
