@@ -541,6 +541,7 @@ response matching no expectation     ``ErrRspUnexpected``    bits 7..0 ``txn``, 
                                      (8)                     source node, bits 18..16
                                                              opcode, bit 19 set for DAT
 owner of an O entry not forwarding   ``ErrFwdMissing`` (9)   byte address of the line
+forwarding snoop answered with data  ``ErrFwdMissing`` (9)   byte address of the line
 ==================================== ======================= ============================
 
 A filter lookup that finds correctable errors reports one ``ErrSfSec``

@@ -259,6 +259,15 @@ This amends the architecture (Transactions), which writes the filter only
 at the lookup, because a phantom owner would otherwise raise the interrupt
 in ordinary operation.
 
+An owner that answers a forwarding snoop with SnpRespData instead of
+forwarding breaks agent rule 2. The home then takes the line from the
+SnpRespData, answers the requester with CompData from it, with the state in
+the table, and writes it to memory through the writeback buffer, dirty or
+clean. It logs ``ErrFwdMissing`` when the write is issued. No second filter
+pass is made, because the owner held the line. This amends the architecture
+(Errors), which answers from memory and would give the requester stale data
+when the owner held the line dirty.
+
 Completion
 ~~~~~~~~~~
 

@@ -33,6 +33,7 @@ module shn_tracker
     // arrivals
     input  logic    snp_done_i,
     input  logic    snp_fwd_i,
+    input  logic    snp_data_i,
     input  logic    rd_done_i,
     input  logic    rd_err_i,
     input  logic    rd_bypassed_i,
@@ -56,6 +57,7 @@ module shn_tracker
     output logic    rd_req_o,
     output logic    rd_fwd_err_o,
     output logic    wr_req_o,
+    output logic    wr_fwd_err_o,
     output logic    rsp_req_o,
     output rsp_op_e rsp_op_o,
     output logic    dat_req_o,
@@ -97,6 +99,7 @@ module shn_tracker
     logic    second_sent;
     logic    second_done;
     logic    fwd_missing;
+    logic    fwd_data;
     logic    repair;
     logic    repair_done;
     // memory
@@ -152,7 +155,7 @@ module shn_tracker
   assign jobs_done = (!state_q.snp_wait || state_q.first_done) &&
                      (!state_q.snp2 || state_q.second_done);
   assign memory_done = !state_q.rd_need || state_q.rd_in;
-  assign post_done = !state_q.wb_post || state_q.posted;
+  assign post_done = (!state_q.wb_post && !state_q.fwd_data) || state_q.posted;
   assign wdata_done = !datareq_owed || state_q.wdata_in;
   assign settled = jobs_done && memory_done && post_done && wdata_done &&
                    !state_q.lookup_pending && (!state_q.repair || state_q.repair_done);
@@ -219,6 +222,10 @@ module shn_tracker
       if (state_q.fwd && (state_q.first_done || !state_q.snp2)) begin
         if (snp_fwd_i) begin
           state_d.final_sent = 1'b1;
+        end else if (snp_data_i) begin
+          // The owner broke agent rule 2 and sent the line to the home, so
+          // the requester is answered from the slot and memory is written.
+          state_d.fwd_data = 1'b1;
         end else begin
           state_d.fwd_missing = 1'b1;
           state_d.rd_need = 1'b1;
@@ -273,8 +280,9 @@ module shn_tracker
   // memory requests
   assign rd_req_o = state_q.busy && state_q.rd_need && !state_q.rd_sent;
   assign rd_fwd_err_o = state_q.fwd_missing && state_q.was_owned;
-  assign wr_req_o = state_q.busy && state_q.lookup_done && state_q.wb_post &&
-                    state_q.wdata_in && jobs_done && !state_q.wr_sent;
+  assign wr_req_o = state_q.busy && state_q.lookup_done && jobs_done && !state_q.wr_sent &&
+                    ((state_q.wb_post && state_q.wdata_in) || state_q.fwd_data);
+  assign wr_fwd_err_o = state_q.fwd_data;
 
   // DataReq first, then the answer once every invalidation is in
   assign datareq_req = state_q.busy && datareq_owed && !state_q.datareq_sent;

@@ -99,6 +99,7 @@ module shn_tracker_table
   logic [NumTrk-1:0] rd_req;
   logic [NumTrk-1:0] rd_fwd_err;
   logic [NumTrk-1:0] wr_req;
+  logic [NumTrk-1:0][0:0] wr_fwd_err;
   logic [NumTrk-1:0] rsp_req;
   rsp_op_e [NumTrk-1:0] rsp_op;
   logic [NumTrk-1:0] dat_req;
@@ -158,7 +159,9 @@ module shn_tracker_table
   node_t hdr_src;
   txn_t hdr_txn;
   logic [NumTrk-1:0][0:0] no_info;
-  logic unused_wr_info;
+  logic wr_err_out;
+  logic wr_err_pend_q;
+  line_t wr_err_addr_q;
   logic unused_grantable_field_re;
   trk_t unused_grantable_field_trk;
   logic unused_grantable_info;
@@ -223,6 +226,7 @@ module shn_tracker_table
         .evict_free_i    (evict_free_i),
         .snp_done_i      (done_hit[t]),
         .snp_fwd_i       (snp_done_i.fwd),
+        .snp_data_i      (snp_done_i.data),
         .rd_done_i       (rd_done_hit[t]),
         .rd_err_i        (rd_done_i.err),
         .rd_bypassed_i   (rd_done_i.bypassed),
@@ -244,6 +248,7 @@ module shn_tracker_table
         .rd_req_o        (rd_req[t]),
         .rd_fwd_err_o    (rd_fwd_err[t]),
         .wr_req_o        (wr_req[t]),
+        .wr_fwd_err_o    (wr_fwd_err[t]),
         .rsp_req_o       (rsp_req[t]),
         .rsp_op_o        (rsp_op[t]),
         .dat_req_o       (dat_req[t]),
@@ -389,12 +394,12 @@ module shn_tracker_table
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .req_i   (wr_req),
-      .info_i  (no_info),
+      .info_i  (wr_fwd_err),
       .rd_en_o (wr_field_re),
       .rd_idx_o(wr_field_trk),
       .valid_o (wr_req_valid_o),
       .idx_o   (wr_trk),
-      .info_o(unused_wr_info),
+      .info_o  (wr_err_out),
       .ready_i (wr_req_ready_i),
       .sent_o  (wr_sent)
   );
@@ -532,14 +537,34 @@ module shn_tracker_table
     hdr_o.bypass_ok = hdr_bypass_q;
   end
 
-  // log a forward that brought no data when the issued read leaves
+  // Log a forward that brought no data when the issued read leaves, and one
+  // answered with data to the home when its write leaves. A write event that
+  // meets a read event waits one cycle.
+  logic rd_err_evt;
+  logic wr_err_evt;
+
+  assign rd_err_evt = rd_req_valid_o && rd_req_ready_i && rd_err_out;
+  assign wr_err_evt = wr_req_valid_o && wr_req_ready_i && wr_err_out;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_valid_q <= 1'b0;
-      err_addr_q  <= '0;
+      err_valid_q   <= 1'b0;
+      err_addr_q    <= '0;
+      wr_err_pend_q <= 1'b0;
+      wr_err_addr_q <= '0;
     end else begin
-      err_valid_q <= rd_req_valid_o && rd_req_ready_i && rd_err_out;
-      if (rd_req_valid_o && rd_req_ready_i) err_addr_q <= rd_addr;
+      err_valid_q <= rd_err_evt || wr_err_pend_q || wr_err_evt;
+      if (rd_err_evt) begin
+        err_addr_q    <= rd_addr;
+        wr_err_pend_q <= wr_err_evt || wr_err_pend_q;
+        if (wr_err_evt && !wr_err_pend_q) wr_err_addr_q <= wr_addr;
+      end else if (wr_err_pend_q) begin
+        err_addr_q    <= wr_err_addr_q;
+        wr_err_pend_q <= wr_err_evt;
+        if (wr_err_evt) wr_err_addr_q <= wr_addr;
+      end else if (wr_err_evt) begin
+        err_addr_q <= wr_addr;
+      end
     end
   end
 
@@ -550,7 +575,7 @@ module shn_tracker_table
   end
 
   // snoop data is already in the slot
-  assign unused_done = snp_done_i.data ^ snp_done_i.dirty;
+  assign unused_done = snp_done_i.dirty;
 
   // clear the slot of a new tracker
   assign buf_clr_valid_o = alloc_valid_i;
