@@ -105,7 +105,9 @@ Test                         What it shows
                              SnpInv at the writer.
 ``silent_e``                 A clean E line dropped silently and re-requested by its
                              recorded owner, and a forwarding snoop answered without data
-                             and served from memory, with no error logged for E.
+                             and served from memory, with no error logged for E. The
+                             dropped owner is removed, so a later ReadUnique reads memory
+                             and no error is logged at all.
 ``cu_keep``                  CleanUnique with a dirty owner while the requester keeps its
                              copy. The owner is invalidated and the requester gets Comp M
                              with the current data.

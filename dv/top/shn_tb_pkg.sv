@@ -928,6 +928,20 @@ package shn_tb_pkg;
         if (is_fwd_snoop(t.sent_op[int'(f.src)]) && !f.fwd) begin
           t.fwd_missing = 1'b1;
           cov_fwd_missing++;
+          // the home removes an owner that no longer holds the line
+          if (t.req.op inside {ReqReadShared, ReqReadOnce} && dir.exists(t.line)) begin
+            if (dir[t.line].st inside {SfE, SfO} && dir[t.line].owner == int'(f.src)) begin
+              dir[t.line].owner = -1;
+              if (dir[t.line].st == SfO && dir[t.line].holders('1) != '0) begin
+                dir[t.line].st = SfS;
+              end else begin
+                dir[t.line].st = SfI;
+                dir[t.line].shr = '0;
+                dir[t.line].coarse = 1'b0;
+                dir[t.line].groups = '0;
+              end
+            end
+          end
         end
         try_done(t);
       end

@@ -226,11 +226,11 @@ task automatic test_silent_e();
   request(1, ReqReadShared, a);
   void'(expect_state(1, a, CsS));
   expect_err_exact(9, 0);
-  note("silent_e: the entry is now O, so a second forwarding snoop is logged");
+  note("silent_e: the dropped owner was removed, so the line is read from memory");
   request(2, ReqReadUnique, a);
   void'(expect_state(2, a, CsE));
-  expect_err_exact(9, 1);
-  if (env.ref_model.cov_fwd_missing < 2) fail("forwarding snoops were not answered without data");
+  expect_err_exact(9, 0);
+  if (env.ref_model.cov_fwd_missing < 1) fail("forwarding snoop was not answered without data");
 endtask
 
 task automatic test_cu_keep();
