@@ -230,8 +230,8 @@ Field           Large  Small  Meaning
 
 The home transaction ID is the tracker index, zero-extended to 8 bits. A
 snoop of a filter eviction carries an ID with bit 7 set (large) or bit 6
-set (small) and the eviction entry index below it (0x80 to 0x8F large, 0x40
-to 0x47 small), its ``fwd_node`` is the home node and its ``fwd_txn`` is 0.
+set (small) and the eviction entry index below it (0x80 to 0x9F large, 0x40
+to 0x4F small), its ``fwd_node`` is the home node and its ``fwd_txn`` is 0.
 It is SnpCleanInv to the recorded owner or SnpInv to a sharer, and the agent
 answers it like any other snoop.
 

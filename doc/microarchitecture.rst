@@ -216,29 +216,35 @@ An entry goes through these steps, each taken by one entry a cycle:
    tracker table's writes.
 6. The entry releases its line in the hazard unit and frees.
 
-The hold of an entry, from S4 to its release, is given below for an entry
-that heads its chain at once, with the fabric hop of 4 cycles that the
-performance tests assume and an agent that answers in the cycle after the
-snoop arrives.
+The hold of an entry, from the cycle after S4 to its release, is given
+below for an entry that heads its chain at once, with the fabric hop of 4
+cycles that the performance tests assume and an agent that answers in the
+cycle after the snoop arrives.
 
 ============================== ======== ==================================
 Step                           Cycles   Notes
 ============================== ======== ==================================
-S4 to hazard insert and wake   4        insert, compare, wake register
+S4 to the wake of the entry    4        insert register, hazard compare
+                                        and insert, wake register
 job to SNP flit                3        job queue, fan-out, SNP register
 snoop and response on the link 9        two hops and the agent
-response to ``done``           3        RSP input, count, done register
-post of a dirty line           4        slot read, writeback buffer fill
+response to ``done``           4        RSP input, count, done register
 release                        1
-total, clean or no data        23
-total, dirty line              27
+total, clean line or no data   21
+post of a dirty line           4        slot read, writeback buffer fill
+total, dirty line              25
 ============================== ======== ==================================
 
-Each further sharer adds one cycle of fan-out. With 27 cycles a slice
-sustains ``NumEvict / 27`` evictions a cycle, 0.59 in the large build and
-0.30 in the small build. A slice whose filter is full evicts once per
-allocating miss, so read misses into a full filter are limited to these
-rates. The test ``evict_rate`` measures the hold.
+Each further sharer adds one cycle of fan-out. A slice whose filter is full
+evicts once per allocating miss, and an agent that streams reads drops its
+clean lines silently, so every miss of such a stream evicts a clean line.
+The R-channel targets (85% large, 45% small) then need 0.85 and 0.45
+evictions a cycle, which at 21 cycles each takes 18 and 10 entries. The
+buffer therefore has 32 entries in the large build and 16 in the small
+build, which sustain 1.5 and 0.76 clean evictions a cycle (1.28 and 0.64
+dirty ones). This departs from the architecture (Builds), which gives 16 and
+8 entries. The data buffer keeps its macro count, because its slot count
+stays within the same macro rows.
 
 Inbound responses
 ~~~~~~~~~~~~~~~~~

@@ -292,7 +292,7 @@ An allocating miss in a set whose 16 ways all hold valid entries evicts the
 least recently used entry of the set. The victim leaves the array in the
 same lookup, its way takes the new line, and its entry moves to an eviction
 buffer entry, which counts as part of the filter until it frees. A slice
-has ``NumEvict`` eviction entries (16 large, 8 small).
+has ``NumEvict`` eviction entries (32 large, 16 small).
 
 The eviction is placed in the victim line's chain directly behind a
 transaction on that line that has already looked up, or at the head if none

@@ -8,7 +8,7 @@ package shn_cfg_pkg;
 
   // slice resources
   localparam int NumTrk = 128;
-  localparam int NumEvict = 16;
+  localparam int NumEvict = 32;
   localparam int NumWbb = 16;
   localparam int NumQos = 4;
   localparam int NumStreams = 16;

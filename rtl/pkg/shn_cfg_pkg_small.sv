@@ -8,7 +8,7 @@ package shn_cfg_pkg;
 
   // slice resources
   localparam int NumTrk = 48;
-  localparam int NumEvict = 8;
+  localparam int NumEvict = 16;
   localparam int NumWbb = 8;
   localparam int NumQos = 4;
   localparam int NumStreams = 16;

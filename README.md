@@ -55,7 +55,7 @@ filter cut to 1,024 sets, for placement).
   LRU over 16 ways, SECDED on every entry and on the LRU state, a write
   queue with forwarding, and an initialization sweep after reset.
 - Filter eviction engine: the LRU victim of a full set moves to an eviction
-  buffer (16 entries large, 8 small), is back-invalidated in its line's
+  buffer (32 entries large, 16 small), is back-invalidated in its line's
   chain, and its dirty data is written to memory.
 - Snoop fan-out of one flit a cycle with exact-once response counting and
   forwarding snoops for direct cache-to-cache transfer, including dirty
