@@ -54,9 +54,11 @@ def mutate(text):
     return None, None
 
 
-def candidates():
+def candidates(units=()):
     rows = []
     for name in sorted(os.listdir("rtl/core")):
+        if units and not any(name.startswith(unit) for unit in units):
+            continue
         path = os.path.join("rtl/core", name)
         with open(path) as handle:
             for number, text in enumerate(handle, 1):
@@ -82,10 +84,10 @@ def shuffled(lines, seed):
     return result.stdout.splitlines()
 
 
-def draw(count, seed):
+def draw(count, seed, units=()):
     existing = read_table()
     taken = {(row["file"], int(row["line"])) for row in existing}
-    pool = candidates()
+    pool = candidates(units)
     keys = [f"{path}:{number}" for path, number, *_ in pool]
     order = shuffled(keys, seed)
     by_key = {f"{entry[0]}:{entry[1]}": entry for entry in pool}
@@ -136,16 +138,20 @@ def run_one(row, out):
     path = os.path.join(work, row["file"])
     with open(path) as handle:
         lines = handle.readlines()
+    # Follow the drawn line when edits above it have moved it
     number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+    places = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
+    if not places:
         return row, "line gone"
+    number = min(places, key=lambda place: abs(place - number))
     indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
         handle.writelines(lines)
     with open(os.path.join(work, "list"), "w") as handle:
         handle.write(row["test"] + "\n")
-    env = dict(os.environ, OUT="build")
+    env = dict(os.environ, OUT="build", JOBS="1",
+               VJOBS=str(max(1, (os.cpu_count() or 2) // JOBS_SHARE[0])))
     result = subprocess.run(["bash", "scripts/run_tests.sh", "list"], cwd=work, env=env,
                             capture_output=True, text=True)
     build, kind, name, _ = row["test"].split()
@@ -161,6 +167,7 @@ def run_one(row, out):
 
 
 KNOWN = "dv/mutants/known_survivors.list"
+JOBS_SHARE = [1]
 
 
 def known_survivors():
@@ -175,6 +182,7 @@ def run(units, jobs, out):
     rows = [row for row in read_table()
             if not units or any(os.path.basename(row["file"]).startswith(u) for u in units)]
     known = known_survivors()
+    JOBS_SHARE[0] = jobs
     print(f"mutants: running {len(rows)} of {len(read_table())}")
     killed = survived = listed = 0
     with ThreadPoolExecutor(max_workers=jobs) as pool:
@@ -197,13 +205,14 @@ def main():
     d = sub.add_parser("draw")
     d.add_argument("--count", type=int, default=30)
     d.add_argument("--seed", type=int, default=1)
+    d.add_argument("--units", nargs="*", default=[])
     r = sub.add_parser("run")
     r.add_argument("--units", nargs="*", default=[])
     r.add_argument("--jobs", type=int, default=4)
     r.add_argument("--out", default="build/mutants")
     args = parser.parse_args()
     if args.cmd == "draw":
-        draw(args.count, args.seed)
+        draw(args.count, args.seed, args.units)
         return 0
     return run(args.units, args.jobs, os.path.abspath(args.out))
 

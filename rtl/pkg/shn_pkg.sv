@@ -414,7 +414,7 @@ package shn_pkg;
   } err_evt_t;
 
   // ------------------------------------------------------------------
-  // Snoop-filter eviction and maintenance operations
+  // Snoop-filter eviction
   // ------------------------------------------------------------------
 
   // entry moved from the array to the eviction buffer
@@ -425,12 +425,16 @@ package shn_pkg;
     shr_t sharers;
   } sf_victim_t;
 
-  typedef enum logic [0:0] {
+  // ------------------------------------------------------------------
+  // Maintenance
+  // ------------------------------------------------------------------
+
+  typedef enum logic {
     MaintFlushWay   = 1'b0,
     MaintSweepAgent = 1'b1
   } maint_op_e;
 
-  // maintenance operation on one set, taken into S0 at the lowest priority
+  // filter pipeline operation of the lowest priority
   typedef struct packed {
     maint_op_e op;
     logic [SetW-1:0] set;
@@ -438,12 +442,27 @@ package shn_pkg;
     agent_t agent;
   } maint_op_t;
 
-  // outcome of a maintenance operation at S4
+  // S4 answer; full changed nothing, more asks for the set again
   typedef struct packed {
     logic evicted;
     logic full;
     logic more;
   } maint_done_t;
+
+  // sequencer state; the offboarding step shown in SHN_STATUS follows it
+  typedef enum logic [3:0] {
+    MaintIdle       = 4'd0,
+    MaintFlushIssue = 4'd1,
+    MaintFlushWait  = 4'd2,
+    MaintFlushEvict = 4'd3,
+    MaintOffbStart  = 4'd4,
+    MaintOffbDrain  = 4'd5,
+    MaintOffbSweep  = 4'd6,
+    MaintOffbQuiet  = 4'd7,
+    MaintOffbClear  = 4'd8,
+    MaintOffbSnoop  = 4'd9,
+    MaintFlushTaken = 4'd10
+  } maint_state_e;
 
   // ------------------------------------------------------------------
   // Node and identifier helpers
