@@ -237,6 +237,19 @@ errors                         Each error code 1 to 9, each request error cause,
 reset                          Reset during traffic, first APB access, first REQ flit.
 ============================== =============================================================
 
+Unit tests of the filter
+------------------------
+
+The unit testbench ``sf_pipe`` checks every decision, victim and maintenance
+result of the filter pipeline against its own directory and LRU model, with
+random replays, new requests, cancelled lookups, stale replays, repair
+passes, a full eviction buffer and injected SECDED errors. The unit
+testbench ``sf_evict`` stands in for the hazard unit, the snoop unit and the
+writeback buffer around the eviction engine, with random delays and
+back-pressure, and checks the entry taken, the chain insert, the snoop job,
+the write of dirty data and the release of every entry against its own
+model.
+
 Backdoor
 --------
 

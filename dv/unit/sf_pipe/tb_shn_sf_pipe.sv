@@ -897,7 +897,7 @@ module tb_shn_sf_pipe;
     int idx;
     idx = -1;
     foreach (inflight[i]) if (inflight[i].take == cycle - 2) idx = i;
-    want = idx >= 0 && is_read_op(inflight[idx].req.op);
+    want = idx >= 0 && is_read_op(inflight[idx].req.op) && !inflight[idx].repair;
     if (wbb_cmp_valid !== want)
       fail($sformatf("wbb_cmp_valid %0b, expected %0b", wbb_cmp_valid, want));
     if (want) begin

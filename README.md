@@ -144,9 +144,17 @@ are before placement, at the slow corner, with an ideal clock.
   k-induction or PDR proof has closed. Every formal task together runs for
   well over two hours and has not been run as one job.
 - Not built yet: WriteFull, WritePartial and Atomic are answered with the
-  error flag; set/way flush and agent offboarding (the filter pipeline's
-  maintenance port exists and is tied off); ordered commit of I/O write
-  streams; the atomic operand buffer and ALU.
+  error flag; set/way flush and agent offboarding do not reach the filter,
+  because the filter pipeline's maintenance port is tied off in the slice;
+  ordered commit of I/O write streams; the atomic operand buffer and ALU.
+- No top-level test in the suite evicts a filter entry yet. The eviction
+  engine, the maintenance port and the repair pass are checked by the unit
+  tests `sf_evict` and `sf_pipe`, and the existing top-level tests run with
+  the engine in the slice. The answer from a SnpRespData sent for a
+  forwarding snoop has no test in the suite.
+- The filter pipeline still carries whole set images from S2 to S5 and
+  keeps a write queue of four set images that closes up behind a drained
+  entry; together they are most of the pipeline's cells.
 - Mutants M18 and M25 (a loop bound in the hazard unit and one in the
   filter's LRU victim logic moved one past the last element) survive
   `make mutants`. The extra iteration reads or writes out of range, which
