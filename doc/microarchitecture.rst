@@ -43,6 +43,8 @@ Unit                         Contents
                              storage, message arbiters
 ``shn_sf_pipe``              filter banks, stages S0 to S5, write queue, SECDED,
                              LRU, protocol decision, initialization sweep
+``shn_sf_evict``             eviction buffer, back-invalidation, recalled data
+                             to memory
 ``shn_snoop``                snoop job queue, fan-out, response counting
 ``shn_rsp_rx``               inbound RSP and DAT receive, link credits, dispatch
 ``shn_databuf``              one line slot per tracker and eviction entry with
@@ -95,9 +97,11 @@ that cycle. A request with ``err`` other than ``ReqOk`` still gets a tracker,
 which answers with the error flag and waits for CompAck where one is due,
 but the hazard unit and the filter pipeline ignore it.
 
-In the allocation cycle the filter pipeline may take the request into S0.
-``alloc_spec_taken`` tells the tracker table in that same cycle whether it
-did. The hazard unit compares the line against every active tracker and
+The filter pipeline registers the request in the allocation cycle and may
+take it into S0 in the next cycle. ``alloc_spec_taken`` with
+``alloc_spec_trk`` tells the tracker table in that cycle that it did. A
+request that S0 does not take then is dropped, and its tracker replays once
+it is head of its chain. The hazard unit compares the line against every active tracker and
 eviction entry in the same cycle and reduces the result in the next. It
 reports ``hz_res`` (chained or head) at most two cycles after allocation,
 and sets ``hz_chained[t]`` no later than that. The bit stays set until the
@@ -126,9 +130,20 @@ Lookup and decision
 ~~~~~~~~~~~~~~~~~~~
 
 A tracker that is head of its chain and has no lookup in flight or done
-raises ``replay``. S0 takes replays first, then the new request, then the
-initialization sweep. Every lookup taken into S0, speculative or replayed,
-produces exactly one ``dec`` at S4. A decision with ``retry`` set changed
+raises ``replay``. The replay is accepted into an input register whenever
+that register is empty or is taken by S0 in the same cycle
+(``replay_ready``). S0 takes the registered replay first, then the
+registered new request, then the initialization sweep. Every lookup taken
+into S0, speculative or replayed, produces exactly one ``dec`` at S4.
+
+A speculative lookup is cancelled at S4 when the hazard unit has chained its
+tracker (``hz_chained``). A replayed lookup is cancelled at S4 when its
+tracker waited in its chain (``hz_waiting``) in any cycle from the cycle
+after the replay was accepted up to S4. This happens when an eviction is
+inserted ahead of a tracker that has not looked up. The tracker learns it
+from the hazard result port only when that port is free of allocation
+results, so it also holds its replay request while ``hz_waiting`` is set,
+and a replay already on its way is cancelled by the rule above. A decision with ``retry`` set changed
 nothing and wrote nothing; the tracker replays once it is head. Otherwise
 the filter's final state for the transaction has been written, and the
 decision tells the tracker what it owes:
@@ -177,6 +192,62 @@ to the owner goes first. Every snoop sent is owed exactly one response, and
 if the job sent no snoop. ``done.fwd`` reports that the owner forwarded,
 ``done.data`` that a SnpRespData arrived (already written to the slot) and
 ``done.dirty`` that it was dirty.
+
+Eviction engine
+~~~~~~~~~~~~~~~
+
+``shn_sf_evict`` holds ``NumEvict`` eviction entries. S4 hands it the victim
+of an allocating miss in a full set (``victim_valid``), or of a maintenance
+flush, whenever ``evict_free`` is high, and it takes the lowest free entry
+in that cycle. ``evict_free`` is high when an entry was free at the end of
+the previous cycle, and S4 cancels an allocation that needs a victim while
+it is low (``dec.retry`` with ``dec.evict_wait``). The tracker then holds its
+replay until it sees ``evict_free`` high.
+
+An entry goes through these steps, each taken by one entry a cycle:
+
+1. In the cycle after S4 the entry is inserted into the hazard unit under
+   the victim line, and its data buffer slot (``NumTrk + e``) is marked
+   empty.
+2. The hazard unit raises ``evict_wake`` once the entry heads its chain.
+3. The back-invalidation goes to the snoop unit as one job with home
+   transaction ID ``evict_htxn(e)`` and the home node as requester.
+4. The snoop unit reports ``done`` after the last response. SnpRespData has
+   already been written to the slot by then.
+5. If the recalled line was dirty, the slot is posted to the writeback
+   buffer through the AXI master's eviction port, which goes ahead of the
+   tracker table's writes.
+6. The entry releases its line in the hazard unit and frees.
+
+The hold of an entry, from the cycle after S4 to its release, is given
+below for an entry that heads its chain at once, with the fabric hop of 4
+cycles that the performance tests assume and an agent that answers in the
+cycle after the snoop arrives.
+
+============================== ======== ==================================
+Step                           Cycles   Notes
+============================== ======== ==================================
+S4 to the wake of the entry    4        insert register, hazard compare
+                                        and insert, wake register
+job to SNP flit                3        job queue, fan-out, SNP register
+snoop and response on the link 9        two hops and the agent
+response to ``done``           4        RSP input, count, done register
+release                        1
+total, clean line or no data   21
+post of a dirty line           4        slot read, writeback buffer fill
+total, dirty line              25
+============================== ======== ==================================
+
+Each further sharer adds one cycle of fan-out. A slice whose filter is full
+evicts once per allocating miss, and an agent that streams reads drops its
+clean lines silently, so every miss of such a stream evicts a clean line.
+The R-channel targets (85% large, 45% small) then need 0.85 and 0.45
+evictions a cycle, which at 21 cycles each takes 18 and 10 entries. The
+buffer therefore has 32 entries in the large build and 16 in the small
+build, which sustain 1.5 and 0.76 clean evictions a cycle (1.28 and 0.64
+dirty ones). This departs from the architecture (Builds), which gives 16 and
+8 entries. The data buffer keeps its macro count, because its slot count
+stays within the same macro rows.
 
 Inbound responses
 ~~~~~~~~~~~~~~~~~
@@ -273,19 +344,23 @@ and the SECDED check of a set and the 64-bit atomic add have a stage each.
 ======== ====================================================================
 Stage    Work
 ======== ====================================================================
+In       input registers for the replay and the new request.
 S0       arbitration between replay, new request, maintenance and the
-         initialization sweep, in that order. A candidate is skipped when an
-         operation in S1 to S5 holds its set or its bank is written this
-         cycle.
+         initialization sweep, in that order, from registers only. A
+         candidate is skipped when an operation in S1 to S5 holds its set or
+         the write queue is full and holds its bank.
 S1       RAM read. The newest image of the same set in the write queue
          replaces the RAM data.
 S2       SECDED check and correction of the 16 entries and the LRU field.
          The writeback buffer compare is requested.
 S3       tag match, sharer decode, LRU victim, writeback buffer match.
-S4       decision. Cancel if the hazard unit chained the request. First AR
-         and first snoop job pushed, victim to the eviction buffer, decision
-         to the tracker.
-S5       new entry placed in the set image, SECDED encode, write queue load.
+S4       decision. Cancel if the hazard unit chained the request, if a
+         replay went stale, or if a victim is needed and no eviction entry
+         is free. First AR and first snoop job pushed, victim to the
+         eviction buffer, decision to the tracker.
+S5       new entry placed in the set image (in the victim's way after an
+         eviction), SECDED encode, write queue load. A maintenance eviction
+         clears its way and leaves the LRU order alone.
 ======== ====================================================================
 
 The write queue holds 4 sets. A write goes to its bank in a cycle when that
@@ -294,21 +369,25 @@ same-set hold, the write queue bypass in S1 and the full-queue stall are the
 only stalls and bypasses of the pipeline, and the pipeline model contains
 exactly these.
 
-The latency of an unloaded request counts register stages from the cycle in
-which ``req_valid_i`` is high.
+The latency of an unloaded request counts the cycles after the one in which
+``req_valid_i`` is high, up to the cycle in which the output is valid. The
+request is in the REQ input register in that first cycle.
 
 =========================== ======================================== ======
 Path                        Stages                                   Cycles
 =========================== ======================================== ======
-request to ``ar_valid_o``   input register, ingress with CAM compare 7
-                            and speculative S0, S1, S2, S3, S4, AR
-                            register
+request to ``ar_valid_o``   ingress with CAM compare (allocation,    7
+                            into the S0 input register), S0, S1, S2,
+                            S3, S4 into the AR queue, AR register
 request to ``snp_valid_o``  as above to S4, snoop job queue, SNP     8
                             register
 =========================== ======================================== ======
 
-The interface allows 8 and 9 cycles, which leaves one cycle of margin on
-each path.
+The S0 input register cuts the path from the tracker request field RAM and
+from ingress through the S0 choice to the enables of a bank, which drive
+every macro of a bank row. It costs one cycle on both paths. The interface
+allows 8 and 9 cycles, so one cycle of margin is left on each
+(``make test``, top tests ``lat_ar`` and ``lat_snp``).
 
 A streaming read holds its tracker for about 6 cycles to AR, 80 cycles of
 memory, 1 cycle to DAT and the CompAck round trip, about 100 cycles in all.

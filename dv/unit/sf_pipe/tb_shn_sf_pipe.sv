@@ -36,7 +36,14 @@ module tb_shn_sf_pipe;
     RowAtomicOwned,
     RowAsIfOwner,
     RowFullRetry,
+    RowEvict,
+    RowEvictOwned,
+    RowMaintFlush,
+    RowMaintSweep,
     RowSpecCancel,
+    RowStaleCancel,
+    RowRepair,
+    RowRepairOwned,
     RowCoarse,
     RowCoarseReturn,
     RowSecEntry,
@@ -50,29 +57,40 @@ module tb_shn_sf_pipe;
   // Clock, reset and DUT
   // ------------------------------------------------------------------
 
-  logic                    clk = 1'b0;
-  logic                    rst_n = 1'b0;
-  logic                    alloc_valid;
-  alloc_t                  alloc;
-  logic                    alloc_spec_taken;
-  logic       [NumTrk-1:0] hz_chained;
-  logic                    replay_valid;
-  alloc_t                  replay;
-  logic                    replay_ready;
-  logic                    dec_valid;
-  sf_dec_t                 dec;
-  logic                    ar_valid;
-  sf_ar_t                  ar;
-  logic                    ar_ready;
-  logic                    wbb_cmp_valid;
-  line_t                   wbb_cmp_addr;
-  wbb_match_t              wbb_cmp;
-  logic                    job_valid;
-  snp_job_t                job;
-  logic                    job_ready;
-  logic                    init_busy;
-  logic                    err_valid;
-  err_evt_t                err;
+  logic                     clk = 1'b0;
+  logic                     rst_n = 1'b0;
+  logic                     alloc_valid;
+  alloc_t                   alloc;
+  logic                     alloc_spec_taken;
+  trk_t                     alloc_spec_trk;
+  logic        [NumTrk-1:0] hz_chained;
+  logic        [NumTrk-1:0] hz_waiting;
+  logic                     replay_valid;
+  alloc_t                   replay;
+  logic                     replay_ready;
+  logic                     replay_repair;
+  logic                     dec_valid;
+  sf_dec_t                  dec;
+  logic                     ar_valid;
+  sf_ar_t                   ar;
+  logic                     ar_ready;
+  logic                     wbb_cmp_valid;
+  line_t                    wbb_cmp_addr;
+  wbb_match_t               wbb_cmp;
+  logic                     job_valid;
+  snp_job_t                 job;
+  logic                     job_ready;
+  logic                     init_busy;
+  logic                     maint_valid;
+  maint_op_t                maint_op;
+  logic                     maint_ready;
+  logic                     maint_done_valid;
+  maint_done_t              maint_done;
+  logic                     victim_valid;
+  sf_victim_t               victim;
+  logic                     evict_free;
+  logic                     err_valid;
+  err_evt_t                 err;
 
   always #5 clk = ~clk;
 
@@ -82,10 +100,21 @@ module tb_shn_sf_pipe;
       .alloc_valid_i     (alloc_valid),
       .alloc_i           (alloc),
       .alloc_spec_taken_o(alloc_spec_taken),
+      .alloc_spec_trk_o  (alloc_spec_trk),
       .hz_chained_i      (hz_chained),
+      .hz_waiting_i      (hz_waiting),
       .replay_valid_i    (replay_valid),
       .replay_i          (replay),
+      .replay_repair_i   (replay_repair),
       .replay_ready_o    (replay_ready),
+      .maint_valid_i     (maint_valid),
+      .maint_i           (maint_op),
+      .maint_ready_o     (maint_ready),
+      .maint_done_valid_o(maint_done_valid),
+      .maint_done_o      (maint_done),
+      .victim_valid_o    (victim_valid),
+      .victim_o          (victim),
+      .evict_free_i      (evict_free),
       .dec_valid_o       (dec_valid),
       .dec_o             (dec),
       .ar_valid_o        (ar_valid),
@@ -589,20 +618,37 @@ module tb_shn_sf_pipe;
     req_flit_t req;
     req_err_e err;
     bit spec;
+    int accept;
     int take;
     wbb_match_t wbb;
+    bit repair;
   } op_t;
 
   op_t newq[$];
   op_t replayq[$];
   op_t inflight[$];
+  typedef struct {
+    maint_op_t mop;
+    int take;
+  } mop_t;
+  mop_t mq[$];
+  mop_t minflight[$];
+  maint_done_t mlast;
   bit trk_busy[NumTrk];
   int chain_at[NumTrk];
+  int wait_from[NumTrk];
+  int wait_to[NumTrk];
+  // input registers of S0
+  bit rq_valid;
+  op_t rq_op;
+  bit aq_valid;
+  op_t aq_op;
   bit chain_pick[NumTrk];
   int ar_ready_pct = 80;
   int job_ready_pct = 80;
   int replay_pct = 90;
   int alloc_pct = 90;
+  int stale_pct = 8;
   bit pending_evt;
   err_evt_t pending_err;
   wbb_match_t wbb_next;
@@ -610,7 +656,7 @@ module tb_shn_sf_pipe;
   bit drive_alloc_valid;
   int take_log[$];
   int dec_count = 0;
-  bit free_ways = 1;
+  int evict_free_pct = 85;
   bit in_cycle = 0;
 
   // recent lookups, for the same-set hold check
@@ -677,8 +723,10 @@ module tb_shn_sf_pipe;
     o.req.qos = qos_t'($urandom);
     o.err = ReqOk;
     o.spec = 0;
+    o.accept = -1;
     o.take = -1;
     o.wbb = '0;
+    o.repair = 0;
     return o;
   endfunction
 
@@ -712,20 +760,29 @@ module tb_shn_sf_pipe;
       alloc.err = drive_alloc.err;
     end
 
+    maint_valid = mq.size() > 0;
+    maint_op = maint_valid ? mq[0].mop : maint_op_t'($urandom);
+
     replay_valid = 1'b0;
     replay = alloc_t'({$urandom, $urandom, $urandom, $urandom});
+    replay_repair = 1'(($urandom));
     if (replayq.size() > 0 && ($urandom_range(99) < replay_pct)) begin
       replay_valid = 1'b1;
-      replay.trk   = replayq[0].trk;
-      replay.req   = replayq[0].req;
-      replay.err   = ReqOk;
+      replay.trk = replayq[0].trk;
+      replay.req = replayq[0].req;
+      replay.err = ReqOk;
+      replay_repair = replayq[0].repair;
     end
 
-    ar_ready  = $urandom_range(99) < ar_ready_pct;
+    ar_ready = $urandom_range(99) < ar_ready_pct;
+    evict_free = $urandom_range(99) < evict_free_pct;
     job_ready = $urandom_range(99) < job_ready_pct;
-    wbb_cmp   = wbb_next;
-    wbb_next  = wbb_match_t'($urandom);
-    for (int t = 0; t < NumTrk; t++) hz_chained[t] = chain_at[t] <= cycle;
+    wbb_cmp = wbb_next;
+    wbb_next = wbb_match_t'($urandom);
+    for (int t = 0; t < NumTrk; t++) begin
+      hz_chained[t] = chain_at[t] <= cycle;
+      hz_waiting[t] = wait_from[t] <= cycle && cycle <= wait_to[t];
+    end
   endtask
 
   task automatic note_take(op_t o);
@@ -745,29 +802,35 @@ module tb_shn_sf_pipe;
     op_t o;
     bit  want_replay;
     bit  want_alloc;
+    bit  want_ready;
+    bit  want_maint;
     int  read_bank;
     int  drained;
     int  count;
-    if (replay_ready && !replay_valid) fail("replay_ready without replay_valid");
-    if (alloc_spec_taken && !(alloc_valid && alloc.err == ReqOk))
-      fail("speculative take of an invalid or failed allocation");
-    if (alloc_spec_taken && replay_ready) fail("two lookups taken in one cycle");
     if (init_busy && (alloc_spec_taken || replay_ready)) fail("lookup taken during the sweep");
 
-    // expected takes: replays first, skipping a held set or a stalled bank
-    want_replay = replay_valid && !set_held(set_index(replay.req.addr)) &&
-        !bank_stalled(set_index(replay.req.addr));
-    want_alloc = alloc_valid && alloc.err == ReqOk && !want_replay &&
-        !set_held(set_index(alloc.req.addr)) && !bank_stalled(set_index(alloc.req.addr));
-    if (replay_ready !== want_replay)
-      fail($sformatf("replay_ready %0b, expected %0b", replay_ready, want_replay));
+    // S0 takes from its input registers: the replay first, skipping a held
+    // set or a stalled bank; a replay register that empties takes the next one
+    want_replay = rq_valid && !set_held(set_index(rq_op.req.addr)) &&
+        !bank_stalled(set_index(rq_op.req.addr));
+    want_alloc = aq_valid && !want_replay && !set_held(set_index(aq_op.req.addr)) &&
+        !bank_stalled(set_index(aq_op.req.addr));
+    want_ready = !init_busy && (!rq_valid || want_replay);
+    want_maint = maint_valid && !init_busy && !want_replay && !want_alloc &&
+        !set_held(int'(maint_op.set)) && !bank_stalled(int'(maint_op.set));
+    if (maint_ready !== want_maint)
+      fail($sformatf("maint_ready %0b, expected %0b", maint_ready, want_maint));
+    if (replay_ready !== want_ready)
+      fail($sformatf("replay_ready %0b, expected %0b", replay_ready, want_ready));
     if (alloc_spec_taken !== want_alloc)
       fail($sformatf("alloc_spec_taken %0b, expected %0b", alloc_spec_taken, want_alloc));
+    if (want_alloc) check_eq("alloc_spec_trk", 128'(alloc_spec_trk), 128'(aq_op.trk));
 
     // the oldest queued image whose bank is not read this cycle is written
     read_bank = -1;
-    if (replay_ready) read_bank = set_index(replay.req.addr) % SfBanks;
-    else if (alloc_spec_taken) read_bank = set_index(alloc.req.addr) % SfBanks;
+    if (want_replay) read_bank = set_index(rq_op.req.addr) % SfBanks;
+    else if (want_alloc) read_bank = set_index(aq_op.req.addr) % SfBanks;
+    else if (want_maint) read_bank = int'(maint_op.set) % SfBanks;
     count = 0;
     foreach (queued[i]) if (queued[i].enter <= cycle) count++;
     if (count > 4) fail($sformatf("write queue model holds %0d images", count));
@@ -778,25 +841,53 @@ module tb_shn_sf_pipe;
     end
     if (drained >= 0) queued.delete(drained);
 
-    if (replay_valid && replay_ready) begin
-      o = replayq.pop_front();
+    if (want_maint) begin
+      mop_t mo;
+      mo = mq.pop_front();
+      mo.take = cycle;
+      minflight.push_back(mo);
+      recent.push_back('{set: int'(mo.mop.set), take: cycle, retried: 0});
+      take_log.push_back(cycle);
+    end
+    if (want_replay) begin
+      o = rq_op;
       o.spec = 0;
       o.take = cycle;
       inflight.push_back(o);
       note_take(o);
+      rq_valid = 0;
     end
-    if (drive_alloc_valid) begin
-      o = drive_alloc;
-      if (alloc_spec_taken) begin
+    if (aq_valid) begin
+      o = aq_op;
+      if (want_alloc) begin
         o.spec = 1;
         o.take = cycle;
         inflight.push_back(o);
         note_take(o);
         if (chain_pick[o.trk]) chain_at[o.trk] = cycle + 1 + $urandom_range(1);
-      end else if (o.err == ReqOk) begin
-        replayq.push_back(o);
       end else begin
-        trk_busy[o.trk] = 0;
+        replayq.push_back(o);
+      end
+      aq_valid = 0;
+    end
+
+    // load the input registers
+    if (replay_valid && replay_ready) begin
+      rq_op = replayq.pop_front();
+      rq_op.accept = cycle;
+      rq_valid = 1;
+      // now and then the tracker is pushed back in its chain for a few cycles
+      if ($urandom_range(99) < stale_pct) begin
+        wait_from[rq_op.trk] = cycle + 1 + $urandom_range(5);
+        wait_to[rq_op.trk]   = wait_from[rq_op.trk] + $urandom_range(2);
+      end
+    end
+    if (drive_alloc_valid) begin
+      if (drive_alloc.err == ReqOk) begin
+        aq_op = drive_alloc;
+        aq_valid = 1;
+      end else begin
+        trk_busy[drive_alloc.trk] = 0;
       end
     end
   endtask
@@ -806,7 +897,7 @@ module tb_shn_sf_pipe;
     int idx;
     idx = -1;
     foreach (inflight[i]) if (inflight[i].take == cycle - 2) idx = i;
-    want = idx >= 0 && is_read_op(inflight[idx].req.op);
+    want = idx >= 0 && is_read_op(inflight[idx].req.op) && !inflight[idx].repair;
     if (wbb_cmp_valid !== want)
       fail($sformatf("wbb_cmp_valid %0b, expected %0b", wbb_cmp_valid, want));
     if (want) begin
@@ -837,6 +928,107 @@ module tb_shn_sf_pipe;
     return way != NoWay;
   endfunction
 
+  // the victim leaves with its recorded holders
+  task automatic check_victim(line_t l);
+    mline_t v;
+    v = lines[l];
+    check_eq("victim.addr", 128'(victim.addr), 128'(l));
+    check_eq("victim.state", 128'(victim.state), 128'(v.st));
+    if (v.st == SfE || v.st == SfO) begin
+      check_eq("victim.owner", 128'(victim.owner), 128'(v.owner));
+      cov[RowEvictOwned]++;
+    end
+    if (v.st == SfS || v.st == SfO)
+      check_eq("victim.sharers", 128'(victim.sharers), 128'(m_enc(v)));
+  endtask
+
+  // agent recorded as owner, pointer, precise bit or coarse group
+  function automatic bit m_records(mline_t m, int a);
+    if ((m.st == SfE || m.st == SfO) && m.owner == a) return 1;
+    if (m.st == SfS || m.st == SfO) begin
+      if (m_has(m, a)) return 1;
+      if (!SfPrecise && m.coarse && m.groups[group_of(a)]) return 1;
+    end
+    return 0;
+  endfunction
+
+  task automatic observe_maint();
+    mop_t mo;
+    MSet  ms;
+    int   way;
+    int   count;
+    bit   found;
+    if (!maint_done_valid) begin
+      foreach (minflight[i])
+      if (minflight[i].take == cycle - 4) fail("maintenance operation produced no result at S4");
+      return;
+    end
+    if (minflight.size() == 0) begin
+      fail("maintenance result without an operation");
+      return;
+    end
+    mo = minflight.pop_front();
+    if (mo.take != cycle - 4)
+      fail($sformatf("maintenance result %0d cycles after the take", cycle - mo.take));
+    ms = set_model(int'(mo.mop.set));
+    way = NoWay;
+    count = 0;
+    if (mo.mop.op == MaintFlushWay) begin
+      if (ms.used[mo.mop.way]) way = mo.mop.way;
+      cov[RowMaintFlush]++;
+    end else begin
+      for (int w = SfWays - 1; w >= 0; w--) begin
+        if (ms.used[w] && m_records(lines[ms.line[w]], int'(mo.mop.agent))) begin
+          way = w;
+          count++;
+        end
+      end
+      cov[RowMaintSweep]++;
+    end
+    found = way != NoWay;
+    check_eq("maint.evicted", 128'(maint_done.evicted), 128'(found && evict_free));
+    check_eq("maint.full", 128'(maint_done.full), 128'(found && !evict_free));
+    check_eq("maint.more", 128'(maint_done.more), 128'(count > 1));
+    check_eq("maint victim_valid", 128'(victim_valid), 128'(found && evict_free));
+    if (found && evict_free) begin
+      check_victim(ms.line[way]);
+      lines.delete(ms.line[way]);
+      ms.used[way] = 0;
+    end
+    ms.sec_way = NoWay;
+    ms.lru_sec = 0;
+    if (ms.lru_ded) ms.reset_order();
+    ms.lru_ded = 0;
+    queued.push_back('{set: int'(mo.mop.set), enter: cycle + 2});
+    mlast = maint_done;
+  endtask
+
+  // a repair pass removes the recorded owner, E to I and O to S
+  function automatic exp_t expect_repair(mline_t m);
+    exp_t e;
+    e.mem_read = 0;
+    e.snp_wait = 0;
+    e.own_valid = 0;
+    e.own_op = SnpInv;
+    e.shr_valid = 0;
+    e.snp2 = 0;
+    e.fwd = 0;
+    e.send_data = 0;
+    e.grant = CsI;
+    e.wb_post = 0;
+    e.alloc = 0;
+    e.view = m;
+    e.next = m;
+    e.row = RowRepair;
+    e.as_if = 0;
+    if (m.st == SfE || m.st == SfO) begin
+      e.row = RowRepairOwned;
+      if (m.st == SfO && !m_none(m)) e.next.st = SfS;
+      else e.next = m_empty();
+    end
+    return e;
+  endfunction
+
   task automatic observe_dec();
     op_t o;
     MSet ms;
@@ -845,6 +1037,7 @@ module tb_shn_sf_pipe;
     bit present;
     bit cancel;
     bit full;
+    bit need_victim;
     bit retry;
     int way;
     err_evt_t want_err;
@@ -870,7 +1063,7 @@ module tb_shn_sf_pipe;
     ms = set_model(set_index(o.req.addr));
     present = lines.exists(o.req.addr);
     m = present ? lines[o.req.addr] : m_empty();
-    e = expect_dec(o.req, m);
+    e = o.repair ? expect_repair(m) : expect_dec(o.req, m);
 
     // errors of this set
     err_due = expect_err(ms, o.req.addr, want_err);
@@ -883,22 +1076,29 @@ module tb_shn_sf_pipe;
     pending_evt = 0;
     if (ms.lru_ded) ms.reset_order();
 
-    cancel = o.spec && chain_at[o.trk] <= cycle;
-    full   = e.alloc && !present && ms.lru_free() == NoWay;
-    retry  = cancel || full;
+    // a replay is cancelled when its tracker waited from the cycle after its
+    // acceptance up to S4
+    if (o.spec) cancel = chain_at[o.trk] <= cycle;
+    else cancel = wait_from[o.trk] <= cycle && wait_to[o.trk] >= o.accept + 1;
+    // an allocating miss in a full set evicts its least recently used way,
+    // or is cancelled when the eviction buffer has no free entry
+    need_victim = e.alloc && !present && ms.lru_free() == NoWay;
+    full = need_victim && !evict_free;
+    retry = cancel || full;
     check_eq("dec.retry", 128'(dec.retry), 128'(retry));
     check_eq("dec.state", 128'(dec.state), 128'(m.st));
+    if (retry) check_eq("dec.evict_wait", 128'(dec.evict_wait), 128'(full && !cancel));
+    check_eq("victim_valid", 128'(victim_valid), 128'(need_victim && !retry));
 
     if (retry) begin
       if (ar_valid || job_valid) fail("push on a retried decision");
       if (cancel) begin
-        cov[RowSpecCancel]++;
+        if (o.spec) cov[RowSpecCancel]++;
+        else cov[RowStaleCancel]++;
+        wait_from[o.trk] = MaxCycles * 4;
+        wait_to[o.trk]   = MaxCycles * 4;
       end else begin
         cov[RowFullRetry]++;
-        // stand in for the eviction engine: an I/O write frees one way now and then
-        if (free_ways && $urandom_range(3) == 0) begin
-          issue(ReqWriteFull, IoNode, ms.line[ms.order[$urandom_range(SfWays/2)]]);
-        end
       end
       foreach (recent[i]) if (recent[i].take == o.take) recent[i].retried = 1;
       replayq.push_back(o);
@@ -944,6 +1144,14 @@ module tb_shn_sf_pipe;
     // model update
     if (!SfPrecise && m.coarse && !e.next.coarse && e.next.st != SfI) cov[RowCoarseReturn]++;
     way = ms.find(o.req.addr);
+    if (need_victim) begin
+      int vway;
+      vway = ms.order[0];
+      check_victim(ms.line[vway]);
+      cov[RowEvict]++;
+      lines.delete(ms.line[vway]);
+      ms.used[vway] = 0;
+    end
     if (way == NoWay && e.alloc) begin
       way = ms.lru_free();
       ms.used[way] = 1;
@@ -965,8 +1173,10 @@ module tb_shn_sf_pipe;
     ms.lru_sec = 0;
     ms.lru_ded = 0;
     queued.push_back('{set: set_index(o.req.addr), enter: cycle + 2});
-    trk_busy[o.trk] = 0;
-    chain_at[o.trk] = MaxCycles * 4;
+    trk_busy[o.trk]  = 0;
+    chain_at[o.trk]  = MaxCycles * 4;
+    wait_from[o.trk] = MaxCycles * 4;
+    wait_to[o.trk]   = MaxCycles * 4;
   endtask
 
   task automatic step();
@@ -986,6 +1196,7 @@ module tb_shn_sf_pipe;
       observe_takes();
       observe_wbb();
       observe_dec();
+      observe_maint();
       if (err_valid) begin
         pending_evt = 1;
         pending_err = err;
@@ -997,7 +1208,8 @@ module tb_shn_sf_pipe;
   task automatic drain();
     int guard;
     guard = 0;
-    while (newq.size() > 0 || replayq.size() > 0 || inflight.size() > 0) begin
+    while (newq.size() > 0 || replayq.size() > 0 || inflight.size() > 0 || rq_valid || aq_valid ||
+           mq.size() > 0 || minflight.size() > 0) begin
       step();
       guard++;
       if (guard > 20000) begin
@@ -1016,6 +1228,11 @@ module tb_shn_sf_pipe;
     newq.delete();
     replayq.delete();
     inflight.delete();
+    mq.delete();
+    minflight.delete();
+    maint_valid = 1'b0;
+    rq_valid = 0;
+    aq_valid = 0;
     recent.delete();
     queued.delete();
     lines.delete();
@@ -1024,6 +1241,8 @@ module tb_shn_sf_pipe;
     for (int t = 0; t < NumTrk; t++) begin
       trk_busy[t]   = 0;
       chain_at[t]   = MaxCycles * 4;
+      wait_from[t]  = MaxCycles * 4;
+      wait_to[t]    = MaxCycles * 4;
       chain_pick[t] = 0;
     end
     repeat (3) @(posedge clk);
@@ -1075,6 +1294,18 @@ module tb_shn_sf_pipe;
     return line_t'((longint'(tag) << SetW) | s);
   endfunction
 
+  // queue a second pass that removes the recorded owner of a line
+  task automatic repair(line_t l);
+    int  t;
+    op_t o;
+    t = free_trk();
+    if (t < 0) return;
+    trk_busy[t] = 1;
+    o = make_op(trk_t'(t), ReqReadShared, agent_pool[$urandom_range(agent_pool.size()-1)], l);
+    o.repair = 1;
+    replayq.push_back(o);
+  endtask
+
   task automatic random_request();
     int r;
     int src;
@@ -1111,12 +1342,13 @@ module tb_shn_sf_pipe;
       foreach (agent_pool[i])
       if (m_has(lines[l], agent_pool[i]) && $urandom_range(1) == 0) src = agent_pool[i];
     end
-    issue(opc, src, l, $urandom_range(9) == 0);
+    if ($urandom_range(15) == 0) repair(l);
+    else issue(opc, src, l, $urandom_range(9) == 0);
   endtask
 
   task automatic random_round(int cycles);
     for (int c = 0; c < cycles; c++) begin
-      if (newq.size() + replayq.size() + inflight.size() < NumTrk - 2 && $urandom_range(
+      if (newq.size() + replayq.size() + inflight.size() + 2 < NumTrk - 2 && $urandom_range(
               99
           ) < 70) begin
         if ($urandom_range(30) == 0) begin
@@ -1208,6 +1440,7 @@ module tb_shn_sf_pipe;
     alloc_pct = 100;
     issue(ReqReadShared, 1, l);
     step();
+    step();
     alloc_pct = 90;
     if (take_log.size() == 0 || take_log[$] != cycle)
       fail("first request after the sweep not taken");
@@ -1264,27 +1497,70 @@ module tb_shn_sf_pipe;
     $display("[%0d] write queue full: reads of the bank stalled from the tenth", cycle);
   endtask
 
-  // sixteen lines fill a set; a seventeenth retries until one leaves
+  // sixteen lines fill a set; a seventeenth waits while the eviction buffer
+  // is full and then evicts the least recently used line
   task automatic full_set();
     int s;
     line_t l;
+    line_t first;
     MSet ms;
     s = 11;
-    free_ways = 0;
     for (int i = 0; i < SfWays; i++)
       issue(ReqReadUnique, 1, line_t'((longint'(100 + i) << SetW) | s));
     drain();
+    ms = set_model(s);
+    first = ms.line[ms.order[0]];
+    evict_free_pct = 0;
     l = line_t'((longint'(200) << SetW) | s);
     issue(ReqReadShared, 2, l);
-    repeat (12) step();
-    if (lines.exists(l)) fail("seventeenth line allocated in a full set");
-    ms = set_model(s);
-    issue(ReqEvict, 1, ms.line[5]);
+    repeat (14) step();
+    if (lines.exists(l)) fail("seventeenth line allocated with the eviction buffer full");
+    evict_free_pct = 100;
     drain();
-    if (!lines.exists(l)) fail("retried line not allocated after a way freed");
-    else check_eq("full-set way", 128'(ms.find(l)), 128'(5));
-    free_ways = 1;
-    $display("[%0d] full set: retried, then allocated in the freed way", cycle);
+    if (!lines.exists(l)) fail("seventeenth line not allocated once an entry was free");
+    if (lines.exists(first)) fail("least recently used line not evicted");
+    evict_free_pct = 85;
+    $display("[%0d] full set: cancelled while the buffer was full, then evicted the LRU line",
+             cycle);
+  endtask
+
+  task automatic maint(maint_op_e op, int s, int way, int agent);
+    mop_t mo;
+    mo.mop.op = op;
+    mo.mop.set = SetW'(s);
+    mo.mop.way = WayW'(way);
+    mo.mop.agent = agent_t'(agent);
+    mo.take = -1;
+    mq.push_back(mo);
+  endtask
+
+  // flush single ways, then sweep one agent out of a set
+  task automatic maint_ops();
+    int  s;
+    MSet ms;
+    s = 27;
+    for (int i = 0; i < 6; i++)
+      issue(ReqReadShared, agent_pool[i%3], line_t'((longint'(500 + i) << SetW) | s));
+    drain();
+    for (int i = 0; i < 6; i++)
+      issue(ReqReadShared, agent_pool[3], line_t'((longint'(500 + 2 * i) << SetW) | s));
+    drain();
+    ms = set_model(s);
+    evict_free_pct = 100;
+    maint(MaintFlushWay, s, ms.find(line_t'((longint'(501) << SetW) | s)), 0);
+    maint(MaintFlushWay, s, SfWays - 1, 0);
+    drain();
+    if (lines.exists(line_t'((longint'(501) << SetW) | s))) fail("flushed line still recorded");
+    for (int i = 0; i < 8; i++) begin
+      maint(MaintSweepAgent, s, 0, agent_pool[3]);
+      drain();
+      if (!mlast.more && !mlast.evicted) break;
+    end
+    foreach (ms.used[w])
+      if (ms.used[w] && m_records(lines[ms.line[w]], agent_pool[3]))
+        fail("swept agent still recorded in the set");
+    evict_free_pct = 85;
+    $display("[%0d] maintenance: ways flushed, agent swept out of a set", cycle);
   endtask
 
   // overflow to the coarse vector and back to pointers
@@ -1346,6 +1622,11 @@ module tb_shn_sf_pipe;
     wbb_cmp = '0;
     wbb_next = '0;
     hz_chained = '0;
+    hz_waiting = '0;
+    replay_repair = 1'b0;
+    maint_valid = 1'b0;
+    maint_op = '0;
+    evict_free = 1'b1;
     alloc = '0;
     replay = '0;
     for (int i = 0; i < RowCount; i++) cov[i] = 0;
@@ -1356,13 +1637,17 @@ module tb_shn_sf_pipe;
     $display("sf_pipe: build %s, %0d sets, %0d ways, set word %0d bits", BuildName, SfSets, SfWays,
              SetWordW);
     do_reset(1);
+    // the directed phases expect every lookup to decide
+    stale_pct = 0;
     first_access();
     same_set();
     queue_full();
     full_set();
+    maint_ops();
     coarse_sharers();
     upgrades();
     check_backdoor();
+    stale_pct = 8;
 
     for (int r = 0; r < Rounds; r++) begin
       random_round(RoundCycles);
