@@ -169,7 +169,8 @@ Field           Large  Small  Meaning
 ``tgt``         7      5      home node of the line's slice
 ``txn``         8      8      requester transaction ID
 ``addr``        42     42     line address (byte address bits 47..6)
-``offset``      6      6      byte offset in the line, used by Atomic
+``offset``      6      6      byte offset of the operand in the line, used by
+                              Atomic
 ``qos``         2      2      QoS class, 3 is the highest
 ``allow_retry`` 1      1      set on a first send, clear on a resend after
                               CreditGrant
@@ -278,7 +279,8 @@ CompData (home)  DAT out       ``txn`` of the request, ``dbid``, ``state`` grant
 SnpResp          RSP in        ``txn`` of the snoop, ``state`` after the snoop, ``fwd``
 CompAck          RSP in        ``txn`` equal to the ``dbid`` received
 WriteData        DAT in        ``txn`` equal to the DataReq's ``dbid``, ``be``,
-                               ``data``
+                               ``data`` (for an Atomic, the operands as given in
+                               Atomic operands)
 SnpRespData      DAT in        ``txn`` of the snoop, ``state`` after the snoop,
                                ``dirty``, ``be`` all ones, ``data``
 ================ ============= =========================================================
@@ -304,6 +306,7 @@ ReadUnique, from memory                E
 ReadUnique, forwarded by SnpUniqueFwd  E, or M when the owner held it dirty
 CleanUnique, Comp                      M
 ReadOnce                               I
+Atomic                                 I
 WriteBack, Evict                       I
 any request answered with ``err``      I
 ====================================== =========================================
@@ -312,11 +315,59 @@ A caching requester sends CompAck for ReadShared, ReadUnique and
 CleanUnique, also when the answer carried ``err``. No other request is
 acknowledged.
 
+Atomic operands
+~~~~~~~~~~~~~~~
+
+An Atomic names one naturally aligned operand in its line. ``asize``
+gives the size (4 or 8 bytes) and ``offset`` the byte of the line at which
+the operand starts, which must be a multiple of the size. The operand is
+little-endian, like the line. The home sends DataReq for an Atomic after
+its lookup, and the requester answers with one WriteData that carries the
+operands at these bytes:
+
+=================== ========================================================
+Operation           WriteData bytes read by the home
+=================== ========================================================
+add, swap, minimum, the operand at ``offset`` to ``offset + size - 1``
+maximum
+compare-and-swap    the swap value at ``offset`` to ``offset + size - 1`` and
+                    the compare value at the same place in the other half of
+                    the line, from byte ``offset ^ 32``
+=================== ========================================================
+
+The home ignores every other byte of the WriteData and its ``be`` field.
+Set ``be`` to the operand bytes.
+
+The operation is done on the operand of the line (``old``) and the
+operand of the WriteData (``value``), both of the given size:
+
+=================== ========================================================
+Operation           New operand
+=================== ========================================================
+add                 ``old + value``, wrapping around at the operand size
+swap                ``value``
+compare-and-swap    ``value`` if ``old`` equals the compare value, else
+                    ``old``
+signed minimum      the smaller of ``old`` and ``value`` as two's-complement
+                    numbers
+signed maximum      the larger, as two's-complement numbers
+unsigned minimum    the smaller as unsigned numbers
+unsigned maximum    the larger as unsigned numbers
+=================== ========================================================
+
+Only the operand's bytes change. The home answers with CompData that
+carries the whole line as it was before the operation (so ``old`` is at
+``offset``), state I, ``be`` all ones and ``dirty`` clear. It writes the
+whole new line to memory with ``WSTRB`` all ones. The line is written also
+when the operand is unchanged (a failed compare, or a minimum or maximum
+that keeps ``old``), because the line may have been recalled dirty from
+its owner.
+
 Agent rules
 ~~~~~~~~~~~
 
-The home relies on the agents to behave as follows. Rules 2, 5 and 8 amend
-the architecture (Fabric interface). Rule 5 lets an agent drop a clean E
+The home relies on the agents to behave as follows. Rules 2, 5, 8 and 9
+amend the architecture (Fabric interface). Rule 5 lets an agent drop a clean E
 line silently, because a mandatory Evict would cost a second request and a
 second filter operation per streaming read and hold R-channel use near 50%.
 Rule 8 closes a hole in which a dropped copy during an upgrade lost the
@@ -346,6 +397,9 @@ only dirty data.
    it orders a stream by waiting for Comp.
 8. From sending CleanUnique until Comp or CompData arrives, the requester
    keeps its copy and gives it up only to a snoop.
+9. A caching agent sends Atomic only for a line that it does not hold. It
+   drops an S copy silently before it sends the request, because the home
+   never snoops the requester.
 
 Caching agents may send any request opcode. The I/O agent may send
 ReadOnce, WriteFull, WritePartial and Atomic only.
@@ -516,7 +570,8 @@ order of the table below, and the first that applies is reported.
      - ``ErrReqSlice`` (5)
      - bits 7..0 ``txn``, bits 15..8 source node, bits 19..16 opcode
    * - opcode undefined, or not supported in this release, or a caching
-       opcode from the I/O agent
+       opcode from the I/O agent, or an Atomic with an undefined ``aop`` (7)
+       or an ``offset`` that is not a multiple of its operand size
      - ``ErrReqOpcode`` (6)
      - as above
    * - source neither an active caching agent nor the I/O agent, or a
@@ -549,7 +604,10 @@ coherence of the line it held is lost, so software must treat the event as
 fatal.
 
 An RRESP error sets ``err`` in the requester's CompData and the line is
-still granted, with the data that R returned. A BRESP error is logged and
+still granted, with the data that R returned. An Atomic whose memory read
+returns an error answers CompData with ``err`` and the data that R
+returned, and writes nothing to memory, so memory keeps the line it held.
+The error is logged as ``ErrAxiRresp`` like any other. A BRESP error is logged and
 raises the interrupt, and no message is sent to an agent, because the write
 was completed to it when it was posted.
 
@@ -564,7 +622,8 @@ it.
 A forwarding snoop answered without forwarding is normal for an entry in E,
 because its owner may have dropped a clean line. The home then reads memory
 and answers the requester itself. For an entry in O it does the same and
-logs ``ErrFwdMissing``.
+logs ``ErrFwdMissing``. An O owner that answers the SnpCleanInv of an Atomic
+without its line is treated in the same way.
 
 Latency and throughput
 ----------------------
@@ -614,6 +673,14 @@ Where requests meet
    * - a WriteBack or Evict and a forwarding snoop to the writer
      - The home's order decides, as given in :doc:`protocol` (Ordering and
        races).
+   * - an Atomic and another request on one line
+     - Served in arrival order like any other pair on one line, as given
+       in :doc:`protocol` (Atomics). A request after the Atomic sees the new
+       line, and one before it is served before the Atomic looks up.
+   * - Atomics to different lines
+     - Independent, and executed in parallel. Eight Atomics per slice can
+       hold an operand entry at a time, and a further Atomic waits for its
+       DataReq until one frees.
    * - a read and a buffered write to one line
      - The read takes the buffered full line or waits for B, and never
        reads memory past the write.
@@ -643,11 +710,9 @@ Where requests meet
 Known limitations
 -----------------
 
-This release does not build WriteFull, WritePartial and Atomic. They are
-answered with the error flag and ``ErrReqOpcode`` until their units exist,
-so the I/O agent can only read. Their rules are given in :doc:`protocol`.
-The layout of atomic operands in WriteData will be given with the atomic
-unit.
+This release does not build WriteFull and WritePartial. They are
+answered with the error flag and ``ErrReqOpcode`` until their units exist.
+Their rules are given in :doc:`protocol`.
 
 The eviction engine is not built. A slice therefore cannot replace a valid
 filter entry, and you must keep at most 16 lines of one set recorded in the

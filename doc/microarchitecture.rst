@@ -48,6 +48,8 @@ Unit                         Contents
 ``shn_databuf``              one line slot per tracker and eviction entry with
                              byte-valid mask
 ``shn_axi_master``           AR, R, writeback buffer, AW, W, B
+``shn_atomic``               atomic operand buffer and the pipelined arithmetic
+                             unit (``shn_atomic_alu``)
 ``shn_egress``               outbound RSP and DAT arbitration and link credits
 ``shn_maint``                APB registers, error logs, interrupt
 ``shn_slice_hash``           line address to slice index
@@ -182,7 +184,8 @@ Inbound responses
 CompAck is taken when ``ack_exp[t]`` is set, WriteData when ``wdata_exp[t]``
 is set and a snoop response when the snoop unit's expectation bit for its
 home transaction is set. WriteData is written to the slot as requester data,
-SnpRespData as fill data. Any other flit is dropped and logged as
+SnpRespData as fill data. The WriteData of an Atomic goes to the atomic
+unit instead. Any other flit is dropped and logged as
 ``ErrRspUnexpected``; it never changes a tracker or a slot.
 
 Data buffer
@@ -206,6 +209,64 @@ ahead (``hdr_req`` then ``hdr``) and bypasses only when ``hdr.bypass_ok`` is
 set and egress takes the flit in that cycle. ``wr_req`` copies a slot and its
 byte-valid mask into the writeback buffer as data and strobes;
 ``wr_posted`` follows, after which the tracker may complete.
+
+Atomic unit
+~~~~~~~~~~~
+
+``shn_atomic`` holds the operand buffer of ``NumAtomic`` entries (8 in both
+product builds) and the arithmetic pipeline. An Atomic's tracker uses it in
+three steps, each through an arbiter of the tracker table:
+
+1. After its lookup the tracker asks for an operand entry
+   (``opnd_req``). The unit grants the lowest free entry, one a cycle,
+   and records the tracker index in it. The operation, size and offset of
+   the tracker's request are kept in a small RAM written at allocation and
+   are copied into the entry in the next cycle. Only then does the tracker
+   send DataReq.
+2. ``shn_rsp_rx`` sends the WriteData of a tracker whose ``opnd_exp`` bit
+   is set to the unit (``opnd_wr``) instead of the data buffer. The unit
+   finds the entry by a compare of the tracker index over all entries and
+   keeps the 64-bit word that holds the operand and the 64-bit word at the
+   same place in the other half of the line, which holds a compare value.
+   This port is never refused, because the entry was reserved before
+   DataReq.
+3. Once CompData has left the slot, the tracker asks for execution
+   (``exec``). The unit frees the entry as it takes the request, so an entry
+   is held only from DataReq to execution. An Atomic whose memory read
+   failed asks with ``discard`` set, and the entry is freed with nothing
+   read or written.
+
+Execution runs one Atomic a cycle through these stages:
+
+======== ====================================================================
+Stage    Work
+======== ====================================================================
+X0       entry compare and read, slot read request on ``BufRdAtomic``, entry
+         freed
+X1       slot read in flight
+X2       slot data returns. The 64-bit word at the offset is selected.
+X3       the 32-bit half is selected and the three operands are extended to
+         64 bits, signed for the signed minimum and maximum, else unsigned
+X4       64-bit add, equality and signed and unsigned less-than, in parallel
+X5       result chosen by the operation and placed at the offset, with the
+         byte mask of the operand, into the write queue
+======== ====================================================================
+
+The write queue (8 entries) writes the new operand bytes into the slot on
+``BufWrAtomic`` as requester data, leaving the rest of the line alone. The
+unit then raises ``alu_done`` for the tracker, which posts the slot to the
+writeback buffer. A counter of Atomics between X0 and the end of the queue
+holds X0 while the queue could overflow, because the data buffer read
+cannot be stalled once issued.
+
+The tracker sends CompData from the slot before it asks for execution, so
+CompData carries the old line and the unit never has to keep the old value.
+The order within one Atomic is lookup, operand entry, DataReq, WriteData,
+snoop responses and line in the slot (in any order), CompData, execution,
+post, release. Atomics of different trackers overlap in every step.
+
+The unit is reset with the slice. A reset in the middle of an Atomic
+drops its entry together with its tracker.
 
 Egress
 ~~~~~~
@@ -269,3 +330,20 @@ With one QoS class in use, 45 trackers of the small build and 125 of the
 large build can be held at once. The small build therefore sustains about
 45 lines in 100 cycles, which meets its 45% target with little margin, and
 the large build does not run out of trackers on this traffic.
+
+Departures from the architecture
+--------------------------------
+
+CompData of an Atomic carries the line as it was before the operation,
+not the old operand alone. The tracker sends it from the slot before the
+arithmetic unit writes the new operand there, so the unit needs no second
+copy of the line or a data path of its own to egress.
+
+The slot keeps the line and receives only the new operand bytes, so the
+line is written to memory with every strobe set. A failed compare or a
+minimum or maximum that keeps the old value still writes the line, because
+it may be dirty data recalled from its owner.
+
+An Atomic on E or O whose owner answers SnpCleanInv without data reads
+memory. The architecture reads memory only on I and S, which would have
+left the slot empty when an E owner had dropped its clean line.

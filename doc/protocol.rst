@@ -222,10 +222,14 @@ WriteBack        otherwise             none                              Comp, d
 Evict            R is the owner, or a  none                              Comp                          R removed
                  precise sharer
 Evict            otherwise             none                              Comp                          unchanged
+Atomic           I or S                SnpInv to every holder, memory    CompData I with the old line  I, new line written to memory
+                                       read
+Atomic           E or O                SnpCleanInv to the owner, SnpInv  CompData I with the old line  I, new line written to memory
+                                       to the sharers
 ================ ===================== ================================= ============================= ==============================
 
-A ReadShared, ReadUnique, CleanUnique or ReadOnce from the agent recorded
-as owner is looked up as if that owner were absent. An entry in E is then
+A ReadShared, ReadUnique, CleanUnique, ReadOnce or Atomic from the agent
+recorded as owner is looked up as if that owner were absent. An entry in E is then
 treated as I, and an entry in O as S with the same sharers. WriteBack and
 Evict see the owner as recorded. The agent can only have dropped a clean E line silently,
 so memory is current. This and the silent drop of E lines amend the
@@ -246,6 +250,59 @@ itself, with the state in the table (S for ReadShared, E for ReadUnique, I
 for ReadOnce). Memory is current because only a clean line can be dropped.
 This is normal for an entry found in E, and is logged as ``ErrFwdMissing``
 for an entry found in O.
+
+Atomics
+~~~~~~~
+
+An Atomic performs one operation on one operand of its line at the home,
+as given in :doc:`interface` (Atomic operands). The line is first
+gathered into the Atomic's line slot, recalled from its owner by
+SnpCleanInv or read from memory, while every other copy is invalidated.
+The home then computes the new operand, answers with the old line and
+writes the new line to memory. No agent holds the line afterwards.
+
+Each slice has an operand buffer of eight entries. An Atomic reserves an
+entry after its lookup and only then gets DataReq, so that its WriteData
+has a place and never waits. The operands go to that entry and never to
+the line slot, because they must not mask the recalled or memory line.
+When all eight entries are held, further Atomics wait for their DataReq
+until an entry frees. Their snoops and memory reads go ahead meanwhile. An
+entry frees when the arithmetic unit has taken its operands, which needs
+only that Atomic's own snoop responses, memory read and WriteData, so a
+full buffer delays Atomics and never deadlocks.
+
+An Atomic on I or S reads memory at its lookup. On E or O it reads memory
+only if the owner answers SnpCleanInv with SnpResp and no data, which an E
+owner does after dropping its clean line. An O owner always returns the
+line, and if it does not the home logs ``ErrFwdMissing`` and reads memory.
+
+CompData is sent once every snoop response, the line and the WriteData
+have arrived. The new line is posted to the writeback buffer after that,
+and the Atomic completes when it is posted. The order of CompData and the
+memory write at the ports is free. No CompAck is sent for an Atomic.
+
+An Atomic whose memory read returns an error answers CompData with the
+error flag and the data that R returned, writes nothing to memory and
+completes once its WriteData has arrived. Memory keeps its old contents,
+and the filter keeps the state I that the lookup wrote. This amends the
+architecture (Errors), which would have written a line computed from bad
+data back as good.
+
+An Atomic meets other requests on its line in the order of arrival
+(race 1), with these outcomes:
+
+* A read ordered after the Atomic gets the new line, from the writeback
+  buffer or from memory after the write.
+* A read ordered before it is answered first, and its copy is then
+  invalidated by the Atomic's snoops.
+* A WriteBack that crosses the Atomic's SnpCleanInv is answered from the
+  writer's writeback buffer (agent rule 4). The Atomic uses that line, and
+  the WriteBack later finds its writer no longer owner and drops its data
+  (race 4).
+* A WriteBack ordered before the Atomic posts its line, and the Atomic's
+  memory read takes the line from the writeback buffer.
+* WriteFull and WritePartial are ordered with the Atomic in arrival order,
+  and each sees the line that the other left.
 
 Completion
 ~~~~~~~~~~
@@ -367,8 +424,8 @@ The rules below are fixed so that the reference model and the test plan can
 cover them. How this release answers the requests concerned is given in
 :doc:`interface` (Known limitations).
 
-Writes and atomics
-~~~~~~~~~~~~~~~~~~
+Writes
+~~~~~~
 
 ================ ============= ================================= ================================== ============================
 Request          State         Snoops                            Requester gets                     Final state
@@ -380,23 +437,11 @@ WritePartial     I or S        SnpInv to every holder            Comp at ordered
 WritePartial     E or O        SnpCleanInv to the owner, SnpInv  Comp at ordered commit, after      I
                                to the sharers                    every ack, I/O bytes merged over
                                                                  the owner's line, full-line write
-Atomic           I or S        SnpInv to every holder, memory    CompData with the old value        I, new line written
-                               read                                                                 to memory
-Atomic           E or O        SnpCleanInv to the owner, SnpInv  CompData with the old value        I, new line written
-                               to the sharers                                                       to memory
 ================ ============= ================================= ================================== ============================
 
-WriteFull and WritePartial get DataReq when their tracker is allocated. An
-Atomic gets DataReq at its lookup, once an entry of the atomic operand
-buffer is reserved for it, and its operands go to that entry and never to
-the line slot, so that they cannot mask the recalled or memory line.
+WriteFull and WritePartial get DataReq when their tracker is allocated.
 Recalled or memory data fills only the bytes that the requester has not
 written.
-
-An Atomic whose memory read returns an error cancels its write to memory,
-answers CompData with the error flag and releases the line. Memory keeps
-its old contents. This amends the architecture (Errors), which would have
-written a line computed from bad data back as good.
 
 Set/way flush
 ~~~~~~~~~~~~~
