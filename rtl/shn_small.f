@@ -5,6 +5,8 @@ rtl/lib/shn_fifo.sv
 rtl/lib/shn_rst_sync.sv
 rtl/lib/shn_ram_1p.sv
 rtl/lib/shn_ram_1r1w.sv
+rtl/core/shn_atomic.sv
+rtl/core/shn_atomic_alu.sv
 rtl/core/shn_axi_master.sv
 rtl/core/shn_axi_wbb.sv
 rtl/core/shn_databuf.sv

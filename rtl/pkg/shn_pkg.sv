@@ -413,6 +413,46 @@ package shn_pkg;
   } err_evt_t;
 
   // ------------------------------------------------------------------
+  // Atomic unit
+  // ------------------------------------------------------------------
+
+  localparam int AtomicW = (NumAtomic > 1) ? $clog2(NumAtomic) : 1;
+  localparam int AtomicDataW = 64;
+
+  typedef logic [AtomicW-1:0] atomic_idx_t;
+  typedef logic [AtomicDataW-1:0] atomic_data_t;
+
+  // operation fields of an Atomic request
+  typedef struct packed {
+    atomic_op_e aop;
+    logic asize;
+    logic [OffsetW-1:0] offset;
+  } atomic_req_t;
+
+  // one Atomic through the arithmetic pipeline
+  typedef struct packed {
+    trk_t trk;
+    atomic_req_t req;
+    atomic_data_t value;
+    atomic_data_t compare;
+  } atomic_job_t;
+
+  // new operand bytes for the slot
+  typedef struct packed {
+    trk_t trk;
+    atomic_req_t req;
+    atomic_data_t result;
+  } atomic_wr_t;
+
+  // a defined operation on a naturally aligned operand
+  function automatic logic atomic_ok(input atomic_op_e aop, input logic asize,
+                                     input logic [OffsetW-1:0] offset);
+    logic aligned;
+    aligned = asize ? offset[2:0] == 3'd0 : offset[1:0] == 2'd0;
+    return aligned && aop inside {AtoAdd, AtoSwap, AtoCas, AtoSmin, AtoSmax, AtoUmin, AtoUmax};
+  endfunction
+
+  // ------------------------------------------------------------------
   // Node and identifier helpers
   // ------------------------------------------------------------------
 
