@@ -181,6 +181,7 @@ module shn_ingress
     unique case (req_flit_i.op)
       ReqReadShared, ReqReadUnique, ReqCleanUnique, ReqWriteBack, ReqEvict: in_op_ok = !in_io;
       ReqReadOnce: in_op_ok = 1'b1;
+      ReqAtomic: in_op_ok = atomic_ok(req_flit_i.aop, req_flit_i.asize, req_flit_i.offset);
       default: in_op_ok = 1'b0;
     endcase
 

@@ -15,6 +15,7 @@ module shn_rsp_rx
     // what each tracker and job expects
     input  logic      [  NumTrk-1:0] ack_exp_i,
     input  logic      [  NumTrk-1:0] wdata_exp_i,
+    input  logic      [  NumTrk-1:0] opnd_exp_i,
     input  logic      [  NumTrk-1:0] snp_exp_trk_i,
     input  logic      [NumEvict-1:0] snp_exp_evict_i,
     // dispatch
@@ -26,6 +27,7 @@ module shn_rsp_rx
     output snp_rsp_t                 snp_rsp_o,
     output logic                     buf_wr_valid_o,
     output buf_wr_t                  buf_wr_o,
+    output logic                     opnd_wr_valid_o,
     // control
     input  logic                     init_busy_i,
     output logic                     err_valid_o,
@@ -177,6 +179,7 @@ module shn_rsp_rx
   logic rsp_is_snp;
   logic rsp_bad;
   logic dat_is_wdata;
+  logic dat_is_opnd;
   logic dat_is_snp;
   logic dat_bad;
 
@@ -216,6 +219,8 @@ module shn_rsp_rx
       endcase
     end
     dat_bad = !dat_empty && !dat_is_wdata && !dat_is_snp;
+    // an Atomic's operands go to the atomic unit, never to the slot
+    dat_is_opnd = dat_is_wdata && opnd_exp_i[trk_t'(dat_head.hdr.txn)];
   end
 
   // ------------------------------------------------------------------
@@ -240,6 +245,7 @@ module shn_rsp_rx
   logic snp_rsp_valid_q;
   snp_rsp_t snp_rsp_q;
   logic buf_wr_valid_q;
+  logic opnd_wr_valid_q;
   buf_wr_t buf_wr_q;
   logic err_valid_q;
   err_evt_t err_q;
@@ -286,6 +292,7 @@ module shn_rsp_rx
       snp_rsp_valid_q <= 1'b0;
       snp_rsp_q       <= '0;
       buf_wr_valid_q  <= 1'b0;
+      opnd_wr_valid_q <= 1'b0;
       err_valid_q     <= 1'b0;
       err_q           <= '0;
     end else begin
@@ -305,7 +312,8 @@ module shn_rsp_rx
       else if (rsp_go && rsp_is_snp) snp_rsp_q <= rsp_snp;
 
       // slot writes come from the DAT channel alone
-      buf_wr_valid_q <= dat_go && (dat_is_wdata || dat_is_snp);
+      buf_wr_valid_q <= dat_go && ((dat_is_wdata && !dat_is_opnd) || dat_is_snp);
+      opnd_wr_valid_q <= dat_go && dat_is_opnd;
 
       // drops, one logged a cycle
       err_valid_q <= (rsp_go && rsp_bad) || (dat_go && dat_bad);
@@ -341,6 +349,7 @@ module shn_rsp_rx
   assign snp_rsp_o         = snp_rsp_q;
   assign buf_wr_valid_o    = buf_wr_valid_q;
   assign buf_wr_o          = buf_wr_q;
+  assign opnd_wr_valid_o   = opnd_wr_valid_q;
   assign err_valid_o       = err_valid_q;
   assign err_o             = err_q;
 
@@ -357,11 +366,12 @@ module shn_rsp_rx
       dat_valid_i |-> started_q && int'(dat_count) + int'(dat_owed_q) + int'(dat_credit_q) < DatInDepth)
   `SHN_ASSERT(rsp_no_overflow_a, !(rsp_valid_i && rsp_full && !rsp_pop))
   `SHN_ASSERT(dat_no_overflow_a, !(dat_valid_i && dat_full && !dat_pop))
+  `SHN_ASSERT(one_data_dest_a, !(buf_wr_valid_o && opnd_wr_valid_o))
   `SHN_ASSERT(one_snp_rsp_a, !(rsp_go && rsp_is_snp && dat_go && dat_is_snp))
   `SHN_ASSERT(one_err_a, !(rsp_go && rsp_bad && dat_go && dat_bad))
   `SHN_ASSERT(head_moves_a, !rsp_empty || !dat_empty |-> rsp_go || dat_go)
   `SHN_ASSERT_KNOWN(valid_known_a, {rsp_credit_o, dat_credit_o, compack_valid_o, wdata_valid_o,
-                                    snp_rsp_valid_o, buf_wr_valid_o, err_valid_o})
+                                    snp_rsp_valid_o, buf_wr_valid_o, opnd_wr_valid_o, err_valid_o})
   `SHN_ASSERT_KNOWN(buf_wr_known_a, buf_wr_valid_o ? buf_wr_o.slot : '0)
 
 endmodule

@@ -190,7 +190,7 @@ module shn_sf_decide
         dec_o.job.own_valid = view_owner;
         dec_o.job.own_op    = (op_i == ReqWriteFull) ? SnpInv : SnpCleanInv;
         dec_o.job.shr_valid = view == SfS || view == SfO;
-        dec_o.wb_post       = op_i != ReqAtomic;
+        dec_o.wb_post       = 1'b1;
         if (op_i == ReqAtomic) begin
           dec_o.send_data = 1'b1;
           dec_o.mem_read  = !view_owner;

@@ -27,15 +27,18 @@ module shn_tracker
     input  logic    dec_send_data_i,
     input  cstate_e dec_grant_i,
     input  logic    dec_wb_post_i,
+    input  logic    dec_recall_i,
     // arrivals
     input  logic    snp_done_i,
     input  logic    snp_fwd_i,
+    input  logic    snp_data_i,
     input  logic    rd_done_i,
     input  logic    rd_err_i,
     input  logic    rd_bypassed_i,
     input  logic    wr_posted_i,
     input  logic    compack_i,
     input  logic    wdata_i,
+    input  logic    alu_done_i,
     // messages taken at the output ports
     input  logic    replay_sent_i,
     input  logic    job_sent_i,
@@ -45,6 +48,8 @@ module shn_tracker
     input  logic    dat_sent_i,
     input  logic    grantable_sent_i,
     input  logic    release_sent_i,
+    input  logic    opnd_sent_i,
+    input  logic    exec_sent_i,
     // message requests
     output logic    replay_req_o,
     output logic    job_req_o,
@@ -59,10 +64,14 @@ module shn_tracker
     output logic    msg_err_o,
     output logic    grantable_req_o,
     output logic    release_req_o,
+    output logic    opnd_req_o,
+    output logic    exec_req_o,
+    output logic    exec_discard_o,
     // status
     output logic    busy_o,
     output logic    ack_exp_o,
     output logic    wdata_exp_o,
+    output logic    opnd_exp_o,
     output logic    bypass_ok_o,
     output cstate_e grant_o
 );
@@ -86,6 +95,7 @@ module shn_tracker
     logic    send_data;
     cstate_e grant;
     logic    wb_post;
+    logic    recall;
     // snoop jobs
     logic    first_sent;
     logic    first_done;
@@ -105,6 +115,10 @@ module shn_tracker
     logic    final_sent;
     logic    ack_in;
     logic    grantable_sent;
+    // atomic
+    logic    opnd_held;
+    logic    exec_sent;
+    logic    alu_done;
   } trk_state_t;
 
   trk_state_t state_q;
@@ -122,6 +136,10 @@ module shn_tracker
   logic settled;
   logic job_outstanding;
   logic nothing_owed;
+  logic atomic;
+  logic atomic_live;
+  logic exec_done;
+  logic datareq_ok;
 
   // requests that owe a DataReq at allocation
   function automatic logic write_op(input req_op_e op);
@@ -139,7 +157,11 @@ module shn_tracker
   endfunction
 
   // owed and done terms
-  assign datareq_owed = write_op(state_q.op) && !state_q.err;
+  assign atomic = state_q.op == ReqAtomic && !state_q.err;
+  assign atomic_live = atomic && state_q.lookup_done;
+  assign datareq_owed = (write_op(state_q.op) || atomic) && !state_q.err;
+  assign datareq_ok = !atomic || state_q.opnd_held;
+  assign exec_done = !atomic_live || state_q.alu_done;
   assign ack_owed = state_q.caching && ack_op(state_q.op);
   assign ready_to_answer = state_q.lookup_done || state_q.err;
   assign jobs_done = (!state_q.snp_wait || state_q.first_done) &&
@@ -147,7 +169,8 @@ module shn_tracker
   assign memory_done = !state_q.rd_need || state_q.rd_in;
   assign post_done = !state_q.wb_post || state_q.posted;
   assign wdata_done = !datareq_owed || state_q.wdata_in;
-  assign settled = jobs_done && memory_done && post_done && wdata_done && !state_q.lookup_pending;
+  assign settled = jobs_done && memory_done && post_done && wdata_done && exec_done &&
+                   !state_q.lookup_pending;
 
   // next state
   always_comb begin
@@ -185,6 +208,7 @@ module shn_tracker
         state_d.send_data = dec_send_data_i;
         state_d.grant = dec_grant_i;
         state_d.wb_post = dec_wb_post_i;
+        state_d.recall = dec_recall_i;
       end
     end
 
@@ -206,6 +230,12 @@ module shn_tracker
           state_d.rd_need = 1'b1;
         end
       end
+
+      // An Atomic reads memory when its owner returned no line.
+      if (atomic && state_q.recall && !snp_data_i) begin
+        state_d.fwd_missing = 1'b1;
+        state_d.rd_need = 1'b1;
+      end
     end
 
     // memory
@@ -213,6 +243,8 @@ module shn_tracker
     if (rd_done_i) begin
       state_d.rd_in  = 1'b1;
       state_d.rd_err = rd_err_i;
+      // An Atomic never writes a line computed from a failed read.
+      if (atomic && rd_err_i) state_d.wb_post = 1'b0;
       if (rd_bypassed_i) state_d.final_sent = 1'b1;
     end
     if (wr_sent_i) state_d.wr_sent = 1'b1;
@@ -227,6 +259,14 @@ module shn_tracker
     if (wdata_i) state_d.wdata_in = 1'b1;
     if (compack_i) state_d.ack_in = 1'b1;
     if (grantable_sent_i) state_d.grantable_sent = 1'b1;
+
+    // atomic operand entry and execution
+    if (opnd_sent_i) state_d.opnd_held = 1'b1;
+    if (exec_sent_i) begin
+      state_d.exec_sent = 1'b1;
+      if (state_q.rd_err) state_d.alu_done = 1'b1;
+    end
+    if (alu_done_i) state_d.alu_done = 1'b1;
 
     // free
     if (release_sent_i) state_d.busy = 1'b0;
@@ -251,14 +291,15 @@ module shn_tracker
   assign rd_req_o = state_q.busy && state_q.rd_need && !state_q.rd_sent;
   assign rd_fwd_err_o = state_q.fwd_missing && state_q.was_owned;
   assign wr_req_o = state_q.busy && state_q.lookup_done && state_q.wb_post &&
-                    state_q.wdata_in && jobs_done && !state_q.wr_sent;
+                    state_q.wdata_in && jobs_done && exec_done && !state_q.wr_sent;
 
   // DataReq first, then the answer once every invalidation is in
-  assign datareq_req = state_q.busy && datareq_owed && !state_q.datareq_sent;
+  assign datareq_req = state_q.busy && datareq_owed && datareq_ok && !state_q.datareq_sent;
   // A WriteBack is answered only once its WriteData is in, because the
   // agent frees its writeback buffer at Comp.
+  // An Atomic answers from the slot before its line is computed and posted.
   assign final_req = state_q.busy && ready_to_answer && !state_q.final_sent &&
-                     jobs_done && memory_done && post_done && wdata_done;
+                     jobs_done && memory_done && (post_done || atomic) && wdata_done;
   assign rsp_req_o = datareq_req || (final_req && !state_q.send_data);
   assign rsp_op_o = datareq_req ? RspDataReq : RspComp;
   assign dat_req_o = final_req && state_q.send_data && !datareq_req;
@@ -271,12 +312,20 @@ module shn_tracker
   assign release_req_o = state_q.busy && state_q.final_sent && settled &&
                          (!ack_owed || (state_q.ack_in && state_q.grantable_sent));
 
+  // Reserve an operand entry after the lookup, and execute once CompData
+  // has taken the old line out of the slot.
+  assign opnd_req_o = state_q.busy && atomic_live && !state_q.opnd_held;
+  assign exec_req_o = state_q.busy && atomic_live && state_q.final_sent && state_q.wdata_in &&
+                      !state_q.exec_sent;
+  assign exec_discard_o = state_q.rd_err;
+
   // status
   assign busy_o = state_q.busy;
   // CompAck may overtake the forwarding owner's snoop response, so it is
   // expected from the decision on.
   assign ack_exp_o = state_q.busy && ack_owed && ready_to_answer && !state_q.ack_in;
   assign wdata_exp_o = state_q.busy && state_q.datareq_sent && !state_q.wdata_in;
+  assign opnd_exp_o = wdata_exp_o && atomic;
   assign grant_o = state_q.grant;
 
   // An atomic line always goes through the slot for the ALU.
@@ -291,7 +340,8 @@ module shn_tracker
                         (!state_q.rd_sent || state_q.rd_in) &&
                         (!state_q.wr_sent || state_q.posted) &&
                         (!state_q.datareq_sent || state_q.wdata_in) &&
-                        (!ack_owed || state_q.ack_in);
+                        (!ack_owed || state_q.ack_in) &&
+                        (!state_q.exec_sent || state_q.alu_done);
 
   `SHN_ASSERT(alloc_idle_a, alloc_i |-> !state_q.busy)
   `SHN_ASSERT(dec_pending_a, dec_i |-> state_q.busy && state_q.lookup_pending)
@@ -303,5 +353,10 @@ module shn_tracker
   `SHN_ASSERT(compack_expected_a, compack_i |-> ack_exp_o)
   `SHN_ASSERT(wdata_expected_a, wdata_i |-> wdata_exp_o)
   `SHN_ASSERT(release_clean_a, release_sent_i |-> state_q.busy && nothing_owed)
+  `SHN_ASSERT(opnd_sent_expected_a, opnd_sent_i |-> opnd_req_o)
+  `SHN_ASSERT(exec_sent_expected_a, exec_sent_i |-> exec_req_o)
+  `SHN_ASSERT(alu_done_expected_a,
+              alu_done_i |-> state_q.exec_sent && !state_q.alu_done && !state_q.rd_err)
+  `SHN_ASSERT(atomic_release_a, release_sent_i && atomic_live |-> state_q.alu_done)
 
 endmodule

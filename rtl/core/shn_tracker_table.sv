@@ -55,6 +55,17 @@ module shn_tracker_table
     input  trk_t                       wdata_trk_i,
     output logic          [NumTrk-1:0] ack_exp_o,
     output logic          [NumTrk-1:0] wdata_exp_o,
+    output logic          [NumTrk-1:0] opnd_exp_o,
+    // atomic unit
+    output logic                       opnd_req_valid_o,
+    output trk_t                       opnd_req_trk_o,
+    input  logic                       opnd_req_ready_i,
+    output logic                       exec_valid_o,
+    output trk_t                       exec_trk_o,
+    output logic                       exec_discard_o,
+    input  logic                       exec_ready_i,
+    input  logic                       alu_done_valid_i,
+    input  trk_t                       alu_done_trk_i,
     // egress
     output logic                       rsp_valid_o,
     output rsp_flit_t                  rsp_o,
@@ -85,6 +96,7 @@ module shn_tracker_table
   logic [NumTrk-1:0] posted_hit;
   logic [NumTrk-1:0] compack_hit;
   logic [NumTrk-1:0] wdata_hit;
+  logic [NumTrk-1:0] alu_done_hit;
 
   // per-tracker requests and status
   logic [NumTrk-1:0] replay_req;
@@ -100,6 +112,9 @@ module shn_tracker_table
   logic [NumTrk-1:0] msg_err;
   logic [NumTrk-1:0] grantable_req;
   logic [NumTrk-1:0] release_req;
+  logic [NumTrk-1:0] opnd_req;
+  logic [NumTrk-1:0] exec_req;
+  logic [NumTrk-1:0][0:0] exec_discard;
   logic [NumTrk-1:0] busy;
   logic [NumTrk-1:0] bypass_ok;
   cstate_e [NumTrk-1:0] grant;
@@ -115,6 +130,8 @@ module shn_tracker_table
   logic [NumTrk-1:0] dat_sent;
   logic [NumTrk-1:0] grantable_sent;
   logic [NumTrk-1:0] release_sent;
+  logic [NumTrk-1:0] opnd_sent;
+  logic [NumTrk-1:0] exec_sent;
 
   // arbiter winners and field reads
   logic replay_field_re;
@@ -160,6 +177,11 @@ module shn_tracker_table
   logic unused_release_field_re;
   trk_t unused_release_field_trk;
   logic unused_release_info;
+  logic unused_opnd_field_re;
+  trk_t unused_opnd_field_trk;
+  logic unused_opnd_info;
+  logic unused_exec_field_re;
+  trk_t unused_exec_field_trk;
   logic unused_done;
 
   // CompData header registers
@@ -184,6 +206,7 @@ module shn_tracker_table
       posted_hit[t] = wr_posted_valid_i && wr_posted_i == trk_slot(trk_t'(t));
       compack_hit[t] = compack_valid_i && compack_trk_i == trk_t'(t);
       wdata_hit[t] = wdata_valid_i && wdata_trk_i == trk_t'(t);
+      alu_done_hit[t] = alu_done_valid_i && alu_done_trk_i == trk_t'(t);
     end
   end
 
@@ -212,14 +235,17 @@ module shn_tracker_table
         .dec_send_data_i (dec_i.send_data),
         .dec_grant_i     (dec_i.grant),
         .dec_wb_post_i   (dec_i.wb_post),
+        .dec_recall_i    (dec_i.job.own_valid && dec_i.job.own_op == SnpCleanInv),
         .snp_done_i      (done_hit[t]),
         .snp_fwd_i       (snp_done_i.fwd),
+        .snp_data_i      (snp_done_i.data),
         .rd_done_i       (rd_done_hit[t]),
         .rd_err_i        (rd_done_i.err),
         .rd_bypassed_i   (rd_done_i.bypassed),
         .wr_posted_i     (posted_hit[t]),
         .compack_i       (compack_hit[t]),
         .wdata_i         (wdata_hit[t]),
+        .alu_done_i      (alu_done_hit[t]),
         .replay_sent_i   (replay_sent[t]),
         .job_sent_i      (job_sent[t]),
         .rd_sent_i       (rd_sent[t]),
@@ -228,6 +254,8 @@ module shn_tracker_table
         .dat_sent_i      (dat_sent[t]),
         .grantable_sent_i(grantable_sent[t]),
         .release_sent_i  (release_sent[t]),
+        .opnd_sent_i     (opnd_sent[t]),
+        .exec_sent_i     (exec_sent[t]),
         .replay_req_o    (replay_req[t]),
         .job_req_o       (job_req[t]),
         .job_second_o    (job_second[t]),
@@ -241,9 +269,13 @@ module shn_tracker_table
         .msg_err_o       (msg_err[t]),
         .grantable_req_o (grantable_req[t]),
         .release_req_o   (release_req[t]),
+        .opnd_req_o      (opnd_req[t]),
+        .exec_req_o      (exec_req[t]),
+        .exec_discard_o  (exec_discard[t]),
         .busy_o          (busy[t]),
         .ack_exp_o       (ack_exp_o[t]),
         .wdata_exp_o     (wdata_exp_o[t]),
+        .opnd_exp_o      (opnd_exp_o[t]),
         .bypass_ok_o     (bypass_ok[t]),
         .grant_o         (grant[t])
     );
@@ -493,6 +525,43 @@ module shn_tracker_table
       .sent_o  (release_sent)
   );
 
+  // atomic operand entries and executions
+  shn_tracker_arb #(
+      .NumReq   (NumTrk),
+      .InfoW    (1),
+      .GroupSize(GroupSize)
+  ) u_opnd_arb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (opnd_req),
+      .info_i  (no_info),
+      .rd_en_o (unused_opnd_field_re),
+      .rd_idx_o(unused_opnd_field_trk),
+      .valid_o (opnd_req_valid_o),
+      .idx_o   (opnd_req_trk_o),
+      .info_o  (unused_opnd_info),
+      .ready_i (opnd_req_ready_i),
+      .sent_o  (opnd_sent)
+  );
+
+  shn_tracker_arb #(
+      .NumReq   (NumTrk),
+      .InfoW    (1),
+      .GroupSize(GroupSize)
+  ) u_exec_arb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (exec_req),
+      .info_i  (exec_discard),
+      .rd_en_o (unused_exec_field_re),
+      .rd_idx_o(unused_exec_field_trk),
+      .valid_o (exec_valid_o),
+      .idx_o   (exec_trk_o),
+      .info_o  (exec_discard_o),
+      .ready_i (exec_ready_i),
+      .sent_o  (exec_sent)
+  );
+
   // CompData header for memory data, one cycle after the request
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -568,6 +637,10 @@ module shn_tracker_table
   `SHN_ASSERT_STABLE(dat_stable_a, dat_valid_o, dat_ready_i, dat_o)
   `SHN_ASSERT(ack_exp_busy_a, (ack_exp_o & ~busy) == '0)
   `SHN_ASSERT(wdata_exp_busy_a, (wdata_exp_o & ~busy) == '0)
+  `SHN_ASSERT(opnd_exp_wdata_a, (opnd_exp_o & ~wdata_exp_o) == '0)
+  `SHN_ASSERT(alu_done_busy_a, alu_done_valid_i |-> busy[alu_done_trk_i])
+  `SHN_ASSERT_STABLE(opnd_stable_a, opnd_req_valid_o, opnd_req_ready_i, opnd_req_trk_o)
+  `SHN_ASSERT_STABLE(exec_stable_a, exec_valid_o, exec_ready_i, {exec_trk_o, exec_discard_o})
   `SHN_ASSERT(release_busy_a, release_valid_o |-> busy[release_trk_o])
   `SHN_ASSERT(alloc_released_a, alloc_valid_i && release_valid_o |-> alloc_i.trk != release_trk_o)
   `SHN_ASSERT(hdr_busy_a, hdr_req_valid_i |-> busy[hdr_req_trk_i])

@@ -136,6 +136,19 @@ module shn_slice
   trk_t wdata_trk;
   logic [NumTrk-1:0] ack_exp;
   logic [NumTrk-1:0] wdata_exp;
+  logic [NumTrk-1:0] opnd_exp;
+
+  // atomic unit
+  logic opnd_req_valid;
+  trk_t opnd_req_trk;
+  logic opnd_req_ready;
+  logic opnd_wr_valid;
+  logic exec_valid;
+  trk_t exec_trk;
+  logic exec_discard;
+  logic exec_ready;
+  logic alu_done_valid;
+  trk_t alu_done_trk;
 
   // egress
   logic ing_rsp_valid;
@@ -285,6 +298,16 @@ module shn_slice
       .wdata_trk_i          (wdata_trk),
       .ack_exp_o            (ack_exp),
       .wdata_exp_o          (wdata_exp),
+      .opnd_exp_o           (opnd_exp),
+      .opnd_req_valid_o     (opnd_req_valid),
+      .opnd_req_trk_o       (opnd_req_trk),
+      .opnd_req_ready_i     (opnd_req_ready),
+      .exec_valid_o         (exec_valid),
+      .exec_trk_o           (exec_trk),
+      .exec_discard_o       (exec_discard),
+      .exec_ready_i         (exec_ready),
+      .alu_done_valid_i     (alu_done_valid),
+      .alu_done_trk_i       (alu_done_trk),
       .rsp_valid_o          (trk_rsp_valid),
       .rsp_o                (trk_rsp),
       .rsp_ready_i          (trk_rsp_ready),
@@ -336,6 +359,7 @@ module shn_slice
       .dat_credit_o   (dat_credit_o),
       .ack_exp_i      (ack_exp),
       .wdata_exp_i    (wdata_exp),
+      .opnd_exp_i     (opnd_exp),
       .snp_exp_trk_i  (snp_exp_trk),
       .snp_exp_evict_i(snp_exp_evict),
       .compack_valid_o(compack_valid),
@@ -346,16 +370,38 @@ module shn_slice
       .snp_rsp_o      (snp_rsp),
       .buf_wr_valid_o (buf_wr_valid[BufWrRx]),
       .buf_wr_o       (buf_wr[BufWrRx]),
+      .opnd_wr_valid_o(opnd_wr_valid),
       .init_busy_i    (init_busy),
       .err_valid_o    (err_valid[ErrRspRx]),
       .err_o          (err[ErrRspRx])
   );
 
-  // atomic unit not yet in the slice
-  assign buf_wr_valid[BufWrAtomic] = 1'b0;
-  assign buf_wr[BufWrAtomic] = '0;
-  assign buf_rd_valid[BufRdAtomic] = 1'b0;
-  assign buf_rd_slot[BufRdAtomic] = '0;
+  // operand WriteData shares the receive payload
+  shn_atomic u_atomic (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .alloc_valid_i      (alloc_valid),
+      .alloc_i            (alloc),
+      .opnd_req_valid_i   (opnd_req_valid),
+      .opnd_req_trk_i     (opnd_req_trk),
+      .opnd_req_ready_o   (opnd_req_ready),
+      .opnd_wr_valid_i    (opnd_wr_valid),
+      .opnd_wr_i          (buf_wr[BufWrRx]),
+      .exec_valid_i       (exec_valid),
+      .exec_trk_i         (exec_trk),
+      .exec_discard_i     (exec_discard),
+      .exec_ready_o       (exec_ready),
+      .done_valid_o       (alu_done_valid),
+      .done_trk_o         (alu_done_trk),
+      .buf_rd_valid_o     (buf_rd_valid[BufRdAtomic]),
+      .buf_rd_slot_o      (buf_rd_slot[BufRdAtomic]),
+      .buf_rd_ready_i     (buf_rd_ready[BufRdAtomic]),
+      .buf_rd_data_valid_i(buf_rd_data_valid[BufRdAtomic]),
+      .buf_rd_data_i      (buf_rd_data[BufRdAtomic]),
+      .buf_wr_valid_o     (buf_wr_valid[BufWrAtomic]),
+      .buf_wr_o           (buf_wr[BufWrAtomic]),
+      .buf_wr_ready_i     (buf_wr_ready[BufWrAtomic])
+  );
 
   shn_databuf u_databuf (
       .clk_i          (clk_i),
