@@ -96,6 +96,8 @@ module tb_shn_ingress;
     case (flit.op)
       ReqReadShared, ReqReadUnique, ReqCleanUnique, ReqWriteBack, ReqEvict: return !io;
       ReqReadOnce: return 1'b1;
+      // a defined operation on an operand aligned to its 4 or 8 bytes
+      ReqAtomic: return int'(flit.aop) <= 6 && int'(flit.offset) % (flit.asize ? 8 : 4) == 0;
       default: return 1'b0;
     endcase
   endfunction
@@ -975,7 +977,7 @@ module tb_shn_ingress;
     active_model[3] = 1'b0;
     step(2);
 
-    // wrong slice, undefined opcode, writes and atomics not yet carried
+    // wrong slice, undefined opcode, writes not yet carried, bad atomics
     flit = make_req(1, ReqReadShared, 0);
     flit.addr = line_in_slice((SliceId + 1) % NumSlices);
     send(flit);
@@ -984,8 +986,26 @@ module tb_shn_ingress;
     send(flit);
     send(make_req(NumCaching, ReqWriteFull, 2));
     send(make_req(NumCaching, ReqWritePartial, 2));
-    send(make_req(NumCaching, ReqAtomic, 2));
+    flit = make_req(NumCaching, ReqAtomic, 2);
+    flit.asize = 1'b1;
+    flit.offset = 6'd20;
+    send(flit);
+    flit = make_req(1, ReqAtomic, 2);
+    flit.aop = atomic_op_e'(3'd7);
+    flit.offset = 6'd8;
+    send(flit);
     send(make_req(NumCaching, ReqWriteBack, 3));
+
+    // an aligned atomic of each size is carried
+    flit = make_req(NumCaching, ReqAtomic, 1);
+    flit.aop = AtoSmax;
+    flit.asize = 1'b1;
+    flit.offset = 6'd56;
+    send(flit);
+    flit = make_req(2, ReqAtomic, 1);
+    flit.aop = AtoCas;
+    flit.offset = 6'd36;
+    send(flit);
 
     // inactive agent, unknown node, resend with no grant
     send(make_req(3, ReqReadShared, 0));
@@ -1000,7 +1020,7 @@ module tb_shn_ingress;
     send(make_req(0, ReqReadShared, 0));
     drain();
     if (err_seen[ErrReqSlice] - seen_then[ErrReqSlice] != 1) fail("slice error count");
-    if (err_seen[ErrReqOpcode] - seen_then[ErrReqOpcode] != 5) fail("opcode error count");
+    if (err_seen[ErrReqOpcode] - seen_then[ErrReqOpcode] != 6) fail("opcode error count");
     if (err_seen[ErrReqAgent] - seen_then[ErrReqAgent] != 3) fail("agent error count");
     active_model = '1;
   endtask

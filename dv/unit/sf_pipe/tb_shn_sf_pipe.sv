@@ -442,7 +442,8 @@ module tb_shn_sf_pipe;
         e.shr_valid = v.st == SfS || v.st == SfO;
         e.snp_wait = e.own_valid || e.shr_valid;
         e.own_op = (r.op == ReqWriteFull) ? SnpInv : SnpCleanInv;
-        e.wb_post = r.op != ReqAtomic;
+        // every one of them writes its line to memory
+        e.wb_post = 1;
         if (r.op == ReqAtomic) begin
           e.send_data = 1;
           e.mem_read = !e.own_valid;

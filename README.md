@@ -62,6 +62,9 @@ filter cut to 1,024 sets, for placement).
   once its grant condition holds.
 - Data buffer with one slot per tracker, a byte-valid mask and byte-masked
   merge.
+- Far atomics at the home (add, swap, compare-and-swap, signed and unsigned
+  minimum and maximum on 32- and 64-bit operands) with an operand buffer of
+  eight entries per slice and a pipelined arithmetic unit.
 - APB registers for identification, status, the active-agent mask, error
   logs, counters and the interrupt (`sw/shn_regs.h`).
 
@@ -137,11 +140,11 @@ are before placement, at the slow corner, with an ideal clock.
   128 cycles comes from simulation and is not reached by the proof, and no
   k-induction or PDR proof has closed. Every formal task together runs for
   well over two hours and has not been run as one job.
-- Not built yet: WriteFull, WritePartial and Atomic are answered with the
+- Not built yet: WriteFull and WritePartial are answered with the
   error flag; the filter eviction engine (an allocation into a full set
   replays until a way frees, which can repeat for as long as the set stays
   full); set/way flush and agent offboarding; ordered commit of I/O write
-  streams; the atomic operand buffer and ALU.
+  streams.
 - A ReadShared that finds an E owner which has already dropped its clean
   line records that agent as owner in O. A later forwarding snoop to it is
   then logged as `ErrFwdMissing` and raises the interrupt, although memory
