@@ -65,6 +65,9 @@ filter cut to 1,024 sets, for placement).
   once its grant condition holds.
 - Data buffer with one slot per tracker, a byte-valid mask and byte-masked
   merge.
+- Far atomics at the home (add, swap, compare-and-swap, signed and unsigned
+  minimum and maximum on 32- and 64-bit operands) with an operand buffer of
+  eight entries per slice and a pipelined arithmetic unit.
 - APB registers for identification, status, the active-agent mask, error
   logs, counters and the interrupt (`sw/shn_regs.h`), and the commands for
   set/way flush and agent offboarding, with a sequencer that sweeps the
@@ -155,6 +158,16 @@ are before placement, at the slow corner, with an ideal clock.
 - The filter pipeline still carries whole set images from S2 to S5 and
   keeps a write queue of four set images that closes up behind a drained
   entry; together they are most of the pipeline's cells.
+
+- Not built yet: WriteFull and WritePartial are answered with the
+  error flag; the filter eviction engine (an allocation into a full set
+  replays until a way frees, which can repeat for as long as the set stays
+  full); set/way flush and agent offboarding; ordered commit of I/O write
+  streams.
+- A ReadShared that finds an E owner which has already dropped its clean
+  line records that agent as owner in O. A later forwarding snoop to it is
+  then logged as `ErrFwdMissing` and raises the interrupt, although memory
+  is current and no data is lost.
 - Mutants M18 and M25 (a loop bound in the hazard unit and one in the
   filter's LRU victim logic moved one past the last element) survive
   `make mutants`. The extra iteration reads or writes out of range, which
