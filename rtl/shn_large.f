@@ -10,6 +10,7 @@ rtl/core/shn_axi_wbb.sv
 rtl/core/shn_databuf.sv
 rtl/core/shn_egress.sv
 rtl/core/shn_hazard.sv
+rtl/core/shn_hazard_stream.sv
 rtl/core/shn_ingress.sv
 rtl/core/shn_maint.sv
 rtl/core/shn_rsp_rx.sv

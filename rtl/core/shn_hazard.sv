@@ -29,7 +29,15 @@ module shn_hazard
     input  logic                evict_release_valid_i,
     input  evict_t              evict_release_idx_i,
     output logic                evict_wake_valid_o,
-    output evict_t              evict_wake_idx_o
+    output evict_t              evict_wake_idx_o,
+    // I/O write stream commit steps
+    input  logic                post_valid_i,
+    input  trk_t                post_trk_i,
+    input  logic                comp_valid_i,
+    input  trk_t                comp_trk_i,
+    output logic   [NumTrk-1:0] post_hold_o,
+    output logic   [NumTrk-1:0] comp_hold_o,
+    output logic   [NumTrk-1:0] release_hold_o
 );
 
   `include "shn_assert.svh"
@@ -506,6 +514,26 @@ module shn_hazard
   assign wake_trk_o         = wake_trk_q;
   assign evict_wake_valid_o = evict_wake_valid_q;
   assign evict_wake_idx_o   = evict_wake_idx_q;
+
+  // ------------------------------------------------------------------
+  // I/O write streams
+  // ------------------------------------------------------------------
+
+  shn_hazard_stream u_stream (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .alloc_valid_i  (alloc_valid_i),
+      .alloc_i        (alloc_i),
+      .post_valid_i   (post_valid_i),
+      .post_trk_i     (post_trk_i),
+      .comp_valid_i   (comp_valid_i),
+      .comp_trk_i     (comp_trk_i),
+      .release_valid_i(release_valid_i),
+      .release_trk_i  (release_trk_i),
+      .post_hold_o    (post_hold_o),
+      .comp_hold_o    (comp_hold_o),
+      .release_hold_o (release_hold_o)
+  );
 
   // ------------------------------------------------------------------
   // Assertions

@@ -36,6 +36,10 @@ module shn_tracker
     input  logic    wr_posted_i,
     input  logic    compack_i,
     input  logic    wdata_i,
+    // I/O stream order
+    input  logic    post_hold_i,
+    input  logic    comp_hold_i,
+    input  logic    release_hold_i,
     // messages taken at the output ports
     input  logic    replay_sent_i,
     input  logic    job_sent_i,
@@ -119,6 +123,7 @@ module shn_tracker
   logic wdata_done;
   logic datareq_req;
   logic final_req;
+  logic comp_req;
   logic settled;
   logic job_outstanding;
   logic nothing_owed;
@@ -251,7 +256,7 @@ module shn_tracker
   assign rd_req_o = state_q.busy && state_q.rd_need && !state_q.rd_sent;
   assign rd_fwd_err_o = state_q.fwd_missing && state_q.was_owned;
   assign wr_req_o = state_q.busy && state_q.lookup_done && state_q.wb_post &&
-                    state_q.wdata_in && jobs_done && !state_q.wr_sent;
+                    state_q.wdata_in && jobs_done && !state_q.wr_sent && !post_hold_i;
 
   // DataReq first, then the answer once every invalidation is in
   assign datareq_req = state_q.busy && datareq_owed && !state_q.datareq_sent;
@@ -259,7 +264,8 @@ module shn_tracker
   // agent frees its writeback buffer at Comp.
   assign final_req = state_q.busy && ready_to_answer && !state_q.final_sent &&
                      jobs_done && memory_done && post_done && wdata_done;
-  assign rsp_req_o = datareq_req || (final_req && !state_q.send_data);
+  assign comp_req = final_req && !state_q.send_data && !comp_hold_i;
+  assign rsp_req_o = datareq_req || comp_req;
   assign rsp_op_o = datareq_req ? RspDataReq : RspComp;
   assign dat_req_o = final_req && state_q.send_data && !datareq_req;
   assign msg_state_o = datareq_req ? CsI : state_q.grant;
@@ -268,7 +274,7 @@ module shn_tracker
   // grantable before release, so that ingress never sees them reversed
   assign grantable_req_o = state_q.busy && ack_owed && state_q.final_sent &&
                            settled && !state_q.grantable_sent;
-  assign release_req_o = state_q.busy && state_q.final_sent && settled &&
+  assign release_req_o = state_q.busy && state_q.final_sent && settled && !release_hold_i &&
                          (!ack_owed || (state_q.ack_in && state_q.grantable_sent));
 
   // status

@@ -19,6 +19,14 @@ module shn_tracker_table
     input  trk_t                       wake_trk_i,
     output logic                       release_valid_o,
     output trk_t                       release_trk_o,
+    // I/O stream order
+    output logic                       post_valid_o,
+    output trk_t                       post_trk_o,
+    output logic                       comp_valid_o,
+    output trk_t                       comp_trk_o,
+    input  logic          [NumTrk-1:0] post_hold_i,
+    input  logic          [NumTrk-1:0] comp_hold_i,
+    input  logic          [NumTrk-1:0] release_hold_i,
     // ingress
     output logic                       trk_grantable_valid_o,
     output trk_t                       trk_grantable_o,
@@ -220,6 +228,9 @@ module shn_tracker_table
         .wr_posted_i     (posted_hit[t]),
         .compack_i       (compack_hit[t]),
         .wdata_i         (wdata_hit[t]),
+        .post_hold_i     (post_hold_i[t]),
+        .comp_hold_i     (comp_hold_i[t]),
+        .release_hold_i  (release_hold_i[t]),
         .replay_sent_i   (replay_sent[t]),
         .job_sent_i      (job_sent[t]),
         .rd_sent_i       (rd_sent[t]),
@@ -394,6 +405,10 @@ module shn_tracker_table
     wr_req_o.addr = wr_addr;
   end
 
+  // posting taken, a commit step of a stream write
+  assign post_valid_o = wr_req_valid_o && wr_req_ready_i;
+  assign post_trk_o   = wr_trk;
+
   // response port
   shn_tracker_arb #(
       .NumReq   (NumTrk),
@@ -424,6 +439,10 @@ module shn_tracker_table
     rsp_o.err = rsp_info_out[0];
     rsp_o.qos = rsp_qos;
   end
+
+  // Comp taken, a commit step of a stream write
+  assign comp_valid_o = rsp_valid_o && rsp_ready_i && rsp_o.op == RspComp;
+  assign comp_trk_o   = rsp_trk;
 
   // data port, egress reads the slot
   shn_tracker_arb #(

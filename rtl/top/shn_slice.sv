@@ -79,6 +79,15 @@ module shn_slice
   logic release_valid;
   trk_t release_trk;
 
+  // I/O write stream order
+  logic post_valid;
+  trk_t post_trk;
+  logic comp_valid;
+  trk_t comp_trk;
+  logic [NumTrk-1:0] post_hold;
+  logic [NumTrk-1:0] comp_hold;
+  logic [NumTrk-1:0] release_hold;
+
   // tracker life towards ingress
   logic trk_grantable_valid;
   trk_t trk_grantable;
@@ -210,7 +219,14 @@ module shn_slice
       .evict_release_valid_i(1'b0),
       .evict_release_idx_i  ('0),
       .evict_wake_valid_o   (),
-      .evict_wake_idx_o     ()
+      .evict_wake_idx_o     (),
+      .post_valid_i         (post_valid),
+      .post_trk_i           (post_trk),
+      .comp_valid_i         (comp_valid),
+      .comp_trk_i           (comp_trk),
+      .post_hold_o          (post_hold),
+      .comp_hold_o          (comp_hold),
+      .release_hold_o       (release_hold)
   );
 
   shn_sf_pipe u_sf_pipe (
@@ -254,6 +270,13 @@ module shn_slice
       .wake_trk_i           (wake_trk),
       .release_valid_o      (release_valid),
       .release_trk_o        (release_trk),
+      .post_valid_o         (post_valid),
+      .post_trk_o           (post_trk),
+      .comp_valid_o         (comp_valid),
+      .comp_trk_o           (comp_trk),
+      .post_hold_i          (post_hold),
+      .comp_hold_i          (comp_hold),
+      .release_hold_i       (release_hold),
       .trk_grantable_valid_o(trk_grantable_valid),
       .trk_grantable_o      (trk_grantable),
       .replay_valid_o       (replay_valid),

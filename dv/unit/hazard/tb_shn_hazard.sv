@@ -4,7 +4,10 @@ module tb_shn_hazard;
   import shn_cfg_pkg::*;
 
   localparam int NumEntries = NumTrk + NumEvict;
-  localparam int NumLines = 4;
+  localparam int NumLines = 16;
+  localparam int NumStreamsUsed = 4;
+  localparam int LinkLatency = 2;
+  localparam int InFlightGoal = 8;
   localparam int PhaseCycles = 20_000;
   localparam int DrainCycles = 5_000;
   localparam longint Watchdog = 200_000;
@@ -39,6 +42,13 @@ module tb_shn_hazard;
   evict_t evict_release_idx;
   logic evict_wake_valid;
   evict_t evict_wake_idx;
+  logic post_valid;
+  trk_t post_trk;
+  logic comp_valid;
+  trk_t comp_trk;
+  logic [NumTrk-1:0] post_hold;
+  logic [NumTrk-1:0] comp_hold;
+  logic [NumTrk-1:0] release_hold;
 
   shn_hazard dut (
       .clk_i                (clk),
@@ -61,7 +71,14 @@ module tb_shn_hazard;
       .evict_release_valid_i(evict_release_valid),
       .evict_release_idx_i  (evict_release_idx),
       .evict_wake_valid_o   (evict_wake_valid),
-      .evict_wake_idx_o     (evict_wake_idx)
+      .evict_wake_idx_o     (evict_wake_idx),
+      .post_valid_i         (post_valid),
+      .post_trk_i           (post_trk),
+      .comp_valid_i         (comp_valid),
+      .comp_trk_i           (comp_trk),
+      .post_hold_o          (post_hold),
+      .comp_hold_o          (comp_hold),
+      .release_hold_o       (release_hold)
   );
 
   initial clk = 1'b0;
@@ -98,6 +115,35 @@ module tb_shn_hazard;
   bit trk_rereport_owed[NumTrk];
   longint trk_displaced[NumTrk];
   longint trk_revoke_since[NumTrk];
+
+  // ------------------------------------------------------------------
+  // Stream model
+  // ------------------------------------------------------------------
+
+  // Each stream keeps its writes in acceptance order until they release.
+  // A write may take a commit step (post, Comp, release) only after every
+  // older write of its stream has taken it, and the unit must allow it in
+  // the cycle after the last of them did, so that a stream is pipelined.
+  localparam int StepPost = 0;
+  localparam int StepComp = 1;
+  localparam int StepRelease = 2;
+  localparam int NumSteps = 3;
+
+  int stream_q[NumStreamsUsed][$];
+  bit trk_member[NumTrk];
+  int trk_stream[NumTrk];
+  longint trk_alloc_at[NumTrk];
+  longint trk_step_at[NumTrk][NumSteps];
+  bit trk_plan_post[NumTrk];
+  bit trk_plan_comp[NumTrk];
+  longint trk_post_at[NumTrk];
+  longint trk_comp_at[NumTrk];
+  int stream_max_in_flight[NumStreamsUsed];
+  longint stream_left_step[NumStreamsUsed][NumSteps];
+  int seen_member_steps;
+  int seen_other_steps;
+  int seen_stream_waits;
+  int seen_step_same_cycle;
 
   // Loop bounds are variables so that the simulator does not unroll the
   // model loops.
@@ -146,6 +192,33 @@ module tb_shn_hazard;
     return -1;
   endfunction
 
+  function automatic int stream_pos(input int t);
+    int s;
+    s = trk_stream[t];
+    for (int p = 0; p < stream_q[s].size(); p++) begin
+      if (stream_q[s][p] == t) return p;
+    end
+    return -1;
+  endfunction
+
+  // first cycle in which step x of member t must be allowed
+  function automatic longint step_eligible(input int t, input int x);
+    longint at;
+    int s;
+    int pos;
+    s   = trk_stream[t];
+    pos = stream_pos(t);
+    at  = trk_alloc_at[t] + LinkLatency;
+    if (stream_left_step[s][x] + 1 > at) at = stream_left_step[s][x] + 1;
+    for (int p = 0; p < pos; p++) begin
+      int older;
+      older = stream_q[s][p];
+      if (trk_step_at[older][x] < 0) return -1;
+      if (trk_step_at[older][x] + 1 > at) at = trk_step_at[older][x] + 1;
+    end
+    return at;
+  endfunction
+
   function automatic void model_reset();
     for (int l = 0; l < NumLines; l++) begin
       line_q[l].delete();
@@ -168,6 +241,16 @@ module tb_shn_hazard;
       trk_rereport_owed[t] = 1'b0;
       trk_displaced[t] = -100;
       trk_revoke_since[t] = -1;
+      trk_member[t] = 1'b0;
+      trk_plan_post[t] = 1'b0;
+      trk_plan_comp[t] = 1'b0;
+      trk_post_at[t] = -1;
+      trk_comp_at[t] = -1;
+      for (int x = 0; x < NumSteps; x++) trk_step_at[t][x] = -1;
+    end
+    for (int s = 0; s < NumStreamsUsed; s++) begin
+      stream_q[s].delete();
+      for (int x = 0; x < NumSteps; x++) stream_left_step[s][x] = -100;
     end
   endfunction
 
@@ -298,6 +381,45 @@ module tb_shn_hazard;
       end
     end
 
+    // stream holds against the stream model
+    for (int t = 0; t < num_trk; t++) begin
+      logic [NumSteps-1:0] hold;
+      hold = {release_hold[t], comp_hold[t], post_hold[t]};
+      checks++;
+      if (!(entry_valid[t] && trk_member[t])) begin
+        if (hold != '0 && cycle > entry_free_cycle[t] + 1) begin
+          fail($sformatf("tracker %0d held (%b) but it is no stream write", t, hold));
+        end
+        continue;
+      end
+      for (int x = 0; x < NumSteps; x++) begin
+        longint eligible;
+        if (trk_step_at[t][x] >= 0) continue;
+        eligible = step_eligible(t, x);
+        if (!hold[x] && (eligible < 0 || cycle < eligible)) begin
+          fail($sformatf(
+               "tracker %0d (stream %0d, place %0d) allowed step %0d before the writes ahead of it",
+               t,
+               trk_stream[t],
+               stream_pos(
+                   t
+               ),
+               x
+               ));
+        end
+        if (hold[x] && eligible >= 0 && cycle >= eligible) begin
+          fail($sformatf(
+               "tracker %0d (stream %0d) still held at step %0d, allowed since cycle %0d",
+               t,
+               trk_stream[t],
+               x,
+               eligible
+               ));
+        end
+        if (hold[x] && eligible < 0) seen_stream_waits++;
+      end
+    end
+
     // bounds on results, re-reports and wakes
     for (int i = 0; i < num_entries; i++) begin
       if (!entry_valid[i]) continue;
@@ -332,6 +454,9 @@ module tb_shn_hazard;
   int evict_pct;
   int err_pct;
   int race_pct;
+  int stream_pct;
+  int num_lines;
+  int num_streams;
   bit force_alloc;
 
   function automatic int pick_free_trk();
@@ -363,6 +488,7 @@ module tb_shn_hazard;
     if (line_q[line].size() == 0) return;
     head = line_q[line][0];
     if (!entry_looked[head] || !entry_granted[head]) return;
+    if (head < NumTrk && trk_member[head] && trk_step_at[head][StepComp] < 0) return;
     at = cycle + longint'($urandom_range(max_delay));
     if (entry_release_at[head] < 0 || entry_release_at[head] > at) entry_release_at[head] = at;
   endfunction
@@ -379,6 +505,10 @@ module tb_shn_hazard;
     evict_ins_addr = '0;
     evict_release_valid = 1'b0;
     evict_release_idx = '0;
+    post_valid = 1'b0;
+    post_trk = '0;
+    comp_valid = 1'b0;
+    comp_trk = '0;
   endtask
 
   task automatic drive_inputs(input bit traffic);
@@ -400,12 +530,12 @@ module tb_shn_hazard;
     // choose an allocation and an eviction, and line up releases against them
     if (traffic && (force_alloc || $urandom_range(99) < alloc_pct)) begin
       new_trk  = pick_free_trk();
-      new_line = $urandom_range(NumLines - 1);
+      new_line = $urandom_range(num_lines - 1);
       new_err  = !force_alloc && $urandom_range(99) < err_pct;
       if (new_trk >= 0 && !new_err && $urandom_range(99) < race_pct) schedule_race(new_line, 3);
     end
     if (traffic && $urandom_range(99) < evict_pct) begin
-      evict_line = (new_trk >= 0 && $urandom_range(1)) ? new_line : $urandom_range(NumLines - 1);
+      evict_line = (new_trk >= 0 && $urandom_range(1)) ? new_line : $urandom_range(num_lines - 1);
       evict_id   = pick_free_evict(evict_line);
       if (evict_id >= 0 && $urandom_range(99) < race_pct) schedule_race(evict_line, 1);
     end
@@ -413,7 +543,8 @@ module tb_shn_hazard;
     // release one tracker that is due
     candidates.delete();
     for (int t = 0; t < num_trk; t++) begin
-      if ((entry_valid[t] || trk_err[t]) && entry_release_at[t] >= 0 && entry_release_at[t] <= cycle)
+      if ((entry_valid[t] || trk_err[t]) && entry_release_at[t] >= 0 && entry_release_at[t] <= cycle
+          && !(entry_valid[t] && trk_member[t] && release_hold[t]))
         candidates.push_back(t);
     end
     if (candidates.size() > 0) begin
@@ -432,6 +563,18 @@ module tb_shn_hazard;
         void'(line_q[line].pop_front());
         entry_valid[pick] = 1'b0;
         line_release_cycle[line] = cycle;
+        if (trk_member[pick]) begin
+          trk_step_at[pick][StepRelease] = cycle;
+          seen_member_steps++;
+          if (stream_pos(pick) != 0)
+            fail($sformatf("model released stream write %0d out of order", pick));
+          if (trk_step_at[pick][StepComp] < 0)
+            fail($sformatf("model released stream write %0d before Comp", pick));
+          void'(stream_q[trk_stream[pick]].pop_front());
+          for (int x = 0; x < NumSteps; x++)
+          stream_left_step[trk_stream[pick]][x] = trk_step_at[pick][x];
+          trk_member[pick] = 1'b0;
+        end
         // count allocations that meet this release one or two cycles late
         if (line_q[line].size() > 0) begin
           int next;
@@ -480,6 +623,64 @@ module tb_shn_hazard;
       lookup_trk = trk_t'(pick);
       entry_looked[pick] = 1'b1;
       entry_release_at[pick] = cycle + 1 + longint'($urandom_range(12));
+      // A stream write posts and sends Comp before it may release. Other
+      // trackers sometimes post or send Comp too, which the unit ignores.
+      if (trk_member[pick]) begin
+        trk_plan_post[pick] = 1'b1;
+        trk_plan_comp[pick] = 1'b1;
+        trk_post_at[pick] = cycle + 1 + longint'($urandom_range(3));
+        entry_release_at[pick] = -1;
+      end else begin
+        trk_plan_post[pick] = $urandom_range(99) < 30;
+        trk_plan_comp[pick] = $urandom_range(99) < 30;
+        trk_post_at[pick]   = cycle + 1 + longint'($urandom_range(3));
+        trk_comp_at[pick]   = cycle + 1 + longint'($urandom_range(3));
+      end
+    end
+
+    // take one post and one Comp a cycle, stream writes in their order
+    begin
+      int post_cands[$];
+      int comp_cands[$];
+      for (int t = 0; t < num_trk; t++) begin
+        if (!entry_valid[t] || !entry_looked[t] || (lookup_valid && int'(lookup_trk) == t))
+          continue;
+        if (trk_plan_post[t] && trk_post_at[t] >= 0 && trk_post_at[t] <= cycle
+            && !(trk_member[t] && post_hold[t]))
+          post_cands.push_back(t);
+        if (trk_plan_comp[t] && !trk_plan_post[t] && trk_comp_at[t] >= 0 && trk_comp_at[t] <= cycle
+            && !(trk_member[t] && comp_hold[t]))
+          comp_cands.push_back(t);
+      end
+      if (post_cands.size() > 0) begin
+        pick = post_cands[$urandom_range(post_cands.size()-1)];
+        post_valid = 1'b1;
+        post_trk = trk_t'(pick);
+        trk_plan_post[pick] = 1'b0;
+        trk_post_at[pick] = -1;
+        trk_comp_at[pick] = cycle + 1 + longint'($urandom_range(2));
+        if (trk_member[pick]) begin
+          trk_step_at[pick][StepPost] = cycle;
+          seen_member_steps++;
+        end else begin
+          seen_other_steps++;
+        end
+      end
+      if (comp_cands.size() > 0) begin
+        pick = comp_cands[$urandom_range(comp_cands.size()-1)];
+        comp_valid = 1'b1;
+        comp_trk = trk_t'(pick);
+        trk_plan_comp[pick] = 1'b0;
+        trk_comp_at[pick] = -1;
+        if (trk_member[pick]) begin
+          trk_step_at[pick][StepComp] = cycle;
+          entry_release_at[pick] = cycle + 1 + longint'($urandom_range(2));
+          seen_member_steps++;
+          if (post_valid) seen_step_same_cycle++;
+        end else begin
+          seen_other_steps++;
+        end
+      end
     end
 
     // eviction entries act once woken
@@ -529,15 +730,38 @@ module tb_shn_hazard;
       alloc.trk = trk_t'(new_trk);
       alloc.req = '0;
       alloc.req.op = ($urandom_range(1)) ? ReqReadShared : ReqReadUnique;
+      alloc.req.src = node_t'($urandom_range(NumCaching - 1));
       alloc.req.addr = line_addr[new_line];
       alloc.req.txn = txn_t'($urandom);
+      alloc.req.stream = stream_t'($urandom_range(num_streams - 1));
+      trk_member[new_trk] = 1'b0;
+      // I/O writes, and writes of a caching agent that belong to no stream
+      if ($urandom_range(99) < stream_pct) begin
+        alloc.req.op = ($urandom_range(1)) ? ReqWriteFull : ReqWritePartial;
+        if ($urandom_range(99) < 90) alloc.req.src = node_t'(IoNode);
+        trk_member[new_trk] = !new_err && alloc.req.src == node_t'(IoNode);
+      end
+      for (int x = 0; x < NumSteps; x++) trk_step_at[new_trk][x] = -1;
+      trk_plan_post[new_trk] = 1'b0;
+      trk_plan_comp[new_trk] = 1'b0;
+      trk_post_at[new_trk]   = -1;
+      trk_comp_at[new_trk]   = -1;
+      if (trk_member[new_trk]) begin
+        int s;
+        s = int'(alloc.req.stream);
+        trk_stream[new_trk] = s;
+        trk_alloc_at[new_trk] = cycle;
+        stream_q[s].push_back(new_trk);
+        if (stream_q[s].size() > stream_max_in_flight[s])
+          stream_max_in_flight[s] = stream_q[s].size();
+      end
       alloc.err = new_err ? ReqErrOpcode : ReqOk;
       entry_free_cycle[new_trk] = cycle;
       if (new_err) begin
         // the hazard unit ignores it, and its tracker still releases
         trk_err[new_trk] = 1'b1;
         entry_release_at[new_trk] = cycle + 1 + longint'($urandom_range(6));
-        alloc.req.addr = line_addr[$urandom_range(NumLines-1)] ^ line_t'($urandom_range(1));
+        alloc.req.addr = line_addr[$urandom_range(num_lines-1)] ^ line_t'($urandom_range(1));
       end else begin
         if (line_q[new_line].size() == 0 && line_release_cycle[new_line] == cycle) seen_race[0]++;
         if (evict_id >= 0 && evict_line == new_line) seen_evict_with_alloc++;
@@ -616,11 +840,20 @@ module tb_shn_hazard;
     line_addr[1] = line_addr[0] ^ (line_t'(1) << (LineW - 1));
     line_addr[2] = {$urandom, $urandom};
     line_addr[3] = line_addr[2] ^ line_t'(1);
+    for (int l = 4; l < NumLines; l++) line_addr[l] = {$urandom, $urandom} ^ line_t'(l);
   endtask
 
   initial begin
     num_trk = NumTrk;
     num_entries = NumEntries;
+    num_lines = 4;
+    num_streams = 2;
+    stream_pct = 20;
+    seen_member_steps = 0;
+    seen_other_steps = 0;
+    seen_stream_waits = 0;
+    seen_step_same_cycle = 0;
+    for (int s = 0; s < NumStreamsUsed; s++) stream_max_in_flight[s] = 0;
     rst_cycles = 0;
     rst_n = 1'b0;
     force_alloc = 1'b0;
@@ -639,7 +872,7 @@ module tb_shn_hazard;
       fail("outputs active after reset");
     end
 
-    $display("[cycle %0d] phase 1: heavy allocation on %0d lines", cycle, NumLines);
+    $display("[cycle %0d] phase 1: heavy allocation on %0d lines", cycle, num_lines);
     alloc_pct = 60;
     evict_pct = 8;
     err_pct   = 10;
@@ -662,6 +895,25 @@ module tb_shn_hazard;
     run_cycles(PhaseCycles / 4, 1'b1);
     drain("phase 3");
 
+    // Most trackers are I/O writes of a few streams on many lines, so each
+    // stream has many writes in flight and commits them back to back.
+    $display("[cycle %0d] phase 4: I/O write streams on %0d lines", cycle, NumLines);
+    num_lines  = NumLines;
+    num_streams = NumStreamsUsed;
+    alloc_pct  = 70;
+    evict_pct  = 3;
+    err_pct    = 5;
+    race_pct   = 40;
+    stream_pct = 90;
+    run_cycles(PhaseCycles, 1'b1);
+    drain("phase 4");
+
+    $display("[cycle %0d] phase 5: reset with I/O writes in flight", cycle);
+    run_cycles(PhaseCycles / 8, 1'b1);
+    rst_cycles = 2;
+    run_cycles(PhaseCycles / 8, 1'b1);
+    drain("phase 5");
+
     $display("[cycle %0d] scenarios: race release +0 %0d, +1 %0d, +2 %0d", cycle, seen_race[0],
              seen_race[1], seen_race[2]);
     $display("[cycle %0d] scenarios: chained %0d, wakes %0d, eviction wakes %0d, re-reports %0d",
@@ -670,6 +922,17 @@ module tb_shn_hazard;
         "[cycle %0d] evictions: alone %0d, ahead %0d, behind %0d, behind a releasing head %0d, with allocation %0d",
         cycle, seen_evict_alone, seen_evict_ahead, seen_evict_behind, seen_evict_behind_release,
         seen_evict_with_alloc);
+    $display(
+        "[cycle %0d] streams: %0d write steps, %0d other steps, %0d held steps, %0d post and Comp in one cycle",
+        cycle, seen_member_steps, seen_other_steps, seen_stream_waits, seen_step_same_cycle);
+    for (int s = 0; s < NumStreamsUsed; s++) begin
+      $display("[cycle %0d] stream %0d: at most %0d writes in flight", cycle, s,
+               stream_max_in_flight[s]);
+      if (stream_max_in_flight[s] < InFlightGoal)
+        fail($sformatf("stream %0d never had %0d writes in flight", s, InFlightGoal));
+    end
+    if (seen_member_steps == 0 || seen_other_steps == 0 || seen_stream_waits == 0)
+      fail("a stream scenario was never reached");
     if (seen_race[0] == 0 || seen_race[1] == 0 || seen_race[2] == 0)
       fail("a release race was never reached");
     if (seen_evict_alone == 0 || seen_evict_ahead == 0 || seen_evict_behind == 0
