@@ -353,7 +353,7 @@ package shn_tb_pkg;
     function automatic bit is_error_request(int slice, req_flit_t f);
       if (slice != home_slice(f.addr)) return 1'b1;
       if (int'(f.op) > int'(ReqAtomic)) return 1'b1;
-      if (f.op == ReqWriteFull || f.op == ReqWritePartial || f.op == ReqAtomic) return 1'b1;
+      if (f.op == ReqAtomic) return 1'b1;
       if (int'(f.src) == IoNode && !(f.op inside {ReqReadOnce, ReqWriteFull, ReqWritePartial, ReqAtomic}))
         return 1'b1;
       if (int'(f.src) > IoNode) return 1'b1;

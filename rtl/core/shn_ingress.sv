@@ -181,6 +181,7 @@ module shn_ingress
     unique case (req_flit_i.op)
       ReqReadShared, ReqReadUnique, ReqCleanUnique, ReqWriteBack, ReqEvict: in_op_ok = !in_io;
       ReqReadOnce: in_op_ok = 1'b1;
+      ReqWriteFull, ReqWritePartial: in_op_ok = 1'b1;
       default: in_op_ok = 1'b0;
     endcase
 

@@ -96,6 +96,7 @@ module tb_shn_ingress;
     case (flit.op)
       ReqReadShared, ReqReadUnique, ReqCleanUnique, ReqWriteBack, ReqEvict: return !io;
       ReqReadOnce: return 1'b1;
+      ReqWriteFull, ReqWritePartial: return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -975,7 +976,8 @@ module tb_shn_ingress;
     active_model[3] = 1'b0;
     step(2);
 
-    // wrong slice, undefined opcode, writes and atomics not yet carried
+    // wrong slice, undefined opcode, atomics not yet carried, and I/O writes
+    // that are carried
     flit = make_req(1, ReqReadShared, 0);
     flit.addr = line_in_slice((SliceId + 1) % NumSlices);
     send(flit);
@@ -1000,7 +1002,7 @@ module tb_shn_ingress;
     send(make_req(0, ReqReadShared, 0));
     drain();
     if (err_seen[ErrReqSlice] - seen_then[ErrReqSlice] != 1) fail("slice error count");
-    if (err_seen[ErrReqOpcode] - seen_then[ErrReqOpcode] != 5) fail("opcode error count");
+    if (err_seen[ErrReqOpcode] - seen_then[ErrReqOpcode] != 3) fail("opcode error count");
     if (err_seen[ErrReqAgent] - seen_then[ErrReqAgent] != 3) fail("agent error count");
     active_model = '1;
   endtask
