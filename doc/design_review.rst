@@ -43,7 +43,7 @@ is in the test plan.
      - high
      - Only full-line entries forward. A read whose newest match is partial
        waits for its B response and then reads memory.
-     - ``dr3_partial_wbb`` (not built)
+     - ``dr3_partial_wbb``
    * - DR-4
      - A ReadUnique on an S line got its memory data back early and sent
        unique CompData while an invalidation ack was outstanding, so a
@@ -59,7 +59,7 @@ is in the test plan.
      - high
      - A transaction completes only when everything owed to it has
        arrived, and a unique grant waits for every invalidation ack.
-     - ``dr5_owed``
+     - ``dr5_owed``, ``dr5_writes``
    * - DR-6
      - An agent being offboarded had a retried request waiting. After it
        was powered down its class's reserved tracker was granted to it and

@@ -305,6 +305,7 @@ ReadUnique, forwarded by SnpUniqueFwd  E, or M when the owner held it dirty
 CleanUnique, Comp                      M
 ReadOnce                               I
 WriteBack, Evict                       I
+WriteFull, WritePartial                I
 any request answered with ``err``      I
 ====================================== =========================================
 
@@ -315,12 +316,13 @@ acknowledged.
 Agent rules
 ~~~~~~~~~~~
 
-The home relies on the agents to behave as follows. Rules 2, 5 and 8 amend
+The home relies on the agents to behave as follows. Rules 2, 5, 8 and 9 amend
 the architecture (Fabric interface). Rule 5 lets an agent drop a clean E
 line silently, because a mandatory Evict would cost a second request and a
 second filter operation per streaming read and hold R-channel use near 50%.
 Rule 8 closes a hole in which a dropped copy during an upgrade lost the
-only dirty data.
+only dirty data. Rule 9 is needed because a write never snoops its own
+requester.
 
 1. An agent answers every snoop exactly once, and never waits for one of
    its own requests to finish before it does.
@@ -346,9 +348,31 @@ only dirty data.
    it orders a stream by waiting for Comp.
 8. From sending CleanUnique until Comp or CompData arrives, the requester
    keeps its copy and gives it up only to a snoop.
+9. A caching agent sends WriteFull or WritePartial only for a line that it
+   does not hold. It drops a clean copy first, and it writes a dirty one
+   back instead.
 
 Caching agents may send any request opcode. The I/O agent may send
 ReadOnce, WriteFull, WritePartial and Atomic only.
+
+Writes
+~~~~~~
+
+A WriteFull or WritePartial is answered with DataReq as soon as it has a
+tracker, and the requester then sends one WriteData carrying the bytes to
+write in ``data`` and their mask in ``be`` (all ones for WriteFull). The
+home answers with Comp (state I) once the line has been posted to memory
+and every snoop response and the WriteData have arrived. A write that has
+a request error gets Comp with ``err`` and no DataReq.
+
+The ``stream`` field of a write from the I/O agent names one of 16 streams.
+Stream numbers are local to a slice, so two slices can each have a stream
+0, and a write from a caching agent belongs to no stream. Within one slice
+and one stream, the writes post to the writeback buffer, send Comp and
+release their lines in the order in which they were accepted, as
+:doc:`protocol` (I/O write streams) describes. The I/O agent sends write N
+of a stream only after the first answer to write N-1 that is not RetryAck
+(agent rule 7), so a stream holds at most one unanswered request.
 
 AXI4 memory port
 ----------------
@@ -371,6 +395,10 @@ WSTRB            byte-valid mask of the line
 WLAST            1
 ================ ===================================================
 
+WSTRB is all ones for a WriteBack, an eviction and a write whose line was
+recalled from its owner. A WritePartial that recalled no data is written
+with the strobes of its WriteData, and a WriteFull with its ``be``.
+
 The AXI payloads are ``axi_ax_t`` (``id`` 8, ``addr`` 48, ``len`` 8, ``size``
 3, ``burst`` 2, ``cache`` 4 and ``prot`` 3 bits), ``axi_w_t`` (``data`` 512,
 ``strb`` 64, ``last`` 1), ``axi_b_t`` (``id`` 8, ``resp`` 2) and ``axi_r_t``
@@ -387,12 +415,14 @@ response. Reads never pass an earlier write to the same line:
 
 * a read of a line whose newest buffered write covers the whole line takes
   the data from the buffer and issues no AR,
-* a read of a line whose newest buffered write has partial strobes waits for
-  that write's B response and then issues its AR.
+* a read of a line whose newest buffered write has partial strobes, or has
+  not yet been read from its slot, waits for that write's B response and
+  then issues its AR.
 
 As a result no AR to a line is issued between the acceptance of a write to
 that line into the writeback buffer and its B response. Writes to one line
-reach AW in the order in which the home decided them.
+reach AW in the order in which the home decided them, and the writes of one
+I/O stream reach AW in the order in which they were accepted.
 
 APB registers
 -------------
@@ -632,7 +662,21 @@ Where requests meet
    * - inbound RSP and DAT
      - Never wait for a request, a tracker or an outbound credit.
    * - one I/O write stream
-     - Commits in acceptance order (not built in this release).
+     - Posts, sends Comp and releases its lines in acceptance order. Later
+       writes are looked up, snoop and take their data in parallel.
+   * - two I/O write streams, or a stream and any other request
+     - Independent, apart from the rules for one line.
+   * - two writes to one line
+     - Served in arrival order. Their AW transfers follow that order.
+   * - a write and a read of one line
+     - A read ordered after the write gets its data, from the writeback
+       buffer when the posted line is whole, or from memory after the B
+       response when it was strobed.
+   * - a write and a WriteBack or Evict of one line
+     - The home's order decides. A WriteBack ordered after the write finds
+       its writer no longer the owner and is dropped. A WritePartial has
+       recalled the dirty bytes first and a WriteFull overwrites them, as
+       given in :doc:`protocol` (Ordering and races).
    * - one writeback buffer entry
      - Held until its B response and until every read that matched it has
        copied the data.
@@ -643,9 +687,9 @@ Where requests meet
 Known limitations
 -----------------
 
-This release does not build WriteFull, WritePartial and Atomic. They are
-answered with the error flag and ``ErrReqOpcode`` until their units exist,
-so the I/O agent can only read. Their rules are given in :doc:`protocol`.
+This release does not build Atomic. It is answered with the error flag and
+``ErrReqOpcode`` until its unit exists. Its rules are given in
+:doc:`protocol`.
 The layout of atomic operands in WriteData will be given with the atomic
 unit.
 

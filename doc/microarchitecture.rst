@@ -38,7 +38,8 @@ Unit                         Contents
 ``shn_ingress``              REQ receive buffer, link credits, tracker free list,
                              QoS reservation, RetryAck and CreditGrant
 ``shn_hazard``               line CAM over trackers and eviction entries, FIFO
-                             line chains, wake-up
+                             line chains, wake-up, ordered commit of I/O write
+                             streams (``shn_hazard_stream``)
 ``shn_tracker_table``        one ``shn_tracker`` FSM per tracker, request field
                              storage, message arbiters
 ``shn_sf_pipe``              filter banks, stages S0 to S5, write queue, SECDED,
@@ -118,6 +119,53 @@ woken, never chained and forgotten.
 ``trk_grantable`` tells ingress that a tracker has sent its last data and
 waits only for CompAck, so ingress can grant it to a retried requester ahead
 of its release.
+
+Writes
+~~~~~~
+
+A WriteFull or WritePartial tracker sends DataReq from the cycle after
+allocation, like a WriteBack. Its lookup decides ``wb_post`` and the snoop
+job (SnpInv for every holder, SnpCleanInv for the owner of a WritePartial)
+and writes the entry free. WriteData is written to the slot as requester
+data and SnpRespData as fill data, so the merge needs no ordering between
+them. The tracker asks to post (``wr_req``) once its WriteData is in and
+its snoop job is done, and sends Comp after ``wr_posted``. Posting copies
+the slot and its byte-valid mask, which become the line and WSTRB of the
+buffered write.
+
+I/O write streams
+~~~~~~~~~~~~~~~~~
+
+``shn_hazard_stream`` keeps the writes of each I/O stream in acceptance
+order and holds back each commit step of a write until the write ahead of
+it in its stream has taken that step. The steps and the events that mark
+them are:
+
+================ ==================================== ===================
+Step             Event                                Hold to the tracker
+================ ==================================== ===================
+post             ``wr_req`` taken by the AXI master   ``post_hold[t]``
+Comp             Comp taken by egress                 ``comp_hold[t]``
+release          ``release_valid``                    ``release_hold[t]``
+================ ==================================== ===================
+
+A write of the I/O agent without a request error becomes a member of its
+stream at allocation, with every step held. One cycle later it is linked
+behind the stream's tail: it records the tail as its predecessor, and each
+step that the tail has already taken, or takes in that cycle, is allowed at
+once. Afterwards every step event of a predecessor allows the same step of
+its successor in the next cycle. The successor is found by comparing the
+event's tracker against every member's predecessor, as the line chains do,
+so no list is walked. A member leaves at its release, which is its last
+step and comes only after its predecessor has released.
+
+A stream therefore passes each step on after one cycle plus the tracker
+table's arbiter latency (two cycles), and a stream to distinct lines posts a
+write about every three cycles when nothing else limits it. The writeback
+buffer, whose entries are held until B, sets the sustained rate.
+
+The hazard unit's line chains and the stream links both point from younger
+to older transactions, so they cannot wait on each other in a cycle.
 
 Lookup and decision
 ~~~~~~~~~~~~~~~~~~~

@@ -222,6 +222,12 @@ WriteBack        otherwise             none                              Comp, d
 Evict            R is the owner, or a  none                              Comp                          R removed
                  precise sharer
 Evict            otherwise             none                              Comp                          unchanged
+WriteFull        any                   SnpInv to every holder            Comp, after every ack and     I
+                                                                         the posting of the line
+WritePartial     I or S                SnpInv to every holder            Comp, after every ack and     I
+                                                                         the posting of the line
+WritePartial     E or O                SnpCleanInv to the owner, SnpInv  Comp, after every ack and     I
+                                       to the other sharers              the posting of the line
 ================ ===================== ================================= ============================= ==============================
 
 A ReadShared, ReadUnique, CleanUnique or ReadOnce from the agent recorded
@@ -234,6 +240,81 @@ cost a second request and filter operation per streaming read.
 
 Removing R leaves E as I, O owned by R as S, the last sharer of S as I, and
 the last sharer of O as E.
+
+Writes
+~~~~~~
+
+WriteFull and WritePartial write the requester's bytes to memory and leave
+the line uncached. The home sends DataReq as soon as the tracker is
+allocated, so the WriteData travels while the line waits in its chain and
+while the holders are snooped. The bytes go to the tracker's line slot,
+where each byte has a valid bit.
+
+* The requester's bytes (``be`` of the WriteData) are written and marked
+  valid.
+* Recalled data (SnpRespData) fills only the bytes that are still invalid,
+  whatever order the WriteData and the recall arrive in.
+
+Once the WriteData and every snoop response are in, the slot is posted to
+the writeback buffer with its valid mask as the strobes. Comp follows the
+posting.
+
+The outcome per case is as follows.
+
+================================= ==============================================
+Case                              Memory write
+================================= ==============================================
+WriteFull                         the requester's bytes, normally the whole line
+WritePartial on I or S            the requester's bytes only, with their strobes
+WritePartial on E or O, the owner the whole line, the requester's bytes over the
+returns SnpRespData               owner's line (dirty or clean)
+WritePartial on E, the owner      the requester's bytes only, with their strobes
+answers SnpResp I
+================================= ==============================================
+
+The last case is an owner that had dropped a clean E line, so memory is
+current and no read is needed. WriteFull sends SnpInv to the owner as well,
+because its data is overwritten. A WriteFull must carry ``be`` all ones. If
+it does not, only the named bytes are written and the other bytes of the
+line are undefined afterwards.
+
+A caching agent may also send WriteFull and WritePartial, for a line that
+it does not hold (agent rule 9). It is not snooped, and if the filter still
+records it after a silent drop, it is removed with the others. Its
+``stream`` field is ignored.
+
+I/O write streams
+~~~~~~~~~~~~~~~~~
+
+The I/O agent names one of 16 streams in each WriteFull and WritePartial.
+Writes of one stream commit in acceptance order within a slice. A write is
+accepted when the send that gets a tracker reaches the slice's REQ port (a
+resend after CreditGrant counts when it arrives), and committing a write
+takes three steps:
+
+1. posting the line to the writeback buffer, after which reads see it,
+2. sending Comp,
+3. releasing the line.
+
+Each step of write N+1 waits until write N of the same stream has taken
+that step. Everything else goes ahead in parallel: the lookup, the snoops,
+the WriteData and the recall of later writes, and the earlier steps of
+write N+1 while write N finishes its later ones. A stream to distinct
+lines therefore keeps many writes in flight, and its commits follow each
+other a few cycles apart. A write that is answered with the error flag
+belongs to no stream.
+
+Ordering each step on its own amends the architecture (Ordering and races,
+rule 7), in which the whole commit of write N+1 waits for the commit of
+write N. No agent can tell the two apart, because the posts, the Comps and
+the releases each stay in order. The overlap lets a stream commit a write
+every few cycles rather than one per commit latency.
+
+The I/O agent sends write N of a stream only after write N-1 of that
+stream was accepted, that is, after its first answer other than RetryAck
+(agent rule 7). Streams are independent of each other, and a stream orders
+nothing but its own writes. Across slices the I/O agent orders a stream by
+waiting for Comp.
 
 The data of a WriteBack is posted to the writeback buffer, and a later read
 of the line may be served from there, as described in :doc:`interface`
@@ -324,10 +405,27 @@ Ordering and races
 13. **WriteBack answered before its data.** The agent frees its writeback
     buffer at Comp (agent rule 4), so the home sends Comp for a WriteBack
     only once its WriteData has arrived, also when the data is dropped.
-14. **I/O write streams (not built).** Writes of one I/O stream within a
-    slice commit in acceptance order. Commit is posting the data, sending
-    Comp and releasing the line. Ownership, invalidation and data transfer
-    of later writes go ahead in parallel, and only the commit step waits.
+14. **I/O write streams.** Writes of one I/O stream within a slice post,
+    send Comp and release in acceptance order, as given above. An agent
+    that reads the data of write N+1 of a stream and then reads the line of
+    write N gets the data of write N or newer, because write N was posted
+    before write N+1 and the line of write N+1 stays busy until write N has
+    released.
+15. **Two writes on one line.** They are served in arrival order like any
+    other requests, and their AW transfers leave in that order, so memory
+    ends with the later write's bytes over the earlier one's.
+16. **Write and read on one line.** A read that looks up before the write
+    gets the old data. A read that looks up after it gets the written data:
+    from the writeback buffer if the posted line is whole, or from memory
+    after the write's B response if it was strobed (review finding DR-3).
+17. **Write and WriteBack on one line.** A WriteBack ordered before the
+    write posts its line first, and the write then overwrites or merges over
+    it in memory. A WriteBack ordered after the write was crossed by the
+    write's snoop. Its writer answers from its writeback buffer (agent rule
+    4), with SnpRespData for the SnpCleanInv of a WritePartial, so the dirty
+    bytes are merged under the requester's. The WriteBack then finds its
+    writer no longer the owner and its data is dropped. An Evict behaves in
+    the same way without data.
 
 Retry and credit grant
 ----------------------
@@ -367,27 +465,19 @@ The rules below are fixed so that the reference model and the test plan can
 cover them. How this release answers the requests concerned is given in
 :doc:`interface` (Known limitations).
 
-Writes and atomics
-~~~~~~~~~~~~~~~~~~
+Atomics
+~~~~~~~
 
 ================ ============= ================================= ================================== ============================
 Request          State         Snoops                            Requester gets                     Final state
 ================ ============= ================================= ================================== ============================
-WriteFull        any           SnpInv to every holder            Comp at ordered commit, after      I
-                                                                 every ack
-WritePartial     I or S        SnpInv to every holder            Comp at ordered commit, after      I
-                                                                 every ack, strobed AXI write
-WritePartial     E or O        SnpCleanInv to the owner, SnpInv  Comp at ordered commit, after      I
-                               to the sharers                    every ack, I/O bytes merged over
-                                                                 the owner's line, full-line write
 Atomic           I or S        SnpInv to every holder, memory    CompData with the old value        I, new line written
                                read                                                                 to memory
 Atomic           E or O        SnpCleanInv to the owner, SnpInv  CompData with the old value        I, new line written
                                to the sharers                                                       to memory
 ================ ============= ================================= ================================== ============================
 
-WriteFull and WritePartial get DataReq when their tracker is allocated. An
-Atomic gets DataReq at its lookup, once an entry of the atomic operand
+An Atomic gets DataReq at its lookup, once an entry of the atomic operand
 buffer is reserved for it, and its operands go to that entry and never to
 the line slot, so that they cannot mask the recalled or memory line.
 Recalled or memory data fills only the bytes that the requester has not

@@ -202,6 +202,34 @@ errors                         Each error code 1 to 9, each request error cause,
 reset                          Reset during traffic, first APB access, first REQ flit.
 ============================== =============================================================
 
+Unit testbenches
+----------------
+
+Each unit testbench drives one unit alone from random stimulus and checks
+it against a model of its own, written from :doc:`microarchitecture`. It is
+listed as ``<build> unit <unit> <seed>``.
+
+================ ==============================================================
+Unit             What its model checks
+================ ==============================================================
+``hazard``       Line chains in arrival order with eviction entries inserted
+                 at the head or behind a head that has looked up, results,
+                 wake-ups and re-reports within their bounds. For I/O write
+                 streams, that no post, Comp or release of a write is allowed
+                 before every older write of its stream has taken it, that it
+                 is allowed in the cycle after the last of them did, that
+                 other requests are never held, and that each of four streams
+                 reaches at least 8 writes in flight. Resets in mid-traffic.
+``databuf``      The byte-valid merge: requester data over any bytes, fill
+                 data only over invalid bytes, in any order, on back-to-back
+                 writes to one slot, with clears, and the read latency and
+                 returned mask on each port.
+``ingress``      Link credits, allocation, RetryAck and CreditGrant order per
+                 class, and the request error checks.
+``sf_pipe``      Lookups and decisions of the filter pipeline against a filter
+                 model, with its stalls and bypasses.
+================ ==============================================================
+
 Results
 -------
 

@@ -62,6 +62,11 @@ filter cut to 1,024 sets, for placement).
   once its grant condition holds.
 - Data buffer with one slot per tracker, a byte-valid mask and byte-masked
   merge.
+- WriteFull and WritePartial: every holder invalidated, the owner's line
+  recalled for a partial write and merged under the requester's bytes, and
+  strobed writes to memory otherwise.
+- Ordered commit of 16 I/O write streams per slice, with the post, Comp and
+  release of consecutive writes overlapped.
 - APB registers for identification, status, the active-agent mask, error
   logs, counters and the interrupt (`sw/shn_regs.h`).
 
@@ -137,11 +142,10 @@ are before placement, at the slow corner, with an ideal clock.
   128 cycles comes from simulation and is not reached by the proof, and no
   k-induction or PDR proof has closed. Every formal task together runs for
   well over two hours and has not been run as one job.
-- Not built yet: WriteFull, WritePartial and Atomic are answered with the
-  error flag; the filter eviction engine (an allocation into a full set
-  replays until a way frees, which can repeat for as long as the set stays
-  full); set/way flush and agent offboarding; ordered commit of I/O write
-  streams; the atomic operand buffer and ALU.
+- Not built yet: Atomic is answered with the error flag; the filter
+  eviction engine (an allocation into a full set replays until a way frees,
+  which can repeat for as long as the set stays full); set/way flush and
+  agent offboarding; the atomic operand buffer and ALU.
 - A ReadShared that finds an E owner which has already dropped its clean
   line records that agent as owner in O. A later forwarding snoop to it is
   then logged as `ErrFwdMissing` and raises the interrupt, although memory
