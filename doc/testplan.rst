@@ -259,7 +259,7 @@ models and the eviction buffer, below the slice instance
 is part of the filter from the lookup that evicted it until it frees, so a
 line is recorded when either the array or a valid eviction entry holds it.
 
-=============================================== ===============================================
+=============================================== ========================================
 Path below the slice                            Content
 =============================================== ===============================================
 ``u_sf_pipe.g_bank[b].u_ram.mem[r]``            set word (``sf_set_t``) of set ``4r + b``, as
@@ -277,6 +277,34 @@ Path below the slice                            Content
                                                 encoding of a filter entry and are meaningful
                                                 only while the entry is valid.
 =============================================== ===============================================
+=======
+Unit testbenches
+----------------
+
+Each unit testbench drives one unit alone from random stimulus and checks
+it against a model of its own, written from :doc:`microarchitecture`. It is
+listed as ``<build> unit <unit> <seed>``.
+
+================ ==============================================================
+Unit             What its model checks
+================ ==============================================================
+``hazard``       Line chains in arrival order with eviction entries inserted
+                 at the head or behind a head that has looked up, results,
+                 wake-ups and re-reports within their bounds. For I/O write
+                 streams, that no post, Comp or release of a write is allowed
+                 before every older write of its stream has taken it, that it
+                 is allowed in the cycle after the last of them did, that
+                 other requests are never held, and that each of four streams
+                 reaches at least 8 writes in flight. Resets in mid-traffic.
+``databuf``      The byte-valid merge: requester data over any bytes, fill
+                 data only over invalid bytes, in any order, on back-to-back
+                 writes to one slot, with clears, and the read latency and
+                 returned mask on each port.
+``ingress``      Link credits, allocation, RetryAck and CreditGrant order per
+                 class, and the request error checks.
+``sf_pipe``      Lookups and decisions of the filter pipeline against a filter
+                 model, with its stalls and bypasses.
+================ ==============================================================
 
 Results
 -------

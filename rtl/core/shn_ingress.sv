@@ -186,6 +186,7 @@ module shn_ingress
       ReqReadShared, ReqReadUnique, ReqCleanUnique, ReqWriteBack, ReqEvict: in_op_ok = !in_io;
       ReqReadOnce: in_op_ok = 1'b1;
       ReqAtomic: in_op_ok = atomic_ok(req_flit_i.aop, req_flit_i.asize, req_flit_i.offset);
+      ReqWriteFull, ReqWritePartial: in_op_ok = 1'b1;
       default: in_op_ok = 1'b0;
     endcase
 

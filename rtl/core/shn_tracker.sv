@@ -42,6 +42,10 @@ module shn_tracker
     input  logic    compack_i,
     input  logic    wdata_i,
     input  logic    alu_done_i,
+    // I/O stream order
+    input  logic    post_hold_i,
+    input  logic    comp_hold_i,
+    input  logic    release_hold_i,
     // messages taken at the output ports
     input  logic    replay_sent_i,
     input  logic    job_sent_i,
@@ -142,6 +146,7 @@ module shn_tracker
   logic wdata_done;
   logic datareq_req;
   logic final_req;
+  logic comp_req;
   logic settled;
   logic job_outstanding;
   logic nothing_owed;
@@ -319,7 +324,7 @@ module shn_tracker
   assign rd_req_o = state_q.busy && state_q.rd_need && !state_q.rd_sent;
   assign rd_fwd_err_o = state_q.fwd_missing && state_q.was_owned;
   assign wr_req_o = state_q.busy && state_q.lookup_done && jobs_done && exec_done &&
-                    !state_q.wr_sent &&
+                    !state_q.wr_sent && !post_hold_i &&
                     ((state_q.wb_post && state_q.wdata_in) || state_q.fwd_data);
   assign wr_fwd_err_o = state_q.fwd_data;
 
@@ -330,7 +335,8 @@ module shn_tracker
   // An Atomic answers from the slot before its line is computed and posted.
   assign final_req = state_q.busy && ready_to_answer && !state_q.final_sent &&
                      jobs_done && memory_done && (post_done || atomic) && wdata_done;
-  assign rsp_req_o = datareq_req || (final_req && !state_q.send_data);
+  assign comp_req = final_req && !state_q.send_data && !comp_hold_i;
+  assign rsp_req_o = datareq_req || comp_req;
   assign rsp_op_o = datareq_req ? RspDataReq : RspComp;
   assign dat_req_o = final_req && state_q.send_data && !datareq_req;
   assign msg_state_o = datareq_req ? CsI : state_q.grant;
@@ -339,7 +345,7 @@ module shn_tracker
   // grantable before release, so that ingress never sees them reversed
   assign grantable_req_o = state_q.busy && ack_owed && state_q.final_sent &&
                            settled && !state_q.grantable_sent;
-  assign release_req_o = state_q.busy && state_q.final_sent && settled &&
+  assign release_req_o = state_q.busy && state_q.final_sent && settled && !release_hold_i &&
                          (!ack_owed || (state_q.ack_in && state_q.grantable_sent));
 
   // Reserve an operand entry after the lookup, and execute once CompData

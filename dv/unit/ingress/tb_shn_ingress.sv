@@ -101,6 +101,7 @@ module tb_shn_ingress;
       ReqReadOnce: return 1'b1;
       // a defined operation on an operand aligned to its 4 or 8 bytes
       ReqAtomic: return int'(flit.aop) <= 6 && int'(flit.offset) % (flit.asize ? 8 : 4) == 0;
+      ReqWriteFull, ReqWritePartial: return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -984,7 +985,8 @@ module tb_shn_ingress;
     active_model[3] = 1'b0;
     step(2);
 
-    // wrong slice, undefined opcode, writes not yet carried, bad atomics
+    // wrong slice, undefined opcode, bad atomics, and I/O writes that are
+    // carried
     flit = make_req(1, ReqReadShared, 0);
     flit.addr = line_in_slice((SliceId + 1) % NumSlices);
     send(flit);
@@ -1027,7 +1029,7 @@ module tb_shn_ingress;
     send(make_req(0, ReqReadShared, 0));
     drain();
     if (err_seen[ErrReqSlice] - seen_then[ErrReqSlice] != 1) fail("slice error count");
-    if (err_seen[ErrReqOpcode] - seen_then[ErrReqOpcode] != 6) fail("opcode error count");
+    if (err_seen[ErrReqOpcode] - seen_then[ErrReqOpcode] != 4) fail("opcode error count");
     if (err_seen[ErrReqAgent] - seen_then[ErrReqAgent] != 3) fail("agent error count");
     active_model = '1;
   endtask

@@ -68,6 +68,12 @@ filter cut to 1,024 sets, for placement).
 - Far atomics at the home (add, swap, compare-and-swap, signed and unsigned
   minimum and maximum on 32- and 64-bit operands) with an operand buffer of
   eight entries per slice and a pipelined arithmetic unit.
+
+- WriteFull and WritePartial: every holder invalidated, the owner's line
+  recalled for a partial write and merged under the requester's bytes, and
+  strobed writes to memory otherwise.
+- Ordered commit of 16 I/O write streams per slice, with the post, Comp and
+  release of consecutive writes overlapped.
 - APB registers for identification, status, the active-agent mask, error
   logs, counters and the interrupt (`sw/shn_regs.h`), and the commands for
   set/way flush and agent offboarding, with a sequencer that sweeps the
@@ -164,6 +170,11 @@ are before placement, at the slow corner, with an ideal clock.
   replays until a way frees, which can repeat for as long as the set stays
   full); set/way flush and agent offboarding; ordered commit of I/O write
   streams.
+
+- Not built yet: Atomic is answered with the error flag; the filter
+  eviction engine (an allocation into a full set replays until a way frees,
+  which can repeat for as long as the set stays full); set/way flush and
+  agent offboarding; the atomic operand buffer and ALU.
 - A ReadShared that finds an E owner which has already dropped its clean
   line records that agent as owner in O. A later forwarding snoop to it is
   then logged as `ErrFwdMissing` and raises the interrupt, although memory
