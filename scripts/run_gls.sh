@@ -12,8 +12,9 @@ mkdir -p "$out"
 
 # Check the macro tiling against a reference array
 echo "gls: building the macro tiling testbench"
-verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 4 -CFLAGS -O1 \
-  -Irtl/include rtl/lib/shn_macro_ram_1p.sv rtl/lib/shn_macro_ram_1r1w.sv \
+verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 -CFLAGS -O1 \
+  -DSHN_ASAP7 -Irtl/include rtl/lib/shn_macro_ram_1p.sv rtl/lib/shn_macro_ram_1r1w.sv \
+  rtl/lib/shn_ram_1r1w.sv rtl/lib/shn_fifo.sv \
   syn/sim/asap7_macro_models.v syn/sim/tb_shn_macro_ram.sv \
   --top-module tb_shn_macro_ram -Mdir "$out/tiling" -o Vtb >"$out/tiling.build.log" 2>&1 ||
   { tail -20 "$out/tiling.build.log"; exit 1; }

@@ -15,11 +15,18 @@ module shn_fifo #(
     output logic [CountW-1:0] count_o
 );
 
-  localparam int PtrW = (Depth > 1) ? $clog2(Depth) : 1;
+  `include "shn_assert.svh"
 
-  T mem_q[Depth];
-  logic [PtrW-1:0] wr_ptr_q;
-  logic [PtrW-1:0] rd_ptr_q;
+  localparam int PtrW = (Depth > 1) ? $clog2(Depth) : 1;
+  localparam int Width = $bits(T);
+
+  // Keep wide FIFOs in a register file, as the RAM wrapper does for arrays
+  // above this size.
+  localparam int MaxFlopBits = 512;
+  localparam bit UseRam = Width * Depth > MaxFlopBits && Depth > 1;
+
+  logic [  PtrW-1:0] wr_ptr_q;
+  logic [  PtrW-1:0] rd_ptr_q;
   logic [CountW-1:0] count_q;
 
   // advance a pointer with wrap
@@ -29,28 +36,94 @@ module shn_fifo #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_ptr_q <= '0;
-      rd_ptr_q <= '0;
-      count_q  <= '0;
+      count_q <= '0;
     end else begin
-      if (push_i) wr_ptr_q <= next_ptr(wr_ptr_q);
-      if (pop_i) rd_ptr_q <= next_ptr(rd_ptr_q);
       if (push_i && !pop_i) count_q <= count_q + 1'b1;
       else if (!push_i && pop_i) count_q <= count_q - 1'b1;
     end
   end
 
-  // store payload; data needs no reset
-  always_ff @(posedge clk_i) begin
-    if (push_i) mem_q[wr_ptr_q] <= data_i;
+  if (!UseRam) begin : g_flop
+    T mem_q[Depth];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wr_ptr_q <= '0;
+        rd_ptr_q <= '0;
+      end else begin
+        if (push_i) wr_ptr_q <= next_ptr(wr_ptr_q);
+        if (pop_i) rd_ptr_q <= next_ptr(rd_ptr_q);
+      end
+    end
+
+    // store payload; data needs no reset
+    always_ff @(posedge clk_i) begin
+      if (push_i) mem_q[wr_ptr_q] <= data_i;
+    end
+
+    assign data_o = mem_q[rd_ptr_q];
+  end else begin : g_ram
+    // The head is either the bypass register or the RAM read data, which
+    // holds until the next read. Entries behind the head wait in the RAM, so
+    // a RAM read never meets a write of the same word.
+    logic ram_we;
+    logic ram_re;
+    logic [Width-1:0] ram_rdata;
+    logic [CountW-1:0] ram_count_q;
+    logic bypass_q;
+    logic load_bypass;
+    logic next_head;
+    T bypass_data_q;
+
+    // A new head is due when the head leaves or an empty FIFO takes a push
+    assign next_head = (pop_i && count_q > CountW'(1)) || (count_q == '0 && push_i) ||
+                       (pop_i && count_q == CountW'(1) && push_i);
+    assign ram_re = next_head && ram_count_q != '0;
+    assign load_bypass = next_head && ram_count_q == '0;
+    assign ram_we = push_i && !load_bypass;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wr_ptr_q    <= '0;
+        rd_ptr_q    <= '0;
+        ram_count_q <= '0;
+        bypass_q    <= 1'b0;
+      end else begin
+        if (ram_we) wr_ptr_q <= next_ptr(wr_ptr_q);
+        if (ram_re) rd_ptr_q <= next_ptr(rd_ptr_q);
+        ram_count_q <= ram_count_q + CountW'(ram_we) - CountW'(ram_re);
+        if (next_head) bypass_q <= load_bypass;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (load_bypass) bypass_data_q <= data_i;
+    end
+
+    shn_ram_1r1w #(
+        .Width(Width),
+        .Depth(Depth)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .we_i   (ram_we),
+        .waddr_i(wr_ptr_q),
+        .wdata_i(data_i),
+        .wmask_i('1),
+        .re_i   (ram_re),
+        .raddr_i(rd_ptr_q),
+        .rdata_o(ram_rdata)
+    );
+
+    assign data_o = bypass_q ? bypass_data_q : T'(ram_rdata);
+
+    `SHN_ASSERT(ram_behind_head_a, int'(ram_count_q) + int'(count_q != '0) == int'(count_q))
+    `SHN_ASSERT(ram_no_collision_a, !(ram_we && ram_re && wr_ptr_q == rd_ptr_q))
   end
 
-  assign data_o  = mem_q[rd_ptr_q];
   assign empty_o = count_q == '0;
   assign full_o  = int'(count_q) == Depth;
   assign count_o = count_q;
 
-  `include "shn_assert.svh"
   `SHN_ASSERT(no_overflow_a, !(push_i && full_o && !pop_i))
   `SHN_ASSERT(no_underflow_a, !(pop_i && empty_o))
 

@@ -1,9 +1,9 @@
-// Macro tiling testbench
+// Macro tiling and FIFO testbench
 module tb_shn_macro_ram;
 
   localparam int Cycles = 20000;
 
-  localparam int Configs = 9;
+  localparam int Configs = 11;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -119,6 +119,28 @@ module tb_shn_macro_ram;
       .done_i  (done),
       .errors_o(errors[8]),
       .reads_o (reads[8])
+  );
+
+  tb_fifo_check #(
+      .Width(600),
+      .Depth(4)
+  ) u_fifo_wide (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .done_i  (done),
+      .errors_o(errors[9]),
+      .reads_o (reads[9])
+  );
+
+  tb_fifo_check #(
+      .Width(100),
+      .Depth(8)
+  ) u_fifo_deep (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .done_i  (done),
+      .errors_o(errors[10]),
+      .reads_o (reads[10])
   );
 
   initial begin
@@ -336,5 +358,75 @@ module tb_ram_1r1w_check #(
     for (int b = 0; b < Width; b += 32) word = (word << 32) | Width'($urandom);
     return word;
   endfunction
+
+endmodule
+
+// RAM-backed FIFO against a queue
+module tb_fifo_check #(
+    parameter int Width = 600,
+    parameter int Depth = 4
+) (
+    input  logic clk_i,
+    input  logic rst_ni,
+    input  logic done_i,
+    output int   errors_o,
+    output int   reads_o
+);
+
+  typedef logic [Width-1:0] word_t;
+  localparam int CountW = $clog2(Depth + 1);
+
+  logic push;
+  logic pop;
+  word_t wdata;
+  word_t rdata;
+  logic empty;
+  logic full;
+  logic [CountW-1:0] count;
+  word_t model[$];
+
+  shn_fifo #(
+      .T    (word_t),
+      .Depth(Depth)
+  ) u_dut (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (push),
+      .data_i (wdata),
+      .pop_i  (pop),
+      .data_o (rdata),
+      .empty_o(empty),
+      .full_o (full),
+      .count_o(count)
+  );
+
+  initial begin
+    errors_o = 0;
+    reads_o = 0;
+    push = 1'b0;
+    pop = 1'b0;
+    wdata = '0;
+
+    // Push and pop at random rates, often both in one cycle
+    while (!done_i) begin
+      @(negedge clk_i);
+      if (int'(count) != model.size() || empty != (model.size() == 0)) begin
+        errors_o++;
+        if (errors_o < 5) $display("%m: count %0d, expected %0d", count, model.size());
+      end
+      if (model.size() > 0 && rdata !== model[0]) begin
+        errors_o++;
+        if (errors_o < 5) $display("%m: head %h, expected %h", rdata, model[0]);
+      end
+      pop  = model.size() > 0 && ($urandom % 3) != 0;
+      push = (!full || pop) && ($urandom % 3) != 0;
+      for (int b = 0; b < Width; b += 32) wdata = (wdata << 32) | Width'($urandom);
+      if (pop) begin
+        void'(model.pop_front());
+        reads_o++;
+      end
+      if (push) model.push_back(wdata);
+    end
+  end
 
 endmodule
