@@ -120,7 +120,12 @@ woken, never chained and forgotten.
 
 ``trk_grantable`` tells ingress that a tracker has sent its last data and
 waits only for CompAck, so ingress can grant it to a retried requester ahead
-of its release.
+of its release. A read whose memory data bypasses to DAT is reported in the
+cycle after the data is offered, and a tracker that waits only for CompAck
+is released in the cycle the CompAck leaves the RSP buffer, both ahead of
+the one-a-cycle arbiters. Ingress sends a CreditGrant ahead of queued
+RetryAcks, except a RetryAck to the same agent or one that queued a new
+waiter of the same class while the grant puts its agent back in the queue.
 
 Lookup and decision
 ~~~~~~~~~~~~~~~~~~~

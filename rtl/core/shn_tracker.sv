@@ -59,6 +59,8 @@ module shn_tracker
     output logic    msg_err_o,
     output logic    grantable_req_o,
     output logic    release_req_o,
+    output logic    ack_release_o,
+    output logic    bypass_grantable_o,
     // status
     output logic    busy_o,
     output logic    ack_exp_o,
@@ -270,6 +272,13 @@ module shn_tracker
                            settled && !state_q.grantable_sent;
   assign release_req_o = state_q.busy && state_q.final_sent && settled &&
                          (!ack_owed || (state_q.ack_in && state_q.grantable_sent));
+  // waits for nothing but its CompAck
+  assign ack_release_o = state_q.busy && ack_owed && state_q.final_sent && settled &&
+                         state_q.grantable_sent && !state_q.ack_in;
+  // waits for nothing but its memory data and CompAck
+  assign bypass_grantable_o = state_q.busy && ack_owed && !state_q.grantable_sent &&
+                              !state_q.final_sent && jobs_done && post_done && wdata_done &&
+                              !state_q.lookup_pending;
 
   // status
   assign busy_o = state_q.busy;
@@ -302,6 +311,7 @@ module shn_tracker
   `SHN_ASSERT(posted_expected_a, wr_posted_i |-> state_q.busy && state_q.wr_sent && !state_q.posted)
   `SHN_ASSERT(compack_expected_a, compack_i |-> ack_exp_o)
   `SHN_ASSERT(wdata_expected_a, wdata_i |-> wdata_exp_o)
-  `SHN_ASSERT(release_clean_a, release_sent_i |-> state_q.busy && nothing_owed)
+  `SHN_ASSERT(release_clean_a,
+              release_sent_i |-> state_q.busy && (nothing_owed || (ack_release_o && compack_i)))
 
 endmodule

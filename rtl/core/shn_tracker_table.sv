@@ -100,6 +100,8 @@ module shn_tracker_table
   logic [NumTrk-1:0] msg_err;
   logic [NumTrk-1:0] grantable_req;
   logic [NumTrk-1:0] release_req;
+  logic [NumTrk-1:0] ack_release;
+  logic [NumTrk-1:0] bypass_grantable;
   logic [NumTrk-1:0] busy;
   logic [NumTrk-1:0] bypass_ok;
   cstate_e [NumTrk-1:0] grant;
@@ -190,62 +192,64 @@ module shn_tracker_table
   // trackers
   for (genvar t = 0; t < NumTrk; t++) begin : gen_trk
     shn_tracker u_trk (
-        .clk_i           (clk_i),
-        .rst_ni          (rst_ni),
-        .alloc_i         (alloc_hit[t]),
-        .alloc_op_i      (alloc_i.req.op),
-        .alloc_caching_i (is_caching(alloc_i.req.src)),
-        .alloc_err_i     (alloc_i.err != ReqOk),
-        .alloc_spec_i    (alloc_spec_taken_i),
-        .hz_res_i        (hz_hit[t]),
-        .hz_chained_i    (hz_res_chained_i),
-        .wake_i          (wake_hit[t]),
-        .dec_i           (dec_hit[t]),
-        .dec_retry_i     (dec_i.retry),
-        .dec_mem_read_i  (dec_i.mem_read),
-        .dec_ar_pushed_i (dec_i.ar_pushed),
-        .dec_snp_wait_i  (dec_i.snp_wait),
-        .dec_snp_pushed_i(dec_i.snp_pushed),
-        .dec_snp2_i      (dec_i.snp2),
-        .dec_fwd_i       (dec_i.fwd),
-        .dec_owned_i     (dec_i.state == SfO),
-        .dec_send_data_i (dec_i.send_data),
-        .dec_grant_i     (dec_i.grant),
-        .dec_wb_post_i   (dec_i.wb_post),
-        .snp_done_i      (done_hit[t]),
-        .snp_fwd_i       (snp_done_i.fwd),
-        .rd_done_i       (rd_done_hit[t]),
-        .rd_err_i        (rd_done_i.err),
-        .rd_bypassed_i   (rd_done_i.bypassed),
-        .wr_posted_i     (posted_hit[t]),
-        .compack_i       (compack_hit[t]),
-        .wdata_i         (wdata_hit[t]),
-        .replay_sent_i   (replay_sent[t]),
-        .job_sent_i      (job_sent[t]),
-        .rd_sent_i       (rd_sent[t]),
-        .wr_sent_i       (wr_sent[t]),
-        .rsp_sent_i      (rsp_sent[t]),
-        .dat_sent_i      (dat_sent[t]),
-        .grantable_sent_i(grantable_sent[t]),
-        .release_sent_i  (release_sent[t]),
-        .replay_req_o    (replay_req[t]),
-        .job_req_o       (job_req[t]),
-        .job_second_o    (job_second[t]),
-        .rd_req_o        (rd_req[t]),
-        .rd_fwd_err_o    (rd_fwd_err[t]),
-        .wr_req_o        (wr_req[t]),
-        .rsp_req_o       (rsp_req[t]),
-        .rsp_op_o        (rsp_op[t]),
-        .dat_req_o       (dat_req[t]),
-        .msg_state_o     (msg_state[t]),
-        .msg_err_o       (msg_err[t]),
-        .grantable_req_o (grantable_req[t]),
-        .release_req_o   (release_req[t]),
-        .busy_o          (busy[t]),
-        .ack_exp_o       (ack_exp_o[t]),
-        .wdata_exp_o     (wdata_exp_o[t]),
-        .bypass_ok_o     (bypass_ok[t]),
-        .grant_o         (grant[t])
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .alloc_i           (alloc_hit[t]),
+        .alloc_op_i        (alloc_i.req.op),
+        .alloc_caching_i   (is_caching(alloc_i.req.src)),
+        .alloc_err_i       (alloc_i.err != ReqOk),
+        .alloc_spec_i      (alloc_spec_taken_i),
+        .hz_res_i          (hz_hit[t]),
+        .hz_chained_i      (hz_res_chained_i),
+        .wake_i            (wake_hit[t]),
+        .dec_i             (dec_hit[t]),
+        .dec_retry_i       (dec_i.retry),
+        .dec_mem_read_i    (dec_i.mem_read),
+        .dec_ar_pushed_i   (dec_i.ar_pushed),
+        .dec_snp_wait_i    (dec_i.snp_wait),
+        .dec_snp_pushed_i  (dec_i.snp_pushed),
+        .dec_snp2_i        (dec_i.snp2),
+        .dec_fwd_i         (dec_i.fwd),
+        .dec_owned_i       (dec_i.state == SfO),
+        .dec_send_data_i   (dec_i.send_data),
+        .dec_grant_i       (dec_i.grant),
+        .dec_wb_post_i     (dec_i.wb_post),
+        .snp_done_i        (done_hit[t]),
+        .snp_fwd_i         (snp_done_i.fwd),
+        .rd_done_i         (rd_done_hit[t]),
+        .rd_err_i          (rd_done_i.err),
+        .rd_bypassed_i     (rd_done_i.bypassed),
+        .wr_posted_i       (posted_hit[t]),
+        .compack_i         (compack_hit[t]),
+        .wdata_i           (wdata_hit[t]),
+        .replay_sent_i     (replay_sent[t]),
+        .job_sent_i        (job_sent[t]),
+        .rd_sent_i         (rd_sent[t]),
+        .wr_sent_i         (wr_sent[t]),
+        .rsp_sent_i        (rsp_sent[t]),
+        .dat_sent_i        (dat_sent[t]),
+        .grantable_sent_i  (grantable_sent[t]),
+        .release_sent_i    (release_sent[t]),
+        .replay_req_o      (replay_req[t]),
+        .job_req_o         (job_req[t]),
+        .job_second_o      (job_second[t]),
+        .rd_req_o          (rd_req[t]),
+        .rd_fwd_err_o      (rd_fwd_err[t]),
+        .wr_req_o          (wr_req[t]),
+        .rsp_req_o         (rsp_req[t]),
+        .rsp_op_o          (rsp_op[t]),
+        .dat_req_o         (dat_req[t]),
+        .msg_state_o       (msg_state[t]),
+        .msg_err_o         (msg_err[t]),
+        .grantable_req_o   (grantable_req[t]),
+        .release_req_o     (release_req[t]),
+        .ack_release_o     (ack_release[t]),
+        .bypass_grantable_o(bypass_grantable[t]),
+        .busy_o            (busy[t]),
+        .ack_exp_o         (ack_exp_o[t]),
+        .wdata_exp_o       (wdata_exp_o[t]),
+        .bypass_ok_o       (bypass_ok[t]),
+        .grant_o           (grant[t])
     );
 
     assign rsp_info[t] = {rsp_op[t], msg_state[t], msg_err[t]};
@@ -456,6 +460,35 @@ module shn_tracker_table
     dat_o.slot = trk_slot(dat_trk);
   end
 
+  // Report a read grantable in the cycle after its memory data is offered
+  // straight to the requester, ahead of the arbiter, so that the CreditGrant
+  // round trip overlaps the CompAck round trip. Should the data go through
+  // the slot instead, the resend waits at ingress a few cycles longer.
+  logic bypass_grant_q;
+  trk_t bypass_grant_trk_q;
+  logic [NumTrk-1:0] arb_grantable_req;
+  logic [NumTrk-1:0] arb_grantable_sent;
+  logic arb_grantable_valid;
+  trk_t arb_grantable_trk;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bypass_grant_q     <= 1'b0;
+      bypass_grant_trk_q <= '0;
+    end else begin
+      bypass_grant_q <= hdr_req_valid_i && bypass_ok[hdr_req_trk_i] &&
+                        bypass_grantable[hdr_req_trk_i];
+      if (hdr_req_valid_i) bypass_grant_trk_q <= hdr_req_trk_i;
+    end
+  end
+
+  always_comb begin
+    arb_grantable_req = grantable_req;
+    if (bypass_grant_q) arb_grantable_req[bypass_grant_trk_q] = 1'b0;
+    grantable_sent = arb_grantable_sent;
+    if (bypass_grant_q) grantable_sent[bypass_grant_trk_q] = 1'b1;
+  end
+
   // grantable and release events, one tracker a cycle each
   shn_tracker_arb #(
       .NumReq   (NumTrk),
@@ -464,16 +497,34 @@ module shn_tracker_table
   ) u_grantable_arb (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .req_i   (grantable_req),
+      .req_i   (arb_grantable_req),
       .info_i  (no_info),
       .rd_en_o(unused_grantable_field_re),
       .rd_idx_o(unused_grantable_field_trk),
-      .valid_o (trk_grantable_valid_o),
-      .idx_o   (trk_grantable_o),
+      .valid_o (arb_grantable_valid),
+      .idx_o   (arb_grantable_trk),
       .info_o(unused_grantable_info),
-      .ready_i (1'b1),
-      .sent_o  (grantable_sent)
+      .ready_i (!bypass_grant_q),
+      .sent_o  (arb_grantable_sent)
   );
+
+  assign trk_grantable_valid_o = bypass_grant_q || arb_grantable_valid;
+  assign trk_grantable_o = bypass_grant_q ? bypass_grant_trk_q : arb_grantable_trk;
+
+  // Release a tracker that waits only for its CompAck in the cycle the
+  // CompAck arrives, ahead of the arbiter, because this hold sets the rate
+  // of streaming reads. The arbiter output waits for that cycle.
+  logic ack_release_now;
+  logic [NumTrk-1:0] arb_release_sent;
+  logic arb_release_valid;
+  trk_t arb_release_trk;
+
+  assign ack_release_now = compack_valid_i && ack_release[compack_trk_i];
+
+  always_comb begin
+    release_sent = arb_release_sent;
+    if (ack_release_now) release_sent[compack_trk_i] = 1'b1;
+  end
 
   shn_tracker_arb #(
       .NumReq   (NumTrk),
@@ -486,12 +537,15 @@ module shn_tracker_table
       .info_i  (no_info),
       .rd_en_o(unused_release_field_re),
       .rd_idx_o(unused_release_field_trk),
-      .valid_o (release_valid_o),
-      .idx_o   (release_trk_o),
+      .valid_o (arb_release_valid),
+      .idx_o   (arb_release_trk),
       .info_o(unused_release_info),
-      .ready_i (1'b1),
-      .sent_o  (release_sent)
+      .ready_i (!ack_release_now),
+      .sent_o  (arb_release_sent)
   );
+
+  assign release_valid_o = ack_release_now || arb_release_valid;
+  assign release_trk_o   = ack_release_now ? compack_trk_i : arb_release_trk;
 
   // CompData header for memory data, one cycle after the request
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -569,6 +623,11 @@ module shn_tracker_table
   `SHN_ASSERT(ack_exp_busy_a, (ack_exp_o & ~busy) == '0)
   `SHN_ASSERT(wdata_exp_busy_a, (wdata_exp_o & ~busy) == '0)
   `SHN_ASSERT(release_busy_a, release_valid_o |-> busy[release_trk_o])
+  `SHN_ASSERT(ack_release_alone_a,
+              ack_release_now |-> !(arb_release_valid && arb_release_trk == compack_trk_i))
+  `SHN_ASSERT(bypass_grant_busy_a, bypass_grant_q |-> busy[bypass_grant_trk_q])
+  `SHN_ASSERT(bypass_grant_alone_a,
+              bypass_grant_q |-> !(arb_grantable_valid && arb_grantable_trk == bypass_grant_trk_q))
   `SHN_ASSERT(alloc_released_a, alloc_valid_i && release_valid_o |-> alloc_i.trk != release_trk_o)
   `SHN_ASSERT(hdr_busy_a, hdr_req_valid_i |-> busy[hdr_req_trk_i])
 
