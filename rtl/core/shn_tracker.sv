@@ -60,7 +60,7 @@ module shn_tracker
     output logic    grantable_req_o,
     output logic    release_req_o,
     output logic    ack_release_o,
-    output logic    bypass_grantable_o,
+    output logic    bypass_grant_o,
     // status
     output logic    busy_o,
     output logic    ack_exp_o,
@@ -276,7 +276,7 @@ module shn_tracker
   assign ack_release_o = state_q.busy && ack_owed && state_q.final_sent && settled &&
                          state_q.grantable_sent && !state_q.ack_in;
   // waits for nothing but its memory data and CompAck
-  assign bypass_grantable_o = state_q.busy && ack_owed && !state_q.grantable_sent &&
+  assign bypass_grant_o = state_q.busy && ack_owed && !state_q.grantable_sent &&
                               !state_q.final_sent && jobs_done && post_done && wdata_done &&
                               !state_q.lookup_pending;
 
