@@ -319,5 +319,7 @@ A streaming read holds its tracker for about 6 cycles to AR, 80 cycles of
 memory, 1 cycle to DAT and the CompAck round trip, about 100 cycles in all.
 With one QoS class in use, 45 trackers of the small build and 125 of the
 large build can be held at once. The small build therefore sustains about
-45 lines in 100 cycles, which meets its 45% target with little margin, and
-the large build does not run out of trackers on this traffic.
+45 lines in 100 cycles, which meets its 45% target with no margin, and
+the large build does not run out of trackers on this traffic. Every further
+cycle from request to AR or from CompAck to release costs the small build
+about 0.45% of R-channel use.
