@@ -123,9 +123,8 @@ waits only for CompAck, so ingress can grant it to a retried requester ahead
 of its release. A read whose memory data bypasses to DAT is reported in the
 cycle after the data is offered, and a tracker that waits only for CompAck
 is released in the cycle the CompAck leaves the RSP buffer, both ahead of
-the one-a-cycle arbiters. Ingress sends a CreditGrant ahead of queued
-RetryAcks, except a RetryAck to the same agent or one that queued a new
-waiter of the same class while the grant puts its agent back in the queue.
+the one-a-cycle arbiters. Ingress can grant a tracker in the cycle it is
+reported grantable.
 
 Lookup and decision
 ~~~~~~~~~~~~~~~~~~~
@@ -319,7 +318,7 @@ A streaming read holds its tracker for about 6 cycles to AR, 80 cycles of
 memory, 1 cycle to DAT and the CompAck round trip, about 100 cycles in all.
 With one QoS class in use, 45 trackers of the small build and 125 of the
 large build can be held at once. The small build therefore sustains about
-45 lines in 100 cycles, which meets its 45% target with no margin, and
+45 lines in 100 cycles, which is at its 45% target with no margin, and
 the large build does not run out of trackers on this traffic. Every further
 cycle from request to AR or from CompAck to release costs the small build
 about 0.45% of R-channel use.

@@ -46,12 +46,9 @@ module shn_ingress
   localparam int WaitPtrW = $clog2(NumAgents);
   localparam int WaitCountW = $clog2(NumAgents + 1);
   localparam int RetryCountW = TxnW;
-  localparam int RetryAckDepth = 4;
-  localparam int RetryAckPtrW = $clog2(RetryAckDepth);
-  localparam int RetryAckCountW = $clog2(RetryAckDepth + 1);
-  localparam int GrantDepth = 2;
-  localparam int GrantPtrW = $clog2(GrantDepth);
-  localparam int GrantCountW = $clog2(GrantDepth + 1);
+  localparam int RspDepth = 4;
+  localparam int RspPtrW = $clog2(RspDepth);
+  localparam int RspCountW = $clog2(RspDepth + 1);
 
   typedef logic [AgentIdxW-1:0] agent_idx_t;
   typedef logic [ClassW-1:0] class_t;
@@ -144,17 +141,10 @@ module shn_ingress
   logic [NumQos-1:0][WaitCountW-1:0] wait_count_q;
   retry_count_t retry_count_q[NumQos][NumAgents];
 
-  rsp_flit_t [RetryAckDepth-1:0] retry_ack_mem_q;
-  logic [RetryAckDepth-1:0] retry_ack_push_q;
-  logic [RetryAckPtrW-1:0] retry_ack_rd_q;
-  logic [RetryAckPtrW-1:0] retry_ack_wr_q;
-  logic [RetryAckCountW-1:0] retry_ack_count_q;
-  rsp_flit_t [GrantDepth-1:0] grant_mem_q;
-  logic [GrantDepth-1:0] grant_requeue_q;
-  logic [GrantDepth-1:0][RetryAckCountW-1:0] grant_older_q;
-  logic [GrantPtrW-1:0] grant_rd_q;
-  logic [GrantPtrW-1:0] grant_wr_q;
-  logic [GrantCountW-1:0] grant_count_q;
+  rsp_flit_t [RspDepth-1:0] rsp_mem_q;
+  logic [RspPtrW-1:0] rsp_rd_q;
+  logic [RspPtrW-1:0] rsp_wr_q;
+  logic [RspCountW-1:0] rsp_count_q;
 
   logic err_valid_q;
   err_evt_t err_q;
@@ -237,8 +227,8 @@ module shn_ingress
   trk_mask_t shared_free;
   logic shared_ok;
   logic reserved_ok;
-  logic retry_ack_room;
-  logic grant_room;
+  logic rsp_room_one;
+  logic rsp_room_two;
   logic retry;
   logic retry_queue;
   logic pop;
@@ -264,8 +254,10 @@ module shn_ingress
     head_valid = buf_count_q != '0;
     for (int k = 0; k < NumQos; k++) waiting[k] = wait_count_q[k] != '0;
     any_waiting = |waiting;
-    retry_ack_room = int'(retry_ack_count_q) < RetryAckDepth;
-    grant_room = int'(grant_count_q) < GrantDepth;
+    // A RetryAck leaves a slot free for a CreditGrant, because a steady stream
+    // of retries would otherwise keep every grant out of the queue.
+    rsp_room_one = int'(rsp_count_q) <= RspDepth - 1;
+    rsp_room_two = int'(rsp_count_q) <= RspDepth - 2;
 
     // A waiting class has first claim on every free tracker it may use, so a
     // new request takes a shared tracker only while no class waits.
@@ -291,7 +283,7 @@ module shn_ingress
     end else if (head_valid) begin
       alloc_valid_o = shared_ok || reserved_ok;
       alloc_o.trk = shared_ok ? lowest_trk(shared_free) : trk_t'(head.qos_class);
-      retry = !alloc_valid_o && retry_ack_room;
+      retry = !alloc_valid_o && rsp_room_two;
     end
     retry_queue = retry && head.queueable;
     pop = alloc_valid_o || retry;
@@ -334,11 +326,11 @@ module shn_ingress
     grant_class = '0;
     if (no_retry_take) begin
       grant_valid = 1'b0;
-    end else if (grant_room && any_waiting && |shared_candidate) begin
+    end else if (rsp_room_one && any_waiting && |shared_candidate) begin
       grant_valid = 1'b1;
       grant_trk   = lowest_trk(shared_candidate);
       grant_class = highest_class(waiting);
-    end else if (grant_room && |reserved_candidate) begin
+    end else if (rsp_room_one && |reserved_candidate) begin
       grant_valid = 1'b1;
       grant_class = lowest_class(reserved_candidate);
       grant_trk   = trk_t'(grant_class);
@@ -486,12 +478,7 @@ module shn_ingress
 
   rsp_flit_t grant_flit;
   rsp_flit_t retry_flit;
-  rsp_flit_t grant_head;
-  logic grant_ahead;
-  logic rsp_stall_q;
-  logic rsp_grant_q;
-  logic retry_ack_pop;
-  logic grant_pop;
+  logic rsp_pop;
 
   always_comb begin
     grant_flit = '0;
@@ -506,70 +493,31 @@ module shn_ingress
     retry_flit.tgt = head.flit.src;
     retry_flit.txn = head.flit.txn;
     retry_flit.qos = qos_t'(head.qos_class);
-  end
 
-  // A CreditGrant overtakes the RetryAcks queued before it, because the
-  // granted tracker idles until the resend arrives. It never overtakes a
-  // RetryAck to its own agent, nor one that queued a new waiter of its class
-  // when the grant puts its agent back in the queue, so that the agents see
-  // the order of the waiter queue. A flit offered once stays offered.
-  always_comb begin
-    logic [RetryAckPtrW-1:0] slot;
-    grant_head  = grant_mem_q[grant_rd_q];
-    grant_ahead = grant_count_q != '0;
-    for (int e = 0; e < RetryAckDepth; e++) begin
-      slot = retry_ack_rd_q + RetryAckPtrW'(e);
-      if (RetryAckCountW'(e) < grant_older_q[grant_rd_q] &&
-          (retry_ack_mem_q[slot].tgt == grant_head.tgt ||
-           (retry_ack_push_q[slot] && grant_requeue_q[grant_rd_q] &&
-            retry_ack_mem_q[slot].qos == grant_head.qos))) begin
-        grant_ahead = 1'b0;
-      end
-    end
-    if (rsp_stall_q) grant_ahead = rsp_grant_q;
+    rsp_pop = rsp_valid_o && rsp_ready_i;
   end
-
-  assign rsp_valid_o = grant_count_q != '0 || retry_ack_count_q != '0;
-  assign rsp_o = grant_ahead ? grant_head : retry_ack_mem_q[retry_ack_rd_q];
-  assign grant_pop = rsp_valid_o && rsp_ready_i && grant_ahead;
-  assign retry_ack_pop = rsp_valid_o && rsp_ready_i && !grant_ahead;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      retry_ack_rd_q <= '0;
-      retry_ack_wr_q <= '0;
-      retry_ack_count_q <= '0;
-      grant_rd_q <= '0;
-      grant_wr_q <= '0;
-      grant_count_q <= '0;
-      rsp_stall_q <= 1'b0;
-      rsp_grant_q <= 1'b0;
+      rsp_rd_q <= '0;
+      rsp_wr_q <= '0;
+      rsp_count_q <= '0;
     end else begin
-      rsp_stall_q <= rsp_valid_o && !rsp_ready_i;
-      rsp_grant_q <= grant_ahead;
-      if (retry_ack_pop) retry_ack_rd_q <= retry_ack_rd_q + 1'b1;
-      if (retry) retry_ack_wr_q <= retry_ack_wr_q + 1'b1;
-      retry_ack_count_q <= retry_ack_count_q + RetryAckCountW'(retry) - RetryAckCountW'(retry_ack_pop);
-      if (grant_pop) grant_rd_q <= grant_rd_q + 1'b1;
-      if (grant_valid) grant_wr_q <= grant_wr_q + 1'b1;
-      grant_count_q <= grant_count_q + GrantCountW'(grant_valid) - GrantCountW'(grant_pop);
+      if (rsp_pop) rsp_rd_q <= rsp_rd_q + 1'b1;
+      rsp_wr_q <= rsp_wr_q + RspPtrW'(grant_valid) + RspPtrW'(retry);
+      rsp_count_q <= rsp_count_q + RspCountW'(grant_valid) + RspCountW'(retry) -
+                     RspCountW'(rsp_pop);
     end
   end
 
+  // queue a grant ahead of a retry decided in the same cycle
   always_ff @(posedge clk_i) begin
-    for (int g = 0; g < GrantDepth; g++) begin
-      if (retry_ack_pop && grant_older_q[g] != '0) grant_older_q[g] <= grant_older_q[g] - 1'b1;
-    end
-    if (grant_valid) begin
-      grant_mem_q[grant_wr_q] <= grant_flit;
-      grant_requeue_q[grant_wr_q] <= grant_requeue;
-      grant_older_q[grant_wr_q] <= retry_ack_count_q - RetryAckCountW'(retry_ack_pop);
-    end
-    if (retry) begin
-      retry_ack_mem_q[retry_ack_wr_q]  <= retry_flit;
-      retry_ack_push_q[retry_ack_wr_q] <= retry_push;
-    end
+    if (grant_valid) rsp_mem_q[rsp_wr_q] <= grant_flit;
+    if (retry) rsp_mem_q[rsp_wr_q+RspPtrW'(grant_valid)] <= retry_flit;
   end
+
+  assign rsp_valid_o = rsp_count_q != '0;
+  assign rsp_o = rsp_mem_q[rsp_rd_q];
 
   // ------------------------------------------------------------------
   // Offboarding agent's retries and grants
@@ -666,8 +614,7 @@ module shn_ingress
   `SHN_ASSERT(free_when_busy_a, trk_free_valid_i |-> busy_q[trk_free_i])
   `SHN_ASSERT(grantable_when_busy_a, trk_grantable_valid_i |-> busy_q[trk_grantable_i])
   `SHN_ASSERT(retry_count_bound_a, !(retry_queue && !grant_same && retry_old == '1))
-  `SHN_ASSERT(retry_no_overflow_a, int'(retry_ack_count_q) <= RetryAckDepth)
-  `SHN_ASSERT(grant_no_overflow_a, int'(grant_count_q) <= GrantDepth)
+  `SHN_ASSERT(rsp_no_overflow_a, int'(rsp_count_q) <= RspDepth)
   `SHN_ASSERT_STABLE(rsp_stable_a, rsp_valid_o, rsp_ready_i, rsp_o)
   `SHN_ASSERT_KNOWN(alloc_valid_known_a, alloc_valid_o)
   `SHN_ASSERT_KNOWN(rsp_valid_known_a, rsp_valid_o)
