@@ -295,6 +295,7 @@ module shn_ingress
   // Grant of a tracker to a waiting class
   // ------------------------------------------------------------------
 
+  trk_mask_t grantable_now;
   trk_mask_t candidate;
   trk_mask_t shared_candidate;
   class_mask_t reserved_candidate;
@@ -314,7 +315,10 @@ module shn_ingress
   wait_ptr_t retry_slot;
 
   always_comb begin
-    candidate = free_q | (busy_q & grantable_q & ~hold_q);
+    // a tracker reported grantable in this cycle is a candidate at once
+    grantable_now = grantable_q;
+    if (trk_grantable_valid_i) grantable_now[trk_grantable_i] = 1'b1;
+    candidate = free_q | (busy_q & grantable_now & ~hold_q);
     shared_candidate = candidate & SharedMask;
     for (int k = 0; k < NumQos; k++) reserved_candidate[k] = candidate[k] && waiting[k];
 

@@ -76,6 +76,8 @@ module shn_tracker
     output logic    opnd_req_o,
     output logic    exec_req_o,
     output logic    exec_discard_o,
+    output logic    ack_release_o,
+    output logic    bypass_grant_o,
     // status
     output logic    busy_o,
     output logic    ack_exp_o,
@@ -347,6 +349,13 @@ module shn_tracker
                            settled && !state_q.grantable_sent;
   assign release_req_o = state_q.busy && state_q.final_sent && settled && !release_hold_i &&
                          (!ack_owed || (state_q.ack_in && state_q.grantable_sent));
+  // waits for nothing but its CompAck
+  assign ack_release_o = state_q.busy && ack_owed && state_q.final_sent && settled &&
+                         state_q.grantable_sent && !state_q.ack_in;
+  // waits for nothing but its memory data and CompAck
+  assign bypass_grant_o = state_q.busy && ack_owed && !state_q.grantable_sent &&
+                              !state_q.final_sent && jobs_done && post_done && wdata_done &&
+                              !state_q.lookup_pending;
 
   // Reserve an operand entry after the lookup, and execute once CompData
   // has taken the old line out of the slot.
@@ -389,7 +398,8 @@ module shn_tracker
   `SHN_ASSERT(posted_expected_a, wr_posted_i |-> state_q.busy && state_q.wr_sent && !state_q.posted)
   `SHN_ASSERT(compack_expected_a, compack_i |-> ack_exp_o)
   `SHN_ASSERT(wdata_expected_a, wdata_i |-> wdata_exp_o)
-  `SHN_ASSERT(release_clean_a, release_sent_i |-> state_q.busy && nothing_owed)
+  `SHN_ASSERT(release_clean_a,
+              release_sent_i |-> state_q.busy && (nothing_owed || (ack_release_o && compack_i)))
   `SHN_ASSERT(opnd_sent_expected_a, opnd_sent_i |-> opnd_req_o)
   `SHN_ASSERT(exec_sent_expected_a, exec_sent_i |-> exec_req_o)
   `SHN_ASSERT(alu_done_expected_a,

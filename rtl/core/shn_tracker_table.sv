@@ -130,6 +130,8 @@ module shn_tracker_table
   logic [NumTrk-1:0] opnd_req;
   logic [NumTrk-1:0] exec_req;
   logic [NumTrk-1:0][0:0] exec_discard;
+  logic [NumTrk-1:0] ack_release;
+  logic [NumTrk-1:0] bypass_grantable;
   logic [NumTrk-1:0] busy;
   logic [NumTrk-1:0] bypass_ok;
   cstate_e [NumTrk-1:0] grant;
@@ -297,6 +299,8 @@ module shn_tracker_table
         .opnd_req_o      (opnd_req[t]),
         .exec_req_o      (exec_req[t]),
         .exec_discard_o  (exec_discard[t]),
+        .ack_release_o   (ack_release[t]),
+        .bypass_grant_o  (bypass_grantable[t]),
         .busy_o          (busy[t]),
         .ack_exp_o       (ack_exp_o[t]),
         .wdata_exp_o     (wdata_exp_o[t]),
@@ -521,6 +525,35 @@ module shn_tracker_table
     dat_o.slot = trk_slot(dat_trk);
   end
 
+  // Report a read grantable in the cycle after its memory data is offered
+  // straight to the requester, ahead of the arbiter, so that the CreditGrant
+  // round trip overlaps the CompAck round trip. Should the data go through
+  // the slot instead, the resend waits at ingress a few cycles longer.
+  logic bypass_grant_q;
+  trk_t bypass_grant_trk_q;
+  logic [NumTrk-1:0] arb_grantable_req;
+  logic [NumTrk-1:0] arb_grantable_sent;
+  logic arb_grantable_valid;
+  trk_t arb_grantable_trk;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bypass_grant_q     <= 1'b0;
+      bypass_grant_trk_q <= '0;
+    end else begin
+      bypass_grant_q <= hdr_req_valid_i && bypass_ok[hdr_req_trk_i] &&
+                        bypass_grantable[hdr_req_trk_i];
+      if (hdr_req_valid_i) bypass_grant_trk_q <= hdr_req_trk_i;
+    end
+  end
+
+  always_comb begin
+    arb_grantable_req = grantable_req;
+    if (bypass_grant_q) arb_grantable_req[bypass_grant_trk_q] = 1'b0;
+    grantable_sent = arb_grantable_sent;
+    if (bypass_grant_q) grantable_sent[bypass_grant_trk_q] = 1'b1;
+  end
+
   // grantable and release events, one tracker a cycle each
   shn_tracker_arb #(
       .NumReq   (NumTrk),
@@ -529,16 +562,34 @@ module shn_tracker_table
   ) u_grantable_arb (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .req_i   (grantable_req),
+      .req_i   (arb_grantable_req),
       .info_i  (no_info),
       .rd_en_o(unused_grantable_field_re),
       .rd_idx_o(unused_grantable_field_trk),
-      .valid_o (trk_grantable_valid_o),
-      .idx_o   (trk_grantable_o),
+      .valid_o (arb_grantable_valid),
+      .idx_o   (arb_grantable_trk),
       .info_o(unused_grantable_info),
-      .ready_i (1'b1),
-      .sent_o  (grantable_sent)
+      .ready_i (!bypass_grant_q),
+      .sent_o  (arb_grantable_sent)
   );
+
+  assign trk_grantable_valid_o = bypass_grant_q || arb_grantable_valid;
+  assign trk_grantable_o = bypass_grant_q ? bypass_grant_trk_q : arb_grantable_trk;
+
+  // Release a tracker that waits only for its CompAck in the cycle the
+  // CompAck arrives, ahead of the arbiter, because this hold sets the rate
+  // of streaming reads. The arbiter output waits for that cycle.
+  logic ack_release_now;
+  logic [NumTrk-1:0] arb_release_sent;
+  logic arb_release_valid;
+  trk_t arb_release_trk;
+
+  assign ack_release_now = compack_valid_i && ack_release[compack_trk_i];
+
+  always_comb begin
+    release_sent = arb_release_sent;
+    if (ack_release_now) release_sent[compack_trk_i] = 1'b1;
+  end
 
   shn_tracker_arb #(
       .NumReq   (NumTrk),
@@ -551,11 +602,11 @@ module shn_tracker_table
       .info_i  (no_info),
       .rd_en_o(unused_release_field_re),
       .rd_idx_o(unused_release_field_trk),
-      .valid_o (release_valid_o),
-      .idx_o   (release_trk_o),
+      .valid_o (arb_release_valid),
+      .idx_o   (arb_release_trk),
       .info_o(unused_release_info),
-      .ready_i (1'b1),
-      .sent_o  (release_sent)
+      .ready_i (!ack_release_now),
+      .sent_o  (arb_release_sent)
   );
 
   // atomic operand entries and executions
@@ -594,6 +645,8 @@ module shn_tracker_table
       .ready_i (exec_ready_i),
       .sent_o  (exec_sent)
   );
+  assign release_valid_o = ack_release_now || arb_release_valid;
+  assign release_trk_o   = ack_release_now ? compack_trk_i : arb_release_trk;
 
   // CompData header for memory data, one cycle after the request
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -695,6 +748,11 @@ module shn_tracker_table
   `SHN_ASSERT_STABLE(opnd_stable_a, opnd_req_valid_o, opnd_req_ready_i, opnd_req_trk_o)
   `SHN_ASSERT_STABLE(exec_stable_a, exec_valid_o, exec_ready_i, {exec_trk_o, exec_discard_o})
   `SHN_ASSERT(release_busy_a, release_valid_o |-> busy[release_trk_o])
+  `SHN_ASSERT(ack_release_alone_a,
+              ack_release_now |-> !(arb_release_valid && arb_release_trk == compack_trk_i))
+  `SHN_ASSERT(bypass_grant_busy_a, bypass_grant_q |-> busy[bypass_grant_trk_q])
+  `SHN_ASSERT(bypass_grant_alone_a,
+              bypass_grant_q |-> !(arb_grantable_valid && arb_grantable_trk == bypass_grant_trk_q))
   `SHN_ASSERT(alloc_released_a, alloc_valid_i && release_valid_o |-> alloc_i.trk != release_trk_o)
   `SHN_ASSERT(hdr_busy_a, hdr_req_valid_i |-> busy[hdr_req_trk_i])
 
