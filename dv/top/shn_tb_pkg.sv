@@ -161,6 +161,9 @@ package shn_tb_pkg;
     int io_atomic_pct = 0;
     int io_streams = 4;
     int cache_io_pct = 0;
+
+    // each snoop answered this many cycles after it arrives, without holding up the channel
+    int snp_delay = 0;
   endclass
 
   typedef class tb_env;
@@ -1856,7 +1859,7 @@ package shn_tb_pkg;
             d.hdr.tgt = f.src;
             d.hdr.txn = f.txn;
             d.hdr.dirty = c.dirty || c.st == CsM;
-            env.send_dat(slice, d, env.cfg.snp_rsp_extra);
+            env.snoop_answer_dat(slice, d);
           end
           c.st = CsI;
           r.state = CsI;
@@ -1864,7 +1867,7 @@ package shn_tb_pkg;
         default: fail($sformatf("agent %0d got snoop opcode %0d", id, f.op));
       endcase
       if (!(f.op == SnpCleanInv && owned))
-        env.send_rsp(slice, r, f.addr, -1, env.cfg.snp_rsp_extra);
+        env.snoop_answer_rsp(slice, r, f.addr);
       if (in_wbuf) wbuf[f.addr] = c;
       else if (held && c.st == CsI) cache.delete(f.addr);
       else if (held) cache[f.addr] = c;
@@ -2519,6 +2522,14 @@ package shn_tb_pkg;
     snp_flit_t f;
     longint due;
   } tb_snp_item_t;
+  typedef struct {
+    longint at;
+    int slice;
+    bit is_dat;
+    rsp_flit_t rsp;
+    dat_flit_t dat;
+    line_t line;
+  } tb_late_t;
 
   class tb_env;
     tb_cfg cfg;
@@ -2545,6 +2556,7 @@ package shn_tb_pkg;
     tb_rsp_item_t rspo_buf[TbSlices][$];
     tb_dat_item_t dato_buf[TbSlices][$];
     tb_dat_item_t fwd_q[$];
+    tb_late_t late_q[$];
     int owed[TbSlices][3];
     longint spent[TbSlices][3][$];
     int init_credits[TbSlices][3];
@@ -2661,6 +2673,46 @@ package shn_tb_pkg;
       return l;
     endfunction
 
+    // snoop answers, late by the channel or each by its own delay
+    function automatic void snoop_answer_rsp(int s, rsp_flit_t f, line_t line);
+      tb_late_t l;
+      if (cfg.snp_delay == 0) begin
+        send_rsp(s, f, line, -1, cfg.snp_rsp_extra);
+        return;
+      end
+      l.at = cycle + cfg.snp_delay;
+      l.slice = s;
+      l.is_dat = 0;
+      l.rsp = f;
+      l.dat = '0;
+      l.line = line;
+      late_q.push_back(l);
+    endfunction
+
+    function automatic void snoop_answer_dat(int s, dat_flit_t f);
+      tb_late_t l;
+      if (cfg.snp_delay == 0) begin
+        send_dat(s, f, cfg.snp_rsp_extra);
+        return;
+      end
+      l.at = cycle + cfg.snp_delay;
+      l.slice = s;
+      l.is_dat = 1;
+      l.rsp = '0;
+      l.dat = f;
+      l.line = '0;
+      late_q.push_back(l);
+    endfunction
+
+    function automatic void release_late();
+      tb_late_t l;
+      while (late_q.size() > 0 && late_q[0].at <= cycle) begin
+        l = late_q.pop_front();
+        if (l.is_dat) send_dat(l.slice, l.dat);
+        else send_rsp(l.slice, l.rsp, l.line, -1);
+      end
+    endfunction
+
     function automatic void send_fwd(dat_flit_t f);
       fwd_q.push_back('{f, cycle + cfg.fwd_hop});
       ref_model.on_fwd(f);
@@ -2769,6 +2821,7 @@ package shn_tb_pkg;
       end
 
       // agents act
+      release_late();
       for (int a = 0; a < NumCaching; a++) ag[a].step();
       io.step();
 
@@ -2892,7 +2945,7 @@ package shn_tb_pkg;
         if (snp_buf[s].size() > 0 || rspo_buf[s].size() > 0 || dato_buf[s].size() > 0) return 0;
         if (!mem[s].idle()) return 0;
       end
-      if (fwd_q.size() > 0) return 0;
+      if (fwd_q.size() > 0 || late_q.size() > 0) return 0;
       for (int a = 0; a < NumCaching; a++) if (ag[a].outstanding() > 0) return 0;
       if (io.reqs.size() > 0 || io.queued() > 0) return 0;
       return 1;

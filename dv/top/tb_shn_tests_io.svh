@@ -675,14 +675,14 @@ task automatic test_io_stream_rate();
   int best;
   longint t0;
   pick_io_lines(0, 32, ls);
-  note("io_stream_rate: 32 full writes of one stream to lines held E, snoop answers 150 cycles late");
+  note("io_stream_rate: 32 full writes of one stream to lines held E, each snoop answered 150 cycles late");
   foreach (ls[i]) void'(env.ag[1 + i % 4].issue(ReqReadShared, ls[i]));
   wait_quiet(5000);
-  env.cfg.snp_rsp_extra = 150;
+  env.cfg.snp_delay = 150;
   t0 = cycle;
   foreach (ls[i]) seqs.push_back(env.io.write(ReqWriteFull, ls[i], random_data(), '1, 5));
   io_wait_all(seqs, 40000);
-  env.cfg.snp_rsp_extra = 0;
+  env.cfg.snp_delay = 0;
   foreach (env.ref_model.io_txns[i])
   if (int'(env.ref_model.io_txns[i].req.stream) == 5) ts.push_back(env.ref_model.io_txns[i]);
   best = max_in_flight(ts, rate);
