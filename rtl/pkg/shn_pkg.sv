@@ -413,6 +413,45 @@ package shn_pkg;
   } err_evt_t;
 
   // ------------------------------------------------------------------
+  // Maintenance
+  // ------------------------------------------------------------------
+
+  typedef enum logic {
+    MaintFlushWay   = 1'b0,
+    MaintSweepAgent = 1'b1
+  } maint_op_e;
+
+  // filter pipeline operation of the lowest priority
+  typedef struct packed {
+    maint_op_e op;
+    logic [SetW-1:0] set;
+    logic [WayW-1:0] way;
+    agent_t agent;
+  } maint_op_t;
+
+  // S4 answer; full changed nothing, more asks for the set again
+  typedef struct packed {
+    logic evicted;
+    logic full;
+    logic more;
+  } maint_done_t;
+
+  // sequencer state; the offboarding step shown in SHN_STATUS follows it
+  typedef enum logic [3:0] {
+    MaintIdle       = 4'd0,
+    MaintFlushIssue = 4'd1,
+    MaintFlushWait  = 4'd2,
+    MaintFlushEvict = 4'd3,
+    MaintOffbStart  = 4'd4,
+    MaintOffbDrain  = 4'd5,
+    MaintOffbSweep  = 4'd6,
+    MaintOffbQuiet  = 4'd7,
+    MaintOffbClear  = 4'd8,
+    MaintOffbSnoop  = 4'd9,
+    MaintFlushTaken = 4'd10
+  } maint_state_e;
+
+  // ------------------------------------------------------------------
   // Node and identifier helpers
   // ------------------------------------------------------------------
 
