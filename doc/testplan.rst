@@ -169,6 +169,9 @@ Test                         What it shows
                              the error logged, and the operand entries freed.
 ``io_stream``                Ordered commit of WriteFull and WritePartial within a stream
                              while other streams overtake, in each slice and across slices.
+``io_stream_retry``          Writes of three streams into a slice whose trackers are all
+                             held by streaming reads. Retried writes are resent on
+                             CreditGrant and their streams still commit in order.
 ``io_stream_rate``           The write rate of one stream whose writes wait 150 cycles for
                              their snoop answers. At least 8 of its writes are snooped and
                              not yet committed at once.

@@ -1993,6 +1993,7 @@ package shn_tb_pkg;
     int writes_done = 0;
     int atomics_done = 0;
     data_t last_read[line_t];
+    int retried = 0;
 
     function new(tb_env e);
       env = e;
@@ -2060,8 +2061,10 @@ package shn_tb_pkg;
         fail($sformatf("I/O agent got %s for idle txn %0d", f.op.name(), txn));
         return;
       end
-      if (f.op == RspRetryAck) retry_q[reqs[txn].qos].push_back(txn);
-      else if (ops.exists(txn)) op_rsp(txn, f);
+      if (f.op == RspRetryAck) begin
+        retry_q[reqs[txn].qos].push_back(txn);
+        if (ops.exists(txn)) retried++;
+      end else if (ops.exists(txn)) op_rsp(txn, f);
       else if (f.op == RspComp) begin
         if (!f.err) fail("I/O agent: ReadOnce answered by Comp");
         finish(txn);

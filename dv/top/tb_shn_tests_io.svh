@@ -640,6 +640,41 @@ task automatic test_io_stream();
   if (env.io.writes_done != seqs.size()) fail("not every write completed");
 endtask
 
+// writes of streams retried while reads hold every tracker
+task automatic test_io_stream_retry();
+  line_t ls[$];
+  int seqs[$];
+  int per_agent;
+  int retried;
+  pick_io_lines(0, 24, ls);
+  note("io_stream_retry: eight agents hold the trackers of slice 0, three streams write into it");
+  env.cfg.mem_fixed = 1;
+  env.cfg.mem_lat = 300;
+  per_agent = (NumTrk * 2) / 8 + 1;
+  for (int a = 0; a < 8; a++) begin
+    env.ag[a].enabled = 1;
+    env.ag[a].stream = 1;
+    env.ag[a].drop_fills = 1;
+    env.ag[a].stream_slice = 0;
+    env.ag[a].stream_max = per_agent;
+  end
+  check_swmr_on = 0;
+  wait_cycles(400);
+  foreach (ls[i])
+  seqs.push_back(env.io.write(i % 2 ? ReqWritePartial : ReqWriteFull, ls[i], random_data(),
+                              i % 2 ? be_pattern(i) : '1, i % 3));
+  wait_cycles(2000);
+  env.stop_traffic();
+  io_wait_all(seqs, 40000);
+  wait_quiet(20000);
+  check_swmr_on = 1;
+  retried = env.io.retried;
+  note($sformatf("io_stream_retry: %0d writes, %0d RetryAck to the I/O agent, %0d in all", seqs.size(),
+                 retried, env.ref_model.retries));
+  if (retried == 0) fail("no write of a stream was retried");
+  if (env.io.writes_done != seqs.size()) fail("not every write completed");
+endtask
+
 // in flight: snooped by the home and not yet committed
 function automatic int max_in_flight(tb_txn ts[$], output real rate);
   longint ev[$];
@@ -953,6 +988,7 @@ task automatic run_io_test(string name);
     "atomic_rresp": test_atomic_rresp();
     "io_stream": test_io_stream();
     "io_stream_rate": test_io_stream_rate();
+    "io_stream_retry": test_io_stream_retry();
     "io_stream_order": test_io_stream_order();
     "random_mix_io": test_random_mix_io();
     "backpressure_io": test_backpressure_io();
