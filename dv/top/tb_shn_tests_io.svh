@@ -28,7 +28,8 @@ function automatic sf_state_e ls_dir(int st);
 endfunction
 
 // lines of one slice in sets of their own, away from the lines of the other tests
-function automatic void pick_io_lines(int slice, int count, output line_t lines[$], input int skip = 0);
+function automatic void pick_io_lines(int slice, int count, output line_t lines[$],
+                                      input int skip = 0);
   line_t all[$];
   pick_lines(slice, count + skip, 'h4000 + slice * 'h800, all);
   lines = all[skip:$];
@@ -37,7 +38,9 @@ endfunction
 task automatic io_wait(int seq, int limit = 5000);
   int n;
   n = 0;
-  while (!env.io.op_done(seq) && n < limit) begin
+  while (!env.io.op_done(
+      seq
+  ) && n < limit) begin
     @(posedge clk);
     n++;
   end
@@ -66,8 +69,10 @@ task automatic io_read(line_t line, output data_t data);
   int n;
   env.io.last_read.delete(line);
   txn = env.io.issue(ReqReadOnce, line);
-  n = 0;
-  while (!env.io.last_read.exists(line) && n < 3000) begin
+  n   = 0;
+  while (!env.io.last_read.exists(
+      line
+  ) && n < 3000) begin
     @(posedge clk);
     n++;
   end
@@ -90,19 +95,26 @@ endtask
 
 task automatic expect_no_holder(line_t line, string what);
   for (int a = 0; a < NumCaching; a++)
-  if (env.ag[a].cache.exists(line))
-    fail($sformatf("%s: agent %0d still holds %s in %s", what, a, hex_line(line),
-                   env.ag[a].cache[line].st.name()));
+    if (env.ag[a].cache.exists(line))
+      fail($sformatf(
+           "%s: agent %0d still holds %s in %s",
+           what,
+           a,
+           hex_line(
+               line
+           ),
+           env.ag[a].cache[line].st.name()
+           ));
 endtask
 
 // bring lines into directory states with agents 1 (owner) and 2 (sharer), in parallel
 task automatic make_states(line_t lines[$], int sts[$]);
   foreach (lines[i])
-  case (sts[i])
-    LsS, LsE, LsDropped: void'(env.ag[1].issue(ReqReadShared, lines[i]));
-    LsM, LsO: void'(env.ag[1].issue(ReqReadUnique, lines[i]));
-    default: ;
-  endcase
+    case (sts[i])
+      LsS, LsE, LsDropped: void'(env.ag[1].issue(ReqReadShared, lines[i]));
+      LsM, LsO: void'(env.ag[1].issue(ReqReadUnique, lines[i]));
+      default: ;
+    endcase
   wait_quiet(5000);
   foreach (lines[i]) begin
     if (sts[i] inside {LsM, LsO}) store_line(1, lines[i]);
@@ -113,9 +125,19 @@ task automatic make_states(line_t lines[$], int sts[$]);
   foreach (lines[i]) if (sts[i] == LsS) void'(env.ag[1].issue(ReqEvict, lines[i]));
   wait_quiet(5000);
   foreach (lines[i])
-  if (env.ref_model.get_dir(lines[i]).st != ls_dir(sts[i]))
-    fail($sformatf("setup: %s is %s, wanted %s", hex_line(lines[i]),
-                   env.ref_model.get_dir(lines[i]).st.name(), ls_name(sts[i])));
+    if (env.ref_model.get_dir(lines[i]).st != ls_dir(sts[i]))
+      fail($sformatf(
+           "setup: %s is %s, wanted %s",
+           hex_line(
+               lines[i]
+           ),
+           env.ref_model.get_dir(
+               lines[i]
+           ).st.name(),
+           ls_name(
+               sts[i]
+           )
+           ));
 endtask
 
 // give a line a known value, held dirty by an agent or written back to memory
@@ -203,8 +225,8 @@ task automatic test_io_write_rows();
     wait_quiet(5000);
     foreach (ls[k]) begin
       expect_no_holder(ls[k], $sformatf("%s on %s", op.name(), ls_name(sts[k])));
-      expect_line(ls[k], merge_bytes(base[k], wd[k], be[k]), $sformatf("%s on %s", op.name(),
-                                                                      ls_name(sts[k])));
+      expect_line(ls[k], merge_bytes(base[k], wd[k], be[k]), $sformatf(
+                  "%s on %s", op.name(), ls_name(sts[k])));
     end
   end
   for (int st = 0; st < 4; st++) begin
@@ -230,8 +252,8 @@ task automatic test_dr3_partial_wbb();
   env.cfg.b_lat = 300;
 
   note("dr3_partial_wbb: read after a partial write to an uncached line waits for B");
-  wd = random_data();
-  be = be_pattern(2);
+  wd  = random_data();
+  be  = be_pattern(2);
   seq = env.io.write(ReqWritePartial, ls[0], wd, be, 0);
   io_wait(seq);
   t_comp = cycle;
@@ -241,10 +263,17 @@ task automatic test_dr3_partial_wbb();
   if (!env.mem[0].ar_at.exists(ls[0]) || env.mem[0].ar_at[ls[0]] <= env.mem[0].b_at[ls[0]])
     fail("the read did not wait for B of the partial write");
   else
-    note($sformatf("dr3_partial_wbb: Comp at %0d, B at %0d, AR at %0d", t_comp,
-                   env.mem[0].b_at[ls[0]], env.mem[0].ar_at[ls[0]]));
-  if (env.ag[0].cache.exists(ls[0]) && env.ag[0].cache[ls[0]].data != merge_bytes(
-          init_data(ls[0]), wd, be))
+    note($sformatf(
+         "dr3_partial_wbb: Comp at %0d, B at %0d, AR at %0d",
+         t_comp,
+         env.mem[0].b_at[ls[0]],
+         env.mem[0].ar_at[ls[0]]
+         ));
+  if (env.ag[0].cache.exists(
+          ls[0]
+      ) && env.ag[0].cache[ls[0]].data != merge_bytes(
+          init_data(ls[0]), wd, be
+      ))
     fail("read after the partial write returned the wrong line");
   request(0, ReqEvict, ls[0]);
 
@@ -265,7 +294,7 @@ task automatic test_dr3_partial_wbb();
   if (env.ref_model.cov_recall[1] == 0) fail("the owner's line was not recalled dirty");
 
   note("dr3_partial_wbb: full write then read from the buffer");
-  wd = random_data();
+  wd  = random_data();
   seq = env.io.write(ReqWriteFull, ls[2], wd, '1, 2);
   io_wait(seq);
   request(3, ReqReadShared, ls[2]);
@@ -275,7 +304,7 @@ task automatic test_dr3_partial_wbb();
     fail("read after the full write returned the wrong line");
 
   note("dr3_partial_wbb: full then partial write to one line, read waits for the partial B");
-  wd = random_data();
+  wd  = random_data();
   wd2 = random_data();
   be2 = be_pattern(3);
   void'(env.io.write(ReqWriteFull, ls[3], wd, '1, 3));
@@ -311,8 +340,11 @@ task automatic test_atomic_rows();
   for (int r = 0; r < 14; r++) begin
     aop = atomic_op_e'(r / 2);
     size64 = r % 2;
-    note($sformatf("atomic_rows: %s, %0d bits, on I, S, E clean, E dirty, O and E dropped",
-                   aop.name(), size64 ? 64 : 32));
+    note($sformatf(
+         "atomic_rows: %s, %0d bits, on I, S, E clean, E dirty, O and E dropped",
+         aop.name(),
+         size64 ? 64 : 32
+         ));
     ls.delete();
     foreach (sts[k]) ls.push_back(((k + r) % 2) ? l1[k] : l0[k]);
     make_states(ls, sts);
@@ -334,12 +366,22 @@ task automatic test_atomic_rows();
       expect_no_holder(ls[k], "atomic");
       if (!env.io.result.exists(seqs[k]) || env.io.result[seqs[k]] != base[k])
         fail($sformatf("%s on %s: CompData is not the old line", aop.name(), ls_name(sts[k])));
-      want = put_operand(base[k], offs[k], size64,
-                         atomic_result(aop, size64, get_operand(base[k], offs[k], size64), vals[k],
-                                       get_operand(put_operand('0, offs[k] ^ 32, size64, cmps[k]),
-                                                   offs[k] ^ 32, size64)));
-      expect_line(ls[k], want, $sformatf("%s/%0d on %s", aop.name(), size64 ? 64 : 32,
-                                         ls_name(sts[k])));
+      want = put_operand(
+          base[k],
+          offs[k],
+          size64,
+          atomic_result(
+              aop,
+              size64,
+              get_operand(
+                  base[k], offs[k], size64
+              ),
+              vals[k],
+              get_operand(
+                  put_operand('0, offs[k] ^ 32, size64, cmps[k]), offs[k] ^ 32, size64))
+      );
+      expect_line(ls[k], want, $sformatf(
+                  "%s/%0d on %s", aop.name(), size64 ? 64 : 32, ls_name(sts[k])));
     end
   end
   for (int st = 0; st < 4; st++) need_io_row(ReqAtomic, st);
@@ -367,55 +409,129 @@ task automatic test_atomic_corner();
       '{AtoAdd, 0, 0, 64'hffff_ffff, 1, 0, 0, "add 32 wraps, upper half untouched"},
       '{AtoAdd, 1, 8, '1, 2, 0, 1, "add 64 wraps"},
       '{AtoAdd, 0, 4, 64'h7fff_ffff, 1, 0, 64'h8000_0000, "add 32 in the upper half"},
-      '{AtoAdd, 1, 16, 64'h0000_0000_ffff_ffff, 1, 0, 64'h0000_0001_0000_0000,
-        "add 64 carries across 32 bits"},
+      '{
+          AtoAdd,
+          1,
+          16,
+          64'h0000_0000_ffff_ffff,
+          1,
+          0,
+          64'h0000_0001_0000_0000,
+          "add 64 carries across 32 bits"
+      },
       '{AtoSmin, 0, 16, 64'h7fff_ffff, 64'h8000_0000, 0, 64'h8000_0000, "smin 32 at the boundary"},
       '{AtoSmax, 0, 20, 64'h8000_0000, 64'h7fff_ffff, 0, 64'h7fff_ffff, "smax 32 at the boundary"},
       '{AtoUmin, 0, 24, 64'h7fff_ffff, 64'h8000_0000, 0, 64'h7fff_ffff, "umin 32 at the boundary"},
       '{AtoUmax, 0, 28, 64'h7fff_ffff, 64'h8000_0000, 0, 64'h8000_0000, "umax 32 at the boundary"},
       '{AtoSmin, 1, 32, 1, '1, 0, '1, "smin 64 with -1"},
       '{AtoSmax, 1, 40, 64'h8000_0000_0000_0000, 0, 0, 0, "smax 64 with the most negative"},
-      '{AtoUmin, 1, 48, 64'hffff_ffff_0000_0000, 64'h0000_0000_ffff_ffff, 0,
-        64'h0000_0000_ffff_ffff, "umin 64"},
-      '{AtoUmax, 1, 56, 64'hffff_ffff_0000_0000, 64'h0000_0000_ffff_ffff, 0,
-        64'hffff_ffff_0000_0000, "umax 64 keeps old"},
+      '{
+          AtoUmin,
+          1,
+          48,
+          64'hffff_ffff_0000_0000,
+          64'h0000_0000_ffff_ffff,
+          0,
+          64'h0000_0000_ffff_ffff,
+          "umin 64"
+      },
+      '{
+          AtoUmax,
+          1,
+          56,
+          64'hffff_ffff_0000_0000,
+          64'h0000_0000_ffff_ffff,
+          0,
+          64'hffff_ffff_0000_0000,
+          "umax 64 keeps old"
+      },
       '{AtoSmin, 0, 4, 64'h8000_0000, 64'h8000_0000, 0, 64'h8000_0000, "smin 32 equal operands"},
       '{AtoUmax, 1, 0, 64'h1234, 64'h1234, 0, 64'h1234, "umax 64 equal operands"},
       '{AtoSmin, 0, 4, 1, 64'hffff_ffff, 0, 64'hffff_ffff, "smin 32 in the upper half, -1 < 1"},
       '{AtoSmax, 0, 0, 64'hffff_fffe, 64'hffff_ffff, 0, 64'hffff_ffff, "smax 32, -1 > -2"},
-      '{AtoUmin, 0, 36, 64'hffff_fffe, 64'hffff_ffff, 0, 64'hffff_fffe, "umin 32 in the upper half"},
+      '{
+          AtoUmin,
+          0,
+          36,
+          64'hffff_fffe,
+          64'hffff_ffff,
+          0,
+          64'hffff_fffe,
+          "umin 32 in the upper half"
+      },
       '{AtoCas, 0, 8, 64'hdead_beef, 64'h1234_5678, 64'hdead_beef, 64'h1234_5678, "cas 32 match"},
-      '{AtoCas, 0, 12, 64'hdead_beef, 64'h1234_5678, 64'hdead_beee, 64'hdead_beef,
-        "cas 32 mismatch"},
-      '{AtoCas, 1, 40, 64'h0123_4567_89ab_cdef, 64'hfedc_ba98_7654_3210, 64'h0123_4567_89ab_cdef,
-        64'hfedc_ba98_7654_3210, "cas 64 match, compare in the lower half"},
-      '{AtoCas, 1, 0, 64'h0123_4567_89ab_cdef, 5, 64'h0123_4567_89ab_cdee, 64'h0123_4567_89ab_cdef,
-        "cas 64 mismatch in the lowest byte"},
-      '{AtoCas, 1, 24, 64'h0000_0001_0000_0000, 5, 0, 64'h0000_0001_0000_0000,
-        "cas 64 mismatch in the upper word"},
+      '{
+          AtoCas,
+          0,
+          12,
+          64'hdead_beef,
+          64'h1234_5678,
+          64'hdead_beee,
+          64'hdead_beef,
+          "cas 32 mismatch"
+      },
+      '{
+          AtoCas,
+          1,
+          40,
+          64'h0123_4567_89ab_cdef,
+          64'hfedc_ba98_7654_3210,
+          64'h0123_4567_89ab_cdef,
+          64'hfedc_ba98_7654_3210,
+          "cas 64 match, compare in the lower half"
+      },
+      '{
+          AtoCas,
+          1,
+          0,
+          64'h0123_4567_89ab_cdef,
+          5,
+          64'h0123_4567_89ab_cdee,
+          64'h0123_4567_89ab_cdef,
+          "cas 64 mismatch in the lowest byte"
+      },
+      '{
+          AtoCas,
+          1,
+          24,
+          64'h0000_0001_0000_0000,
+          5,
+          0,
+          64'h0000_0001_0000_0000,
+          "cas 64 mismatch in the upper word"
+      },
       '{AtoSwap, 0, 60, 64'haaaa_5555, 64'h0bad_f00d, 0, 64'h0bad_f00d, "swap 32 at the line end"},
-      '{AtoSwap, 1, 32, 64'h1111_2222_3333_4444, 64'h5555_6666_7777_8888, 0,
-        64'h5555_6666_7777_8888, "swap 64"}
+      '{
+          AtoSwap,
+          1,
+          32,
+          64'h1111_2222_3333_4444,
+          64'h5555_6666_7777_8888,
+          0,
+          64'h5555_6666_7777_8888,
+          "swap 64"
+      }
   };
   pick_io_lines(0, v.size(), ls);
 
   // even vectors from memory, odd ones recalled from a dirty owner
   note($sformatf("atomic_corner: %0d vectors, half from memory and half recalled", v.size()));
-  foreach (v[i]) void'(env.ag[1 + i % 2].issue(ReqReadUnique, ls[i]));
+  foreach (v[i]) void'(env.ag[1+i%2].issue(ReqReadUnique, ls[i]));
   wait_quiet(5000);
   foreach (v[i]) begin
-    base.push_back(put_operand(init_data(ls[i]) ^ {8{64'h0f0f_0f0f_0f0f_0f0f}}, v[i].offset,
-                               v[i].size64, v[i].old));
-    env.ag[1 + i % 2].cache[ls[i]].data = base[i];
-    env.ag[1 + i % 2].cache[ls[i]].st = CsM;
-    env.ag[1 + i % 2].cache[ls[i]].dirty = 1'b1;
+    base.push_back(
+        put_operand(
+        init_data(ls[i]) ^ {8{64'h0f0f_0f0f_0f0f_0f0f}}, v[i].offset, v[i].size64, v[i].old));
+    env.ag[1+i%2].cache[ls[i]].data = base[i];
+    env.ag[1+i%2].cache[ls[i]].st = CsM;
+    env.ag[1+i%2].cache[ls[i]].dirty = 1'b1;
     env.shadow[ls[i]] = base[i];
     if (i % 2 == 0) void'(env.ag[1].issue(ReqWriteBack, ls[i]));
   end
   wait_quiet(5000);
   foreach (v[i])
-  seqs.push_back(env.io.atomic(ls[i], v[i].aop, v[i].size64, v[i].offset, v[i].value,
-                               v[i].compare));
+    seqs.push_back(env.io.atomic(ls[i], v[i].aop, v[i].size64, v[i].offset, v[i].value, v[i].compare
+                   ));
   io_wait_all(seqs);
   wait_quiet(5000);
   foreach (v[i]) begin
@@ -452,7 +568,7 @@ task automatic test_dr1_atomic_operand();
   seq = env.io.atomic(ls[1], AtoAdd, 1, 0, 3);
   io_wait(seq);
   env.cfg.wdata_extra = 0;
-  env.cfg.mem_fixed = 0;
+  env.cfg.mem_fixed   = 0;
   check_add(seq, ls[1], base, 0, 1, 5, 8);
 
   note("dr1_atomic_operand: add 3 to 5 recalled from a dirty owner, operand first");
@@ -495,9 +611,9 @@ task automatic test_atomic_owned();
   request(1, ReqReadUnique, ls[0]);
   store_line(1, ls[0]);
   request(2, ReqReadShared, ls[0]);
-  base = env.shadow_of(ls[0]);
+  base  = env.shadow_of(ls[0]);
   stale = env.ref_model.cov_wb_stale;
-  seq = env.io.atomic(ls[0], AtoAdd, 1, 16, 64'h100);
+  seq   = env.io.atomic(ls[0], AtoAdd, 1, 16, 64'h100);
   wait_cycles(1);
   void'(env.ag[1].issue(ReqWriteBack, ls[0]));
   io_wait(seq);
@@ -525,9 +641,9 @@ task automatic test_atomic_owned();
   note("atomic_owned: Atomic on a dirty E line, the WriteBack crosses");
   request(3, ReqReadUnique, ls[2]);
   store_line(3, ls[2]);
-  base = env.shadow_of(ls[2]);
+  base  = env.shadow_of(ls[2]);
   stale = env.ref_model.cov_wb_stale;
-  seq = env.io.atomic(ls[2], AtoSwap, 0, 60, 64'h1234_5678);
+  seq   = env.io.atomic(ls[2], AtoSwap, 0, 60, 64'h1234_5678);
   wait_cycles(1);
   void'(env.ag[3].issue(ReqWriteBack, ls[2]));
   io_wait(seq);
@@ -540,7 +656,7 @@ task automatic test_atomic_owned();
   request(2, ReqReadShared, ls[3]);
   request(4, ReqReadShared, ls[3]);
   base = env.shadow_of(ls[3]);
-  seq = env.io.atomic(ls[3], AtoSmin, 1, 0, '1);
+  seq  = env.io.atomic(ls[3], AtoSmin, 1, 0, '1);
   io_wait(seq);
   wait_quiet(5000);
   expect_no_holder(ls[3], "Atomic on clean O");
@@ -617,25 +733,37 @@ task automatic test_io_stream();
 
   // stream 0 and 3 in slice 0, stream 1 in slice 1, stream 2 across both
   for (int i = 0; i < 12; i++) begin
-    seqs.push_back(env.io.write(i % 2 ? ReqWritePartial : ReqWriteFull, l0[i], random_data(),
-                                i % 2 ? be_pattern(i) : '1, 0));
-    seqs.push_back(env.io.write(i % 3 ? ReqWriteFull : ReqWritePartial, l0[12+i], random_data(),
-                                i % 3 ? '1 : be_pattern(i), 3));
+    seqs.push_back(
+        env.io.write(
+        i % 2 ? ReqWritePartial : ReqWriteFull, l0[i], random_data(), i % 2 ? be_pattern(i) : '1, 0
+        ));
+    seqs.push_back(env.io.write(
+                   i % 3 ? ReqWriteFull : ReqWritePartial,
+                   l0[12+i],
+                   random_data(),
+                   i % 3 ? '1 : be_pattern(
+                       i
+                   ),
+                   3
+                   ));
   end
   for (int i = 0; i < 8; i++)
-  seqs.push_back(env.io.write(ReqWritePartial, l1[i], random_data(), be_pattern(i), 1));
+    seqs.push_back(env.io.write(ReqWritePartial, l1[i], random_data(), be_pattern(i), 1));
   for (int i = 0; i < 8; i++)
-  seqs.push_back(env.io.write(ReqWriteFull, (i % 2) ? l1[8+i] : l0[i], random_data(), '1, 2));
+    seqs.push_back(env.io.write(ReqWriteFull, (i % 2) ? l1[8+i] : l0[i], random_data(), '1, 2));
 
   // a second round over the same lines, so that a line sees two writes of a stream
   for (int i = 0; i < 6; i++)
-  seqs.push_back(env.io.write(ReqWritePartial, l0[i], random_data(), be_pattern(i + 1), 0));
+    seqs.push_back(env.io.write(ReqWritePartial, l0[i], random_data(), be_pattern(i + 1), 0));
   io_wait_all(seqs, 40000);
   env.cfg.snp_rsp_extra = 0;
   wait_quiet(5000);
   n = env.ref_model.cov_overtake;
-  note($sformatf("io_stream: %0d writes, %0d commits overtook an earlier write of another stream",
-                 seqs.size(), n));
+  note($sformatf(
+       "io_stream: %0d writes, %0d commits overtook an earlier write of another stream",
+       seqs.size(),
+       n
+       ));
   if (n == 0) fail("no stream overtook another");
   if (env.io.writes_done != seqs.size()) fail("not every write completed");
 endtask
@@ -661,16 +789,27 @@ task automatic test_io_stream_retry();
   check_swmr_on = 0;
   wait_cycles(400);
   foreach (ls[i])
-  seqs.push_back(env.io.write(i % 2 ? ReqWritePartial : ReqWriteFull, ls[i], random_data(),
-                              i % 2 ? be_pattern(i) : '1, i % 3));
+    seqs.push_back(env.io.write(
+                   i % 2 ? ReqWritePartial : ReqWriteFull,
+                   ls[i],
+                   random_data(),
+                   i % 2 ? be_pattern(
+                       i
+                   ) : '1,
+                   i % 3
+                   ));
   wait_cycles(2000);
   env.stop_traffic();
   io_wait_all(seqs, 40000);
   wait_quiet(20000);
   check_swmr_on = 1;
   retried = env.io.retried;
-  note($sformatf("io_stream_retry: %0d writes, %0d RetryAck to the I/O agent, %0d in all", seqs.size(),
-                 retried, env.ref_model.retries));
+  note($sformatf(
+       "io_stream_retry: %0d writes, %0d RetryAck to the I/O agent, %0d in all",
+       seqs.size(),
+       retried,
+       env.ref_model.retries
+       ));
   if (retried == 0) fail("no write of a stream was retried");
   if (env.io.writes_done != seqs.size()) fail("not every write completed");
 endtask
@@ -683,7 +822,7 @@ function automatic int max_in_flight(tb_txn ts[$], output real rate);
   longint first;
   longint last;
   first = -1;
-  last = -1;
+  last  = -1;
   foreach (ts[i]) begin
     if (ts[i].t_snoop < 0 || ts[i].t_done < 0) continue;
     ev.push_back(ts[i].t_snoop * 2 + 1);
@@ -693,7 +832,7 @@ function automatic int max_in_flight(tb_txn ts[$], output real rate);
   end
   ev.sort();
   level = 0;
-  best = 0;
+  best  = 0;
   foreach (ev[i]) begin
     level += ev[i] % 2 ? 1 : -1;
     if (level > best) best = level;
@@ -710,8 +849,9 @@ task automatic test_io_stream_rate();
   int best;
   longint t0;
   pick_io_lines(0, 32, ls);
-  note("io_stream_rate: 32 full writes of one stream to lines held E, each snoop answered 150 cycles late");
-  foreach (ls[i]) void'(env.ag[1 + i % 4].issue(ReqReadShared, ls[i]));
+  note(
+      "io_stream_rate: 32 full writes of one stream to lines held E, each snoop answered 150 cycles late");
+  foreach (ls[i]) void'(env.ag[1+i%4].issue(ReqReadShared, ls[i]));
   wait_quiet(5000);
   env.cfg.snp_delay = 150;
   t0 = cycle;
@@ -719,10 +859,11 @@ task automatic test_io_stream_rate();
   io_wait_all(seqs, 40000);
   env.cfg.snp_delay = 0;
   foreach (env.ref_model.io_txns[i])
-  if (int'(env.ref_model.io_txns[i].req.stream) == 5) ts.push_back(env.ref_model.io_txns[i]);
+    if (int'(env.ref_model.io_txns[i].req.stream) == 5) ts.push_back(env.ref_model.io_txns[i]);
   best = max_in_flight(ts, rate);
   note($sformatf("io_stream_rate: %0d writes in %0d cycles", ts.size(), cycle - t0));
-  report_figure("write rate of one stream, 150-cycle snoop answers", rate, " writes per 1000 cycles");
+  report_figure("write rate of one stream, 150-cycle snoop answers", rate,
+                " writes per 1000 cycles");
   measure("writes of one stream snooped and not yet committed at once", real'(best), 8, 1);
 endtask
 
@@ -738,17 +879,19 @@ bit order_streaming;
 
 task automatic poll_read(int agent, line_t line, output data_t data, output bit ok);
   int n;
-  ok = 0;
+  ok   = 0;
   data = '0;
   if (env.ag[agent].issue(ReqReadShared, line) < 0) return;
   n = 0;
-  while (env.ag[agent].busy(line) && n < 5000) begin
+  while (env.ag[agent].busy(
+      line
+  ) && n < 5000) begin
     @(posedge clk);
     n++;
   end
   if (!env.ag[agent].cache.exists(line) || env.ag[agent].cache[line].poison) return;
   data = env.ag[agent].cache[line].data;
-  ok = 1;
+  ok   = 1;
   drop(agent, line);
 endtask
 
@@ -765,8 +908,16 @@ task automatic poll_loop(int agent);
     order_seen++;
     if (order_streaming) order_live++;
     if (got != order_earlier_val[k])
-      fail($sformatf("agent %0d sees a later write of a stream at %s and not the earlier one at %s",
-                     agent, hex_line(order_later[k]), hex_line(order_earlier[k])));
+      fail($sformatf(
+           "agent %0d sees a later write of a stream at %s and not the earlier one at %s",
+           agent,
+           hex_line(
+               order_later[k]
+           ),
+           hex_line(
+               order_earlier[k]
+           )
+           ));
   end
 endtask
 
@@ -829,7 +980,9 @@ task automatic test_io_stream_order();
   wait_quiet(5000);
   note($sformatf(
        "io_stream_order: %0d reads saw a later write and then checked the earlier one, %0d of them while the stream ran",
-       order_seen, order_live));
+       order_seen,
+       order_live
+       ));
   if (order_live == 0) fail("no poller saw a later write while the stream ran");
 endtask
 
@@ -848,8 +1001,8 @@ endtask
 task automatic test_random_mix_io();
   int agents;
   agents = (NumCaching > 16) ? 16 : NumCaching;
-  note($sformatf("random_mix_io: %0d agents and the I/O agent with writes and atomics over 6 lines",
-                 agents));
+  note($sformatf(
+       "random_mix_io: %0d agents and the I/O agent with writes and atomics over 6 lines", agents));
   env.cfg.jitter  = 3;
   env.cfg.qos_mix = 4;
   env.cfg.ro_pct  = 3;
@@ -858,8 +1011,12 @@ task automatic test_random_mix_io();
   for (int i = 0; i < 8; i++) begin
     wait_cycles(2000);
     check_filter_covers(1);
-    note($sformatf("random_mix_io: %0d transactions completed, %0d writes and %0d atomics",
-                   completed, env.io.writes_done, env.io.atomics_done));
+    note($sformatf(
+         "random_mix_io: %0d transactions completed, %0d writes and %0d atomics",
+         completed,
+         env.io.writes_done,
+         env.io.atomics_done
+         ));
   end
   if (env.io.writes_done == 0 || env.io.atomics_done == 0) fail("no write or atomic completed");
 endtask
@@ -879,8 +1036,12 @@ task automatic test_backpressure_io();
   start_traffic(agents, 8, 10);
   for (int i = 0; i < 6; i++) begin
     wait_cycles(2500);
-    note($sformatf("backpressure_io: %0d transactions completed, %0d writes and %0d atomics",
-                   completed, env.io.writes_done, env.io.atomics_done));
+    note($sformatf(
+         "backpressure_io: %0d transactions completed, %0d writes and %0d atomics",
+         completed,
+         env.io.writes_done,
+         env.io.atomics_done
+         ));
   end
   env.cfg.credit_bp = 0;
   if (env.io.writes_done == 0 || env.io.atomics_done == 0) fail("no write or atomic completed");
@@ -895,7 +1056,7 @@ task automatic test_reset_mid_io();
   pick_io_lines(0, 2, ls);
   note("reset_mid_io: writes and atomics in flight, then reset");
   io_traffic_knobs();
-  env.cfg.io_write_pct = 20;
+  env.cfg.io_write_pct  = 20;
   env.cfg.io_atomic_pct = 20;
   start_traffic((NumCaching > 16) ? 16 : NumCaching, 6, 10);
   wait_cycles(2500);
@@ -926,7 +1087,8 @@ task automatic test_reset_mid_io();
   io_wait(aseq);
   wait_quiet(5000);
   expect_line(ls[0], wd, "first write after reset");
-  expect_line(ls[1], put_operand(init_data(ls[1]), 8, 1, get_operand(init_data(ls[1]), 8, 1) + 64'h10),
+  expect_line(ls[1], put_operand(
+              init_data(ls[1]), 8, 1, get_operand(init_data(ls[1]), 8, 1) + 64'h10),
               "first atomic after reset");
   io_traffic_knobs();
   start_traffic((NumCaching > 16) ? 16 : NumCaching, 6, 10);
