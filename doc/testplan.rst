@@ -168,6 +168,102 @@ Test                         What it will show
                              while other streams overtake.
 ============================ ================================================================
 
+Case files
+----------
+
+A case file is a directed stimulus written by hand or from a counterexample
+of a protocol model. You run one with ``+TEST=case +CASE=<file>``, where the
+file lies in ``dv/tests/cases/`` (``<name>.case``) and the path is given
+from the top of the repository. The test list names it as
+``<build> top case:<name> <seed>``. The case runs with every check of the
+top-level testbench on, and the expectations of the file are checked once
+the traffic has drained.
+
+A case file is plain text with one directive a line. Words are separated by
+spaces, ``#`` starts a comment, and blank lines are ignored. Numbers are
+decimal, or hexadecimal with a ``0x`` prefix.
+
+Lines and agents are named symbolically, so that one file runs in both
+builds:
+
+========= ================================================================
+Name      Meaning
+========= ================================================================
+``L0``    lines ``L0`` to ``L15`` are homed in slice 0, each in a set of its
+          own
+``K0``    lines ``K0`` to ``K15`` are homed in slice 1, each in a set of its
+          own
+``V0``    lines ``V0`` to ``V19`` are homed in slice 0 and share one filter
+          set, so that ``V16`` and later force filter evictions
+``0``     caching agent 0, and so on up to ``NumCaching - 1``
+``io``    the I/O agent
+========= ================================================================
+
+Stimulus is timed in cycles from the start of the case or from the last
+``quiet``. Directives of one cycle run in file order, and requests of one
+agent to one slice reach the home in the order they were issued.
+
+=============================================== ==========================================
+Directive                                       Action
+=============================================== ==========================================
+``build small`` or ``build large``              run the case only in that build; in the
+                                                other build it passes without traffic
+``at <cycle> <agent> <request> <line>``         the agent sends the request (``ReadShared``,
+                                                ``ReadUnique``, ``CleanUnique``,
+                                                ``ReadOnce``, ``WriteBack``, ``Evict``,
+                                                ``WriteFull``, ``WritePartial`` or
+                                                ``Atomic``), optionally followed by
+                                                ``qos <class>``
+``at <cycle> <agent> store <line> <value>``     the agent writes the 64-bit value to every
+                                                word of the line, which it must hold in E
+                                                or M
+``at <cycle> <agent> drop <line>``              the agent drops its clean S or E copy
+                                                silently
+``at <cycle> <agent> load <line>``              the agent's copy is checked against the
+                                                latest value of the line
+``at <cycle> snoopdelay <agent> <cycles>``      the agent answers every later snoop that
+                                                many cycles after it arrives (0 restores
+                                                an immediate answer)
+``at <cycle> datadelay <agent> <cycles>``       the agent sends every later WriteData that
+                                                many cycles late
+``at <cycle> memlat <cycles>``                  the memory answers later reads and writes
+                                                after that many cycles
+``quiet``                                       wait until every request has completed and
+                                                every link and the memory are idle, then
+                                                restart the cycle count at 0
+``expect state <agent> <line> <state>``         the agent holds the line in ``I``, ``S``,
+                                                ``E``, ``O`` or ``M``
+``expect filter <line> <state> [<agent> ...]``  the filter entry of the line is in ``I``,
+                                                ``S``, ``E`` or ``O``; the agents listed
+                                                are the owner first (for ``E`` and ``O``)
+                                                and then the sharers, recorded precisely
+``expect value <line> <value>``                 the latest value of the line has the
+                                                64-bit value in every word
+``expect memory <line> <value>``                memory holds the 64-bit value in every
+                                                word of the line
+``expect error <code> <count>``                 the event counter of the error code in
+                                                slice 0 reads exactly the count
+=============================================== ==========================================
+
+A line that was never written holds the testbench's initial pattern, so
+``expect value`` and ``expect memory`` are only meaningful after a store. An
+``expect`` directive is checked after the last stimulus and a final
+``quiet``, whatever its place in the file. A case that names a line or agent
+that does not exist in the build, or that cannot be parsed, fails. This
+example makes a WriteBack cross a forwarding snoop::
+
+   # WriteBack from the owner meets SnpSharedFwd
+   at 0 0 ReadUnique L0
+   quiet
+   at 0 0 store L0 0x1111
+   at 0 snoopdelay 0 20
+   at 0 1 ReadShared L0
+   at 6 0 WriteBack L0
+   quiet
+   expect state 1 L0 S
+   expect memory L0 0x1111
+   expect filter L0 S 1
+
 Cover points
 ------------
 
