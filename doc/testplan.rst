@@ -141,7 +141,49 @@ Test                         What it shows
                              few lines, with all checkers on, on several seeds.
 ``perf_stream``              Eight agents streaming read misses into one slice.
 ``perf_hammer``              Every agent hammering one line with ReadUnique.
+``perf_stream_full``         As ``perf_stream``, with every way of every set of slice 0
+                             valid when the stream starts, so that every allocation evicts.
+``wb_cross_race``            WriteBack crossing SnpSharedFwd, SnpUniqueFwd, SnpOnceFwd and
+                             the SnpInv of a CleanUnique, and Evict crossing SnpSharedFwd
+                             and SnpUniqueFwd. The writer sends its request in the cycle
+                             its snoop leaves the home, and the test fails unless the
+                             request reaches the home before the snoop response.
+``evict_own_sharer``         A miss into a full set evicts a line whose sharer sends
+                             CleanUnique for it in the next cycle. The sharer answers the
+                             eviction's SnpInv with its request in flight, and the request
+                             then misses and refills the line, evicting the next oldest way.
+``evict_dirty_o``            Eviction of a dirty O line with two sharers. The owner returns
+                             the line, both sharers are invalidated, memory is written and a
+                             later read returns the dirty data.
+``evict_coarse``             Large build. Eviction of a coarse entry snoops the owner and
+                             every active agent of its groups, and no inactive one. The line
+                             comes back in pointer mode.
+``evict_full``               Every eviction entry waits on an agent that answers snoops 400
+                             cycles late while more allocations arrive. Every allocation
+                             completes and never more evictions than entries are in flight.
+``evict_reset``              Reset with evictions in flight, then evictions after reset.
+``random_evict``             Random traffic over 20 lines of one set in each slice, so that
+                             evictions race with every request type.
+``flush``                    Set/way flush of a clean, a dirty, a shared and (large build) a
+                             coarse entry, of a line with a transaction in flight, and of a
+                             free way, and commands refused while a flush runs.
+``offboard``                 Offboarding an agent that holds E, M, S and O lines while other
+                             agents run, its reads refused from the start, and its return.
+``offboard_inflight``        Offboarding an agent with reads in flight and a forwarding
+                             snoop waiting at it, while another agent's ReadUnique meets the
+                             sweep on a line the agent shares.
+``offboard_reset``           Reset during the offboarding sweep, then an APB access in the
+                             first cycle after reset and commands refused during the
+                             initialization sweep.
+``case:<name>``              A case file of ``dv/tests/cases/``, described below.
 ============================ ================================================================
+
+In ``perf_stream_full`` the testbench writes every set of slice 0 through
+the filter backdoor after the initialization sweep. Each way holds an entry
+in E for a line that no agent holds, owned by agent ``set mod 8``, and the
+reference model records the same entries. Every streaming read therefore
+allocates into a full set, and its eviction sends SnpCleanInv to an agent
+that answers SnpResp I.
 
 Tests of features that this release does not build are planned as follows.
 Each will be added when its feature lands.
@@ -153,12 +195,6 @@ Test                         What it will show
                              never from its own operand.
 ``dr3_partial_wbb``          A read after a partial write to the same line waits for B and
                              reads memory.
-``evict_own_sharer``         A filter eviction that picks a line its own sharer is
-                             requesting. The request looks up after the eviction and
-                             misses.
-``offboard_inflight``        Offboarding an agent with requests in flight and transactions
-                             that still snoop it. Done is reported only after they
-                             complete.
 ``offboard_retry``           Offboarding an agent with a retried request waiting. Its
                              resend gets the error flag and no reserved tracker is lost.
 ``atomic_rresp``             An Atomic whose memory read fails. No write to memory,
@@ -174,8 +210,9 @@ Case files
 A case file is a directed stimulus written by hand or from a counterexample
 of a protocol model. You run one with ``+TEST=case +CASE=<file>``, where the
 file lies in ``dv/tests/cases/`` (``<name>.case``) and the path is given
-from the top of the repository. The test list names it as
-``<build> top case:<name> <seed>``. The case runs with every check of the
+from the top of the repository. ``+TEST=case:<name>`` is the same as
+``+TEST=case +CASE=dv/tests/cases/<name>.case``, and the test list names it
+as ``<build> top case:<name> <seed>``. The case runs with every check of the
 top-level testbench on, and the expectations of the file are checked once
 the traffic has drained.
 
@@ -193,7 +230,7 @@ Name      Meaning
           own
 ``K0``    lines ``K0`` to ``K15`` are homed in slice 1, each in a set of its
           own
-``V0``    lines ``V0`` to ``V19`` are homed in slice 0 and share one filter
+``V0``    lines ``V0`` to ``V63`` are homed in slice 0 and share one filter
           set, so that ``V16`` and later force filter evictions
 ``0``     caching agent 0, and so on up to ``NumCaching - 1``
 ``io``    the I/O agent
@@ -206,8 +243,8 @@ agent to one slice reach the home in the order they were issued.
 =============================================== ==========================================
 Directive                                       Action
 =============================================== ==========================================
-``build small`` or ``build large``              run the case only in that build; in the
-                                                other build it passes without traffic
+``build small`` or ``build large``              the case belongs to that build only, is
+                                                listed for it alone and fails in the other
 ``at <cycle> <agent> <request> <line>``         the agent sends the request (``ReadShared``,
                                                 ``ReadUnique``, ``CleanUnique``,
                                                 ``ReadOnce``, ``WriteBack``, ``Evict``,
@@ -224,6 +261,9 @@ Directive                                       Action
 ``at <cycle> snoopdelay <agent> <cycles>``      the agent answers every later snoop that
                                                 many cycles after it arrives (0 restores
                                                 an immediate answer)
+``at <cycle> respdelay <agent> <cycles>``       the agent sends the SnpResp or SnpRespData
+                                                of every later snoop that many cycles late,
+                                                while forwarded data leaves at once
 ``at <cycle> datadelay <agent> <cycles>``       the agent sends every later WriteData that
                                                 many cycles late
 ``at <cycle> memlat <cycles>``                  the memory answers later reads and writes

@@ -225,6 +225,7 @@ package shn_tb_pkg;
     // progress
     bit got_resp = 1'b0;
     bit got_ack = 1'b0;
+    bit allocated = 1'b0;
     bit wdata_seen = 1'b0;
     data_t wdata;
     bit err_seen = 1'b0;
@@ -267,6 +268,33 @@ package shn_tb_pkg;
   } tb_wr_exp_t;
 
   // ------------------------------------------------------------------
+  // One filter eviction as seen at the ports
+  // ------------------------------------------------------------------
+
+  class tb_evict;
+    int slice;
+    int idx;
+    line_t line;
+    sf_state_e found;
+    int owner = -1;
+    snp_op_e exp_snp[int];
+    bit acked[int];
+    int snp_sent = 0;
+    int snp_acked = 0;
+    bit dirty = 1'b0;
+    bit done = 1'b0;
+    longint t_first;
+
+    // an offboarding removal snoops only the departing agent
+    bit maybe_partial = 1'b0;
+
+    function automatic string name();
+      return $sformatf("eviction %0d of slice %0d line %s (%s)", idx, slice, hex_line(line),
+                       found.name());
+    endfunction
+  endclass
+
+  // ------------------------------------------------------------------
   // Reference model
   // ------------------------------------------------------------------
 
@@ -287,6 +315,19 @@ package shn_tb_pkg;
     int resends = 0;
     int rerelated = 0;
     bit rresp_err_lines[line_t];
+
+    // evictions in flight and their counts
+    tb_evict evs[TbSlices][int];
+    int ev_count = 0;
+    int ev_snoops = 0;
+    int ev_dirty = 0;
+    int ev_shared = 0;
+    int ev_coarse = 0;
+    tb_evict ev_log[$];
+
+    // offboarding in progress
+    int offb_agent = -1;
+    longint offb_since = 0;
 
     // coverage: request type by directory state found
     int cov_rows[9][4];
@@ -313,8 +354,35 @@ package shn_tb_pkg;
     endfunction
 
     function automatic tb_dir get_dir(line_t line);
-      if (!dir.exists(line)) dir[line] = new();
+      int owner;
+      if (!dir.exists(line)) begin
+        dir[line] = new();
+        owner = preload_owner(line);
+        if (owner >= 0) dir[line].set_unique(owner);
+      end
       return dir[line];
+    endfunction
+
+    // Sets filled through the backdoor: each of the first 16 tags from preload_tag that hash to
+    // the slice is recorded E, owned by agent set mod 8. Entries are created only when used.
+    bit preload_sets[int];
+    int preload_slice = 0;
+    longint preload_tag = 0;
+
+    function automatic int preload_owner(line_t line);
+      int set;
+      int found;
+      line_t l;
+      set = int'(line[SetW-1:0]);
+      if (!preload_sets.exists(set) || longint'(line >> SetW) < preload_tag) return -1;
+      found = 0;
+      for (longint tag = preload_tag; found < SfWays; tag++) begin
+        l = line_t'((tag << SetW) | set);
+        if (home_slice(l) != preload_slice) continue;
+        if (l == line) return set % 8;
+        found++;
+      end
+      return -1;
     endfunction
 
     // request presented at a slice
@@ -358,6 +426,9 @@ package shn_tb_pkg;
         return 1'b1;
       if (int'(f.src) > IoNode) return 1'b1;
       if (is_caching(f.src) && !env.active[int'(f.src)]) return 1'b1;
+      if (int'(f.src) == offb_agent &&
+          f.op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique, ReqReadOnce, ReqAtomic})
+        return 1'b1;
       return 1'b0;
     endfunction
 
@@ -574,6 +645,8 @@ package shn_tb_pkg;
         if (!t.req.allow_retry) fail($sformatf("resent %s retried again", t.name()));
         if (f.qos != t.req.qos)
           fail($sformatf("RetryAck to %s carries class %0d", t.name(), f.qos));
+        if (t.src == offb_agent && t.t_req > offb_since)
+          fail($sformatf("RetryAck to %s during its agent's offboarding", t.name()));
         t.status = StRetried;
         retries++;
         if (retry_pending[t.src][t.req.qos] == 0) retry_fifo[t.req.qos].push_back(t.src);
@@ -583,7 +656,10 @@ package shn_tb_pkg;
       end
       if (f.op == RspDataReq) begin
         if (t.is_err) fail($sformatf("DataReq to erroneous %s", t.name()));
-        accept(t);
+        // DataReq comes at allocation, so a WriteBack starts in the model only at its Comp or its
+        // memory write, either of which follows its lookup and any eviction ordered before it
+        if (t.req.op == ReqWriteBack) t.allocated = 1'b1;
+        else accept(t);
         bind_htxn(t, int'(f.dbid));
         if (t.req.op != ReqWriteBack) fail($sformatf("DataReq for %s", t.name()));
         return;
@@ -719,6 +795,11 @@ package shn_tb_pkg;
       ev.line  = f.addr;
       if (int'(f.tgt) >= NumCaching) fail($sformatf("snoop %s to node %0d", f.op.name(), f.tgt));
       else if (!env.active[int'(f.tgt)]) fail($sformatf("snoop to inactive agent %0d", f.tgt));
+
+      if (is_evict_htxn(int'(f.txn))) begin
+        evict_snp(slice, f);
+        return;
+      end
 
       // a forwarding snoop names its requester, which was therefore accepted
       if (is_fwd_snoop(f.op) && by_key.exists(key(int'(f.fwd_node), int'(f.fwd_txn))))
@@ -884,6 +965,10 @@ package shn_tb_pkg;
       tb_event_t ev;
       tb_txn t;
       if (req_key == -2) return;
+      if (req_key == -1 && f.op == RspSnpResp && is_evict_htxn(int'(f.txn))) begin
+        evict_rsp(slice, int'(f.src), int'(f.txn), 1'b0, '0, 1'b0);
+        return;
+      end
       if (req_key >= 0 && by_key.exists(req_key) && by_key[req_key].is_err) begin
         t = by_key[req_key];
         if (f.op == RspCompAck && t.ack_due && !t.got_ack) begin
@@ -937,6 +1022,10 @@ package shn_tb_pkg;
       tb_txn t;
       int h;
       h = int'(f.hdr.txn);
+      if (f.hdr.op == DatSnpRespData && is_evict_htxn(h)) begin
+        evict_rsp(slice, int'(f.hdr.src), h, 1'b1, f.data, f.hdr.dirty);
+        return;
+      end
       if (f.hdr.op != DatWriteData || !by_htxn[slice].exists(h)) return;
       t = by_htxn[slice][h];
       if (t.req.op != ReqWriteBack) return;
@@ -948,6 +1037,11 @@ package shn_tb_pkg;
     // memory write, in line order
     function automatic void on_mem_write(int slice, line_t line, data_t data, be_t strb);
       tb_wr_exp_t w;
+      tb_txn h;
+      h = head(line);
+      if ((!wr_exp.exists(line) || wr_exp[line].size() == 0) && h != null && !h.started &&
+          h.allocated && h.wdata_seen)
+        accept(h);
       if (!wr_exp.exists(line) || wr_exp[line].size() == 0) begin
         fail($sformatf(
              "slice %0d wrote memory line %s with no writeback owed", slice, hex_line(line)));
@@ -991,10 +1085,179 @@ package shn_tb_pkg;
       foreach (by_key[k])
       if (by_key[k].is_err && !by_key[k].done)
         fail($sformatf("%s never answered", by_key[k].name()));
+      for (int s = 0; s < TbSlices; s++)
+      foreach (evs[s][i])
+      if (!evs[s][i].done)
+        fail($sformatf("%s never finished:%s", evs[s][i].name(), evict_missing(evs[s][i])));
+    endfunction
+
+    // ---------------- filter evictions ----------------
+
+    function automatic bit is_evict_htxn(int txn);
+      return txn[TrkW] == 1'b1;
+    endfunction
+
+    function automatic string evict_missing(tb_evict e);
+      string s;
+      s = "";
+      foreach (e.exp_snp[a]) s = {s, $sformatf(" %s to %0d not sent,", e.exp_snp[a].name(), a)};
+      if (e.snp_acked < e.snp_sent)
+        s = {s, $sformatf(" %0d of %0d responses in", e.snp_acked, e.snp_sent)};
+      return s;
+    endfunction
+
+    // The first snoop of an eviction shows that it has reached the head of its line's chain, after
+    // every transaction that looked up before it and ahead of every one still waiting.
+    function automatic tb_evict evict_begin(int slice, int idx, line_t line, int first_tgt);
+      tb_evict e;
+      tb_dir d;
+      tb_txn h;
+      bit [NumCaching-1:0] hold;
+      e = new();
+      e.slice = slice;
+      e.idx = idx;
+      e.line = line;
+      e.t_first = cycle;
+      h = head(line);
+      if (h != null && h.started && !h.done)
+        fail($sformatf("%s snoops while %s is in progress on the line", e.name(), h.name()));
+      if (home_slice(line) != slice)
+        fail($sformatf("%s: line of another slice", e.name()));
+      d = get_dir(line);
+      e.found = d.st;
+      if (d.st == SfI) begin
+        fail($sformatf("%s: the filter does not record the line", e.name()));
+        return e;
+      end
+      if (d.coarse) ev_coarse++;
+      hold = d.holders(env.active);
+      if (d.st inside {SfE, SfO} && d.owner >= 0) begin
+        e.owner = d.owner;
+        hold[d.owner] = 1'b0;
+        if (env.active[d.owner]) e.exp_snp[d.owner] = SnpCleanInv;
+      end
+      for (int a = 0; a < NumCaching; a++) if (hold[a]) e.exp_snp[a] = SnpInv;
+      if (d.st inside {SfS, SfO}) ev_shared++;
+
+      // Offboarding removes the departing agent alone unless a coarse bit covers it. Which of the
+      // two it is shows once a snoop goes to another agent or the departing agent answers alone.
+      if (offb_agent >= 0 && first_tgt == offb_agent && e.exp_snp.size() > 1 && !d.coarse &&
+          ((d.owner == offb_agent && d.st inside {SfE, SfO}) || d.precise(offb_agent))) begin
+        e.maybe_partial = 1'b1;
+        ev_count++;
+        ev_log.push_back(e);
+        return e;
+      end
+      d.clear();
+      ev_count++;
+      ev_log.push_back(e);
+      if (env.verbose) note($sformatf("ref: %s begins", e.name()));
+      return e;
+    endfunction
+
+    function automatic void evict_snp(int slice, snp_flit_t f);
+      tb_evict e;
+      int idx;
+      int a;
+      idx = int'(f.txn) & ((1 << TrkW) - 1);
+      a = int'(f.tgt);
+      if (idx >= NumEvict) begin
+        fail($sformatf("slice %0d snoop %s names eviction entry %0d", slice, f.op.name(), idx));
+        return;
+      end
+      if (evs[slice].exists(idx) && !evs[slice][idx].done) begin
+        e = evs[slice][idx];
+        if (e.line != f.addr) begin
+          fail($sformatf("%s: snoop for line %s before its responses were in", e.name(),
+                         hex_line(f.addr)));
+          return;
+        end
+      end else begin
+        e = evict_begin(slice, idx, f.addr, a);
+        evs[slice][idx] = e;
+      end
+      if (e.acked.exists(a) || (!e.exp_snp.exists(a) && e.found != SfI)) begin
+        fail($sformatf("%s: unexpected %s to agent %0d", e.name(), f.op.name(), a));
+        return;
+      end
+      if (e.exp_snp.exists(a) && e.exp_snp[a] != f.op)
+        fail($sformatf("%s: %s to agent %0d, expected %s", e.name(), f.op.name(), a,
+                       e.exp_snp[a].name()));
+      if (e.maybe_partial && a != offb_agent) begin
+        e.maybe_partial = 1'b0;
+        get_dir(e.line).clear();
+      end
+      e.exp_snp.delete(a);
+      e.acked[a] = 1'b0;
+      e.snp_sent++;
+      ev_snoops++;
+    endfunction
+
+    // remove the departing agent alone, as the offboarding sweep does
+    function automatic void offb_remove(tb_evict e);
+      tb_dir d;
+      int a;
+      a = offb_agent;
+      d = get_dir(e.line);
+      if (d.owner == a && d.st inside {SfE, SfO}) begin
+        if (d.st == SfE) d.clear();
+        else begin
+          d.owner = -1;
+          d.st = SfS;
+        end
+      end else begin
+        d.remove(a);
+        if (d.st == SfS && d.no_sharers()) d.clear();
+        if (d.st == SfO && d.no_sharers()) d.st = SfE;
+      end
+      e.exp_snp.delete();
+      e.maybe_partial = 1'b0;
+      if (env.verbose) note($sformatf("ref: %s removes agent %0d -> %s", e.name(), a, d.show()));
+    endfunction
+
+    function automatic void evict_rsp(int slice, int src, int txn, bit with_data, data_t data,
+                                      bit dirty);
+      tb_evict e;
+      tb_txn w;
+      int idx;
+      idx = txn & ((1 << TrkW) - 1);
+      if (!evs[slice].exists(idx) || evs[slice][idx].done || !evs[slice][idx].acked.exists(src) ||
+          evs[slice][idx].acked[src]) begin
+        fail($sformatf("slice %0d: snoop response from %0d to eviction %0d that did not snoop it",
+                       slice, src, idx));
+        return;
+      end
+      e = evs[slice][idx];
+      e.acked[src] = 1'b1;
+      e.snp_acked++;
+      if (e.maybe_partial && src == offb_agent) offb_remove(e);
+      if (with_data && src != e.owner)
+        fail($sformatf("%s: SnpRespData from %0d, which is not the owner", e.name(), src));
+      if (with_data && dirty) begin
+        // recalled dirty data is owed to memory
+        w = new();
+        w.line = e.line;
+        w.src = src;
+        w.req.op = ReqWriteBack;
+        w.req.src = node_t'(src);
+        w.req.addr = e.line;
+        w.wdata_seen = 1'b1;
+        w.wdata = data;
+        wr_exp[e.line].push_back('{e.line, w});
+        e.dirty = 1'b1;
+        ev_dirty++;
+      end
+      if (e.exp_snp.size() == 0 && e.snp_acked == e.snp_sent) begin
+        e.done = 1'b1;
+        if (env.verbose) note($sformatf("ref: %s done", e.name()));
+      end
     endfunction
 
     function automatic void report_coverage();
       string s;
+      if (ev_count > 0)
+        note($sformatf("cover: evictions=%0d snoops=%0d dirty=%0d shared=%0d coarse=%0d", ev_count,
+                       ev_snoops, ev_dirty, ev_shared, ev_coarse));
       s = "cover: rows";
       for (int o = 0; o < 6; o++)
       for (int st = 0; st < 4; st++)
@@ -1073,6 +1336,13 @@ package shn_tb_pkg;
     line_t stream_next;
     bit drop_fills = 1'b0;
     longint last_done = 0;
+
+    // per-agent answer delays
+    int snp_delay = 0;
+    int wdata_delay = 0;
+    int resp_delay = 0;
+    snp_flit_t snp_wait[$];
+    longint snp_due[$];
 
     function new(tb_env e, int i);
       env = e;
@@ -1202,7 +1472,7 @@ package shn_tb_pkg;
           d.hdr.dirty = 1'b1;
           d.be = '1;
           d.data = wbuf[reqs[txn].line].data;
-          env.send_dat(reqs[txn].slice, d, env.cfg.wdata_extra);
+          env.send_dat(reqs[txn].slice, d, env.cfg.wdata_extra + wdata_delay);
         end
         RspComp: on_comp(txn, f);
         default: fail($sformatf("agent %0d got %s", id, f.op.name()));
@@ -1273,6 +1543,23 @@ package shn_tb_pkg;
       end
       send_ack(txn, int'(f.hdr.dbid));
       finish(txn);
+    endfunction
+
+    // take a snoop now, or after the agent's snoop delay
+    function automatic void take_snp(snp_flit_t f);
+      if (snp_delay == 0 && snp_wait.size() == 0) begin
+        on_snp(f);
+        return;
+      end
+      snp_wait.push_back(f);
+      snp_due.push_back(cycle + snp_delay);
+    endfunction
+
+    function automatic void snp_tick();
+      while (snp_wait.size() > 0 && snp_due[0] <= cycle) begin
+        void'(snp_due.pop_front());
+        on_snp(snp_wait.pop_front());
+      end
     endfunction
 
     // snoops, answered at once from the cache or the writeback buffer
@@ -1351,7 +1638,7 @@ package shn_tb_pkg;
             d.hdr.tgt = f.src;
             d.hdr.txn = f.txn;
             d.hdr.dirty = c.dirty || c.st == CsM;
-            env.send_dat(slice, d, env.cfg.snp_rsp_extra);
+            env.send_dat(slice, d, env.cfg.snp_rsp_extra + resp_delay);
           end
           c.st = CsI;
           r.state = CsI;
@@ -1359,7 +1646,7 @@ package shn_tb_pkg;
         default: fail($sformatf("agent %0d got snoop opcode %0d", id, f.op));
       endcase
       if (!(f.op == SnpCleanInv && owned))
-        env.send_rsp(slice, r, f.addr, -1, env.cfg.snp_rsp_extra);
+        env.send_rsp(slice, r, f.addr, -1, env.cfg.snp_rsp_extra + resp_delay);
       if (in_wbuf) wbuf[f.addr] = c;
       else if (held && c.st == CsI) cache.delete(f.addr);
       else if (held) cache[f.addr] = c;
@@ -1808,6 +2095,7 @@ package shn_tb_pkg;
     int snp_count = 0;
     int retry_seen = 0;
     int link_errors = 0;
+    longint last_snp_rsp[NumCaching];
 
     function new();
       cfg = new();
@@ -1985,7 +2273,7 @@ package shn_tb_pkg;
       for (int s = 0; s < TbSlices; s++) begin
         while (snp_buf[s].size() > 0 && snp_buf[s][0].due <= cycle) begin
           if (int'(snp_buf[s][0].f.tgt) < NumCaching)
-            ag[int'(snp_buf[s][0].f.tgt)].on_snp(snp_buf[s][0].f);
+            ag[int'(snp_buf[s][0].f.tgt)].take_snp(snp_buf[s][0].f);
           void'(snp_buf[s].pop_front());
           to_return[s][ChSnp]++;
         end
@@ -2006,6 +2294,7 @@ package shn_tb_pkg;
       end
 
       // agents act
+      for (int a = 0; a < NumCaching; a++) ag[a].snp_tick();
       for (int a = 0; a < NumCaching; a++) ag[a].step();
       io.step();
 
@@ -2043,11 +2332,15 @@ package shn_tb_pkg;
           if (verbose)
             note($sformatf(
                  "slice %0d RSP in %s from %0d txn %0d", s, ri.f.op.name(), ri.f.src, ri.f.txn));
+          if (ri.f.op == RspSnpResp && int'(ri.f.src) < NumCaching)
+            last_snp_rsp[int'(ri.f.src)] = cycle;
           ref_model.on_rsp_in(s, ri.f, ri.line, ri.req_key);
         end
         if (in_ready[s] && dati_q[s].size() > 0 && dati_q[s][0].due <= cycle && credits[s][ChDat] > 0) begin
           dat_valid[s] = 1;
           dat_flit[s]  = dati_q[s].pop_front().f;
+          if (dat_flit[s].hdr.op == DatSnpRespData && int'(dat_flit[s].hdr.src) < NumCaching)
+            last_snp_rsp[int'(dat_flit[s].hdr.src)] = cycle;
           credits[s][ChDat]--;
           spent[s][ChDat].push_back(cycle);
           ref_model.on_dat_in(s, dat_flit[s]);
@@ -2130,7 +2423,8 @@ package shn_tb_pkg;
         if (!mem[s].idle()) return 0;
       end
       if (fwd_q.size() > 0) return 0;
-      for (int a = 0; a < NumCaching; a++) if (ag[a].outstanding() > 0) return 0;
+      for (int a = 0; a < NumCaching; a++)
+      if (ag[a].outstanding() > 0 || ag[a].snp_wait.size() > 0) return 0;
       if (io.reqs.size() > 0) return 0;
       return 1;
     endfunction

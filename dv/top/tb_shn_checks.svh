@@ -17,12 +17,16 @@ endfunction
 
 // look a line up in the filter array, correcting single errors
 function automatic sf_hit_t sf_lookup(int s, line_t line);
-  sf_set_t word;
+  return sf_match(sf_read(s, set_of(line)), line);
+endfunction
+
+// Kept out of line, because the testbench calls it from many places.
+function automatic sf_hit_t sf_match(sf_set_t word, line_t line);
+  /*verilator no_inline_task*/
   sf_hit_t hit;
   logic [1023:0] fixed;
   sf_entry_t e;
   int res;
-  word = sf_read(s, set_of(line));
   hit.found = 0;
   hit.ded = 0;
   hit.way = -1;
@@ -46,6 +50,7 @@ endfunction
 // agents a filter entry may name
 function automatic bit [NumCaching-1:0] entry_holders(sf_entry_t e, output bit coarse,
                                                       output bit [CoarseW-1:0] groups);
+  /*verilator no_inline_task*/
   bit [NumCaching-1:0] m;
   logic [ShrWideW-1:0] f;
   logic [PtrW-1:0] ptr;
@@ -272,6 +277,7 @@ endtask
 
 // lines of one slice, each in its own filter set
 function automatic void pick_lines(int slice, int count, int start, output line_t lines[$]);
+  /*verilator no_inline_task*/
   line_t l;
   bit used[int];
   lines.delete();

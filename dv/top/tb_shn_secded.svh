@@ -14,6 +14,7 @@ endfunction
 
 // XOR of the codeword positions of every set data bit
 function automatic int data_positions(logic [1023:0] d, int k, output bit parity);
+  /*verilator no_inline_task*/
   int pos;
   int idx;
   int acc;
@@ -35,6 +36,7 @@ function automatic int data_positions(logic [1023:0] d, int k, output bit parity
 endfunction
 
 function automatic logic [15:0] secded_encode(logic [1023:0] d, int k);
+  /*verilator no_inline_task*/
   int r;
   int c;
   bit par;
@@ -53,6 +55,7 @@ endfunction
 // decode and correct; returns SecNone, SecCorrected or SecDouble
 function automatic int secded_decode(logic [1023:0] d, int k, logic [15:0] ecc,
                                      output logic [1023:0] fixed);
+  /*verilator no_inline_task*/
   int r;
   int s;
   int c;

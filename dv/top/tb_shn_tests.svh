@@ -790,7 +790,11 @@ initial begin
     "sf_ecc": test_sf_ecc();
     "reset_mid": test_reset_mid();
     "coarse_owner": test_coarse_owner();
-    default: fail($sformatf("unknown test %s", test_name));
+    default: begin
+      bit found;
+      run_evict_tests(test_name, found);
+      if (!found) fail($sformatf("unknown test %s", test_name));
+    end
   endcase
   finish_test();
 end

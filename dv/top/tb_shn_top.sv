@@ -242,5 +242,8 @@ module tb_shn_top;
   `include "tb_shn_secded.svh"
   `include "tb_shn_checks.svh"
   `include "tb_shn_tests.svh"
+  `include "tb_shn_case.svh"
+  `include "tb_shn_tests_evict.svh"
+  `include "tb_shn_tests_maint.svh"
 
 endmodule
