@@ -148,6 +148,10 @@ Test                         What it shows
                              and SnpUniqueFwd. The writer sends its request in the cycle
                              its snoop leaves the home, and the test fails unless the
                              request reaches the home before the snoop response.
+``fwd_data``                 An owner that breaks agent rule 2 and answers SnpSharedFwd,
+                             SnpUniqueFwd and SnpOnceFwd with SnpRespData. The requester gets
+                             the owner's data, memory is written and ``ErrFwdMissing`` is
+                             logged each time.
 ``evict_own_sharer``         A miss into a full set evicts a line whose sharer sends
                              CleanUnique for it in the next cycle. The sharer answers the
                              eviction's SnpInv with its request in flight, and the request

@@ -261,6 +261,7 @@ package shn_tb_pkg;
   } tb_event_t;
 
   localparam int EvRspIn = 5;
+  localparam int EvDatIn = 6;
 
   typedef struct {
     line_t line;
@@ -323,6 +324,7 @@ package shn_tb_pkg;
     int ev_dirty = 0;
     int ev_shared = 0;
     int ev_coarse = 0;
+    int cov_fwd_data = 0;
     tb_evict ev_log[$];
 
     // offboarding in progress
@@ -835,6 +837,7 @@ package shn_tb_pkg;
         EvDat: do_compdata(h, ev);
         EvFwd: do_fwd(h, ev);
         EvRspIn: do_rsp_in(h, ev);
+        EvDatIn: do_snp_data(h, ev);
         default: ;
       endcase
     endfunction
@@ -1026,11 +1029,49 @@ package shn_tb_pkg;
         evict_rsp(slice, int'(f.hdr.src), h, 1'b1, f.data, f.hdr.dirty);
         return;
       end
+      if (f.hdr.op == DatSnpRespData && by_htxn[slice].exists(h)) begin
+        tb_event_t ev;
+        ev.kind  = EvDatIn;
+        ev.slice = slice;
+        ev.dat   = f;
+        ev.line  = by_htxn[slice][h].line;
+        route(ev);
+        return;
+      end
       if (f.hdr.op != DatWriteData || !by_htxn[slice].exists(h)) return;
       t = by_htxn[slice][h];
       if (t.req.op != ReqWriteBack) return;
       t.wdata_seen = 1'b1;
       t.wdata = f.data;
+      try_done(t);
+    endfunction
+
+    // SnpRespData to a forwarding snoop breaks agent rule 2: the home answers the requester from it,
+    // writes it to memory and logs ErrFwdMissing
+    function automatic void do_snp_data(tb_txn t, tb_event_t ev);
+      dat_flit_t f;
+      tb_txn w;
+      int a;
+      f = ev.dat;
+      a = int'(f.hdr.src);
+      if (int'(f.hdr.txn) != t.htxn || !t.sent_op.exists(a) || t.acked.exists(a)) return;
+      t.acked[a] = 1'b1;
+      t.snp_acked++;
+      if (t.sent_op[a] == SnpInv) t.inv_acked++;
+      if (is_fwd_snoop(t.sent_op[a])) begin
+        t.fwd_missing = 1'b1;
+        if (t.req.op == ReqReadUnique) t.grant_any = 1'b1;
+        cov_fwd_data++;
+        w = new();
+        w.line = t.line;
+        w.src = a;
+        w.req.op = ReqWriteBack;
+        w.req.src = node_t'(a);
+        w.req.addr = t.line;
+        w.wdata_seen = 1'b1;
+        w.wdata = f.data;
+        wr_exp[t.line].push_back('{t.line, w});
+      end
       try_done(t);
     endfunction
 
@@ -1341,6 +1382,9 @@ package shn_tb_pkg;
     int snp_delay = 0;
     int wdata_delay = 0;
     int resp_delay = 0;
+
+    // break agent rule 2: answer a forwarding snoop with SnpRespData to the home
+    bit fwd_as_data = 1'b0;
     snp_flit_t snp_wait[$];
     longint snp_due[$];
 
@@ -1565,6 +1609,7 @@ package shn_tb_pkg;
     // snoops, answered at once from the cache or the writeback buffer
     function automatic void on_snp(snp_flit_t f);
       tb_cline_t c;
+      bit was_dirty;
       bit in_wbuf;
       bit held;
       bit owned;
@@ -1596,15 +1641,16 @@ package shn_tb_pkg;
       d.hdr.err = c.poison;
       d.be = '1;
       d.data = c.data;
+      was_dirty = c.dirty || c.st == CsM;
       case (f.op)
         SnpSharedFwd: begin
           if (owned) begin
             d.hdr.op = DatCompData;
             d.hdr.state = CsS;
-            env.send_fwd(d);
+            if (!fwd_as_data) env.send_fwd(d);
             c.dirty = c.dirty || c.st == CsM;
             c.st = CsO;
-            r.fwd = 1'b1;
+            r.fwd = !fwd_as_data;
           end
           r.state = c.st;
         end
@@ -1613,8 +1659,8 @@ package shn_tb_pkg;
             d.hdr.op = DatCompData;
             d.hdr.state = (c.dirty || c.st == CsM) ? CsM : CsE;
             d.hdr.dirty = c.dirty || c.st == CsM;
-            env.send_fwd(d);
-            r.fwd = 1'b1;
+            if (!fwd_as_data) env.send_fwd(d);
+            r.fwd = !fwd_as_data;
           end
           c.st = CsI;
           r.state = CsI;
@@ -1623,8 +1669,8 @@ package shn_tb_pkg;
           if (owned) begin
             d.hdr.op = DatCompData;
             d.hdr.state = CsI;
-            env.send_fwd(d);
-            r.fwd = 1'b1;
+            if (!fwd_as_data) env.send_fwd(d);
+            r.fwd = !fwd_as_data;
           end
           r.state = c.st;
         end
@@ -1645,8 +1691,17 @@ package shn_tb_pkg;
         end
         default: fail($sformatf("agent %0d got snoop opcode %0d", id, f.op));
       endcase
-      if (!(f.op == SnpCleanInv && owned))
+      if (is_fwd_snoop(f.op) && owned && fwd_as_data) begin
+        d.hdr.op = DatSnpRespData;
+        d.hdr.tgt = f.src;
+        d.hdr.txn = f.txn;
+        d.hdr.dbid = '0;
+        d.hdr.state = r.state;
+        d.hdr.dirty = was_dirty;
+        env.send_dat(slice, d, env.cfg.snp_rsp_extra + resp_delay);
+      end else if (!(f.op == SnpCleanInv && owned)) begin
         env.send_rsp(slice, r, f.addr, -1, env.cfg.snp_rsp_extra + resp_delay);
+      end
       if (in_wbuf) wbuf[f.addr] = c;
       else if (held && c.st == CsI) cache.delete(f.addr);
       else if (held) cache[f.addr] = c;

@@ -19,6 +19,7 @@ task automatic run_evict_tests(string name, output bit found);
       "random_evict": test_random_evict();
       "wb_cross_race": test_wb_cross_race();
       "perf_stream_full": test_perf_stream_full();
+      "fwd_data": test_fwd_data();
       default: run_maint_tests(name, found);
     endcase
   end
@@ -424,6 +425,45 @@ task automatic test_wb_cross_race();
   cross_one("Evict x SnpUniqueFwd", 3, ReqReadUnique, 1, ReqEvict, a);
   void'(expect_state(3, a, CsE));
   check_filter_matches();
+endtask
+
+// an owner breaks agent rule 2 and answers forwarding snoops with SnpRespData
+task automatic test_fwd_data();
+  line_t a;
+  data_t dirty;
+  a = lines0[0];
+  note("fwd_data: dirty owner answers SnpSharedFwd with SnpRespData");
+  request(0, ReqReadUnique, a);
+  store_line(0, a);
+  dirty = env.shadow_of(a);
+  env.ag[0].fwd_as_data = 1;
+  request(1, ReqReadShared, a);
+  void'(expect_state(1, a, CsS));
+  void'(expect_state(0, a, CsO));
+  if (env.ag[1].cache.exists(a) && env.ag[1].cache[a].data != dirty)
+    fail("requester did not get the owner's data");
+  if (env.mem_of(a) != dirty) fail("the owner's data was not written to memory");
+  expect_err_exact(9, 1);
+  expect_irq(9);
+
+  note("fwd_data: owner answers SnpUniqueFwd with SnpRespData");
+  request(2, ReqReadUnique, a);
+  void'(expect_state(0, a, CsI));
+  void'(expect_state(1, a, CsI));
+  if (!env.ag[2].cache.exists(a)) fail("ReadUnique requester holds nothing");
+  expect_err_exact(9, 2);
+
+  note("fwd_data: owner answers SnpOnceFwd with SnpRespData");
+  store_line(2, a);
+  env.ag[2].fwd_as_data = 1;
+  request(IoNode, ReqReadOnce, a);
+  if (env.mem_of(a) != env.shadow_of(a)) fail("the owner's data was not written after SnpOnceFwd");
+  expect_err_exact(9, 3);
+  if (env.ref_model.cov_fwd_data != 3) fail($sformatf("%0d forwarding snoops answered with data, expected 3",
+                                                     env.ref_model.cov_fwd_data));
+  env.ag[0].fwd_as_data = 0;
+  env.ag[2].fwd_as_data = 0;
+  request(3, ReqReadShared, a);
 endtask
 
 // ------------------------------------------------------------------
