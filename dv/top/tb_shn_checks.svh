@@ -47,6 +47,26 @@ function automatic sf_hit_t sf_match(sf_set_t word, line_t line);
   return hit;
 endfunction
 
+// look a line up in the eviction buffer
+function automatic sf_hit_t evb_lookup(int s, line_t line);
+  sf_hit_t hit;
+  sf_victim_t v;
+  hit.found = 0;
+  hit.ded = 0;
+  hit.way = -1;
+  hit.entry = '0;
+  for (int e = 0; e < NumEvict; e++) begin
+    if (evb_read(s, e, v) && v.addr == line) begin
+      hit.found = 1;
+      hit.entry.tag = tag_of(line);
+      hit.entry.state = v.state;
+      hit.entry.owner = v.owner;
+      hit.entry.sharers = v.sharers;
+    end
+  end
+  return hit;
+endfunction
+
 // agents a filter entry may name
 function automatic bit [NumCaching-1:0] entry_holders(sf_entry_t e, output bit coarse,
                                                       output bit [CoarseW-1:0] groups);
@@ -88,6 +108,9 @@ function automatic void check_filter_covers(bit idle_only);
       if (idle_only && h != null) continue;
       hit = sf_lookup(home_slice(l), l);
       checked++;
+
+      // a victim in the eviction buffer is still part of the filter
+      if (!hit.found) hit = evb_lookup(home_slice(l), l);
       if (!hit.found) begin
         fail($sformatf(
              "agent %0d holds %s (%s), filter has no entry",

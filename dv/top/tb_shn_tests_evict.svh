@@ -320,6 +320,7 @@ task automatic test_random_evict();
   env.io.enabled = 1;
   for (int i = 0; i < 8; i++) begin
     wait_cycles(2000);
+    check_filter_covers(1);
     note($sformatf("random_evict: %0d transactions, %0d evictions", completed,
                    env.ref_model.ev_count));
   end

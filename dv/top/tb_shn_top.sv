@@ -239,6 +239,16 @@ module tb_shn_top;
   endtask
 `endif
 
+  // eviction buffer entry of a slice, through the backdoor
+  function automatic bit evb_read(int s, int e, output sf_victim_t victim);
+    if (s == 0) begin
+      victim = u_dut.g_slice[0].u_slice.u_sf_evict.entry_q[e];
+      return u_dut.g_slice[0].u_slice.u_sf_evict.valid_q[e];
+    end
+    victim = u_dut.g_slice[1].u_slice.u_sf_evict.entry_q[e];
+    return u_dut.g_slice[1].u_slice.u_sf_evict.valid_q[e];
+  endfunction
+
   `include "tb_shn_secded.svh"
   `include "tb_shn_checks.svh"
   `include "tb_shn_tests.svh"
