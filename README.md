@@ -145,10 +145,10 @@ are before placement, at the slow corner, with an ideal clock.
   full); set/way flush and agent offboarding; ordered commit of I/O write
   streams; the atomic operand buffer and ALU. The top-level tests of flush
   and offboarding (`flush`, `offboard`, `offboard_inflight`) are in the suite
-  and listed in `dv/tests/known_failures.list` until these run. So are the
-  large build's eviction tests, not yet run against the eviction engine, and
-  the small build's `perf_stream_full`, which reached 42.8% R-channel use
-  with a full filter against the 45% target.
+  and listed in `dv/tests/known_failures.list` until these run. So is
+  `perf_stream_full`, which with a full filter reached 42.8% R-channel use
+  in the small build and 49.7% in the large build, against targets of 45%
+  and 85%.
 - A ReadShared that finds an E owner which has already dropped its clean
   line records that agent as owner in O. A later forwarding snoop to it is
   then logged as `ErrFwdMissing` and raises the interrupt, although memory
