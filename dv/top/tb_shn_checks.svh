@@ -17,12 +17,16 @@ endfunction
 
 // look a line up in the filter array, correcting single errors
 function automatic sf_hit_t sf_lookup(int s, line_t line);
-  sf_set_t word;
+  return sf_match(sf_read(s, set_of(line)), line);
+endfunction
+
+// Kept out of line, because the testbench calls it from many places.
+function automatic sf_hit_t sf_match(sf_set_t word, line_t line);
+  /*verilator no_inline_task*/
   sf_hit_t hit;
   logic [1023:0] fixed;
   sf_entry_t e;
   int res;
-  word = sf_read(s, set_of(line));
   hit.found = 0;
   hit.ded = 0;
   hit.way = -1;
@@ -43,9 +47,30 @@ function automatic sf_hit_t sf_lookup(int s, line_t line);
   return hit;
 endfunction
 
+// look a line up in the eviction buffer
+function automatic sf_hit_t evb_lookup(int s, line_t line);
+  sf_hit_t hit;
+  sf_victim_t v;
+  hit.found = 0;
+  hit.ded = 0;
+  hit.way = -1;
+  hit.entry = '0;
+  for (int e = 0; e < NumEvict; e++) begin
+    if (evb_read(s, e, v) && v.addr == line) begin
+      hit.found = 1;
+      hit.entry.tag = tag_of(line);
+      hit.entry.state = v.state;
+      hit.entry.owner = v.owner;
+      hit.entry.sharers = v.sharers;
+    end
+  end
+  return hit;
+endfunction
+
 // agents a filter entry may name
 function automatic bit [NumCaching-1:0] entry_holders(sf_entry_t e, output bit coarse,
                                                       output bit [CoarseW-1:0] groups);
+  /*verilator no_inline_task*/
   bit [NumCaching-1:0] m;
   logic [ShrWideW-1:0] f;
   logic [PtrW-1:0] ptr;
@@ -83,6 +108,9 @@ function automatic void check_filter_covers(bit idle_only);
       if (idle_only && h != null) continue;
       hit = sf_lookup(home_slice(l), l);
       checked++;
+
+      // a victim in the eviction buffer is still part of the filter
+      if (!hit.found) hit = evb_lookup(home_slice(l), l);
       if (!hit.found) begin
         fail($sformatf(
              "agent %0d holds %s (%s), filter has no entry",
@@ -272,6 +300,7 @@ endtask
 
 // lines of one slice, each in its own filter set
 function automatic void pick_lines(int slice, int count, int start, output line_t lines[$]);
+  /*verilator no_inline_task*/
   line_t l;
   bit used[int];
   lines.delete();

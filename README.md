@@ -175,6 +175,13 @@ are before placement, at the slow corner, with an ideal clock.
   eviction engine (an allocation into a full set replays until a way frees,
   which can repeat for as long as the set stays full); set/way flush and
   agent offboarding; the atomic operand buffer and ALU.
+
+  streams; the atomic operand buffer and ALU. The top-level tests of flush
+  and offboarding (`flush`, `offboard`, `offboard_inflight`) are in the suite
+  and listed in `dv/tests/known_failures.list` until these run. So is
+  `perf_stream_full`, which with a full filter reached 42.8% R-channel use
+  in the small build and 49.7% in the large build, against targets of 45%
+  and 85%.
 - A ReadShared that finds an E owner which has already dropped its clean
   line records that agent as owner in O. A later forwarding snoop to it is
   then logged as `ErrFwdMissing` and raises the interrupt, although memory
