@@ -50,6 +50,24 @@ module shn_sf_evict
     return idx;
   endfunction
 
+  // lowest set bit above the last pick, else the lowest set bit
+  function automatic evict_t next_after(input logic [NumEvict-1:0] vec, input evict_t last);
+    evict_t first;
+    evict_t next;
+    logic   above;
+    first = '0;
+    next  = '0;
+    above = 1'b0;
+    for (int i = NumEvict - 1; i >= 0; i--) begin
+      if (vec[i]) first = evict_t'(i);
+      if (vec[i] && i > int'(last)) begin
+        next  = evict_t'(i);
+        above = 1'b1;
+      end
+    end
+    return above ? next : first;
+  endfunction
+
   // Entry state
   logic       [NumEvict-1:0] valid_q;
   logic       [NumEvict-1:0] head_q;
@@ -93,14 +111,19 @@ module shn_sf_evict
   assign buf_clr_valid_o = alloc;
   assign buf_clr_slot_o = evict_slot(alloc_idx);
 
-  // Send the back-invalidation of one entry a cycle, once it heads its chain
+  // Send the back-invalidation of one entry a cycle, once it heads its chain.
+  // Jobs and writes go round-robin, so that a busy snoop queue or writeback
+  // buffer never starves one entry and the chain behind it.
+  evict_t                    job_last_q;
+  evict_t                    wr_last_q;
+
   logic       [NumEvict-1:0] job_req;
   evict_t                    job_idx;
   logic                      job_take;
   sf_victim_t                job_entry;
 
   assign job_req   = valid_q & head_q & ~job_sent_q;
-  assign job_idx   = lowest(job_req);
+  assign job_idx   = next_after(job_req, job_last_q);
   assign job_entry = entry_q[job_idx];
 
   always_comb begin
@@ -139,7 +162,7 @@ module shn_sf_evict
   evict_t                posted_idx;
 
   assign wr_req     = valid_q & done_q & dirty_q & ~wr_sent_q;
-  assign wr_idx     = lowest(wr_req);
+  assign wr_idx     = next_after(wr_req, wr_last_q);
   assign wr_valid_o = |wr_req;
   assign wr_o.slot  = evict_slot(wr_idx);
   assign wr_o.addr  = entry_q[wr_idx].addr;
@@ -166,7 +189,11 @@ module shn_sf_evict
       dirty_q    <= '0;
       wr_sent_q  <= '0;
       posted_q   <= '0;
+      job_last_q <= '0;
+      wr_last_q  <= '0;
     end else begin
+      if (job_take) job_last_q <= job_idx;
+      if (wr_take) wr_last_q <= wr_idx;
       if (release_valid_o) valid_q[release_idx] <= 1'b0;
       if (wake_valid_i) head_q[wake_idx_i] <= 1'b1;
       if (job_take) job_sent_q[job_idx] <= 1'b1;

@@ -4,7 +4,7 @@ module tb_shn_sf_evict;
   import shn_cfg_pkg::*;
 
   localparam int MaxCycles = 40000;
-  localparam int Victims = 3000;
+  localparam int Victims = 8000;
   localparam int SliceId = 1;
 
   logic                      clk = 1'b0;
