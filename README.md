@@ -102,8 +102,8 @@ are before placement, at the slow corner, with an ideal clock.
 
 | Figure | Target | Small build | Large build | Measured by |
 |---|---|---|---|---|
-| Request to AXI AR on a filter miss | at most 8 cycles | 7 | 6 | `make test` (`top lat_ar`) |
-| Request to forwarding snoop | at most 9 cycles | 8 | 7 | `make test` (`top lat_snp`) |
+| Request to AXI AR on a filter miss | at most 8 cycles | 7 | not run since the S0 register | `make test` (`top lat_ar`) |
+| Request to forwarding snoop | at most 9 cycles | 8 | not run since the S0 register | `make test` (`top lat_snp`) |
 | R-channel use, 8 agents streaming read misses | 45% small, 85% large | **42.9%** | 100.0% | `make test` (`top perf_stream`) |
 | One line hammered with ReadUnique for 20,000 cycles, completions per agent max minus min | at most 1, no request retried twice | 1 | 1 | `make test` (`top perf_hammer`) |
 | Worst setup slack at 600 MHz | 0 or more | +120 ps | **-1,634 ps** | `make synth` |
