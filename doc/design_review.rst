@@ -28,7 +28,7 @@ is in the test plan.
      - high
      - Operands go to the atomic operand buffer and never to the slot.
        DataReq is sent at lookup once an operand entry is reserved.
-     - ``dr1_atomic_operand`` (not built)
+     - ``dr1_atomic_operand``
    * - DR-2
      - An Evict from an E owner crossed SnpSharedFwd, which left the owner
        in O. The Evict then changed nothing, so the filter kept an owner
@@ -149,7 +149,7 @@ is in the test plan.
      - high
      - The memory write is cancelled, CompData carries the error flag and
        the line is released.
-     - ``atomic_rresp`` (not built)
+     - ``atomic_rresp``
 
 Protocol model
 --------------
