@@ -33,6 +33,13 @@ UNIT_TEST = {
     "shn_ingress": "small unit ingress 1",
     "shn_slice_hash": "small unit ingress 1",
     "shn_hazard": "small unit hazard 1",
+    "shn_hazard_stream": "small unit hazard 1",
+    "shn_sf_evict": "small unit sf_evict 1",
+    "shn_sf_maint": "small unit sf_pipe 1",
+    "shn_atomic": "small unit atomic 1",
+    "shn_atomic_alu": "small unit atomic 1",
+    "shn_maint": "small unit maint 1",
+    "shn_maint_ctrl": "small unit maint 1",
 }
 SF_TEST = "small unit sf_pipe 1"
 TOP_TEST = "small top random_mix 3"
