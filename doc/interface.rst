@@ -228,9 +228,12 @@ Field           Large  Small  Meaning
 ``data``        512    512    the line, byte ``i`` in bits ``8i+7`` to ``8i``
 =============== ====== ====== ==================================================
 
-The home transaction ID is the tracker index, zero-extended to 8 bits. The
-eviction engine will use IDs with bit 7 set (large) or bit 6 set (small),
-followed by its entry index.
+The home transaction ID is the tracker index, zero-extended to 8 bits. A
+snoop of a filter eviction carries an ID with bit 7 set (large) or bit 6
+set (small) and the eviction entry index below it (0x80 to 0x9F large, 0x40
+to 0x4F small), its ``fwd_node`` is the home node and its ``fwd_txn`` is 0.
+It is SnpCleanInv to the recorded owner or SnpInv to a sharer, and the agent
+answers it like any other snoop.
 
 Encodings
 ~~~~~~~~~
@@ -622,6 +625,7 @@ response matching no expectation     ``ErrRspUnexpected``    bits 7..0 ``txn``, 
                                      (8)                     source node, bits 18..16
                                                              opcode, bit 19 set for DAT
 owner of an O entry not forwarding   ``ErrFwdMissing`` (9)   byte address of the line
+forwarding snoop answered with data  ``ErrFwdMissing`` (9)   byte address of the line
 ==================================== ======================= ============================
 
 A filter lookup that finds correctable errors reports one ``ErrSfSec``
@@ -646,9 +650,10 @@ place and is not detected. Agent rule 1 and the exact-once proof exclude
 it.
 
 A forwarding snoop answered without forwarding is normal for an entry in E,
-because its owner may have dropped a clean line. The home then reads memory
-and answers the requester itself. For an entry in O it does the same and
-logs ``ErrFwdMissing``.
+because its owner may have dropped a clean line. The home then reads memory,
+answers the requester itself and removes that owner from the filter before
+the line is released. For an entry in O it does the same and logs
+``ErrFwdMissing``, which then always means that the owner lost its line.
 
 Latency and throughput
 ----------------------
@@ -746,13 +751,3 @@ so the I/O agent can only read. Their rules are given in :doc:`protocol`.
 The layout of atomic operands in WriteData will be given with the atomic
 unit.
 
-The eviction engine is not built. A slice therefore cannot replace a valid
-filter entry, and you must keep at most 16 lines of one set recorded in the
-filter at a time. A line stays recorded after its holder drops it silently,
-until a WriteBack, Evict or invalidating request removes it.
-
-``ErrFwdMissing`` can be reported without any data loss. If a forwarding
-snoop to the owner of an E entry finds the line dropped, the entry is still
-written O with that owner (the final state is written at lookup). A later
-forwarding snoop to that owner is then answered without data on an entry in
-O and logged, although memory is current.

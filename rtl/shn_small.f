@@ -18,6 +18,7 @@ rtl/core/shn_secded_dec.sv
 rtl/core/shn_secded_enc.sv
 rtl/core/shn_sf_check.sv
 rtl/core/shn_sf_decide.sv
+rtl/core/shn_sf_evict.sv
 rtl/core/shn_sf_lru.sv
 rtl/core/shn_sf_maint.sv
 rtl/core/shn_sf_pipe.sv

@@ -9,11 +9,12 @@ module shn_tracker
     input  req_op_e alloc_op_i,
     input  logic    alloc_caching_i,
     input  logic    alloc_err_i,
-    input  logic    alloc_spec_i,
+    input  logic    spec_i,
     // chain position
     input  logic    hz_res_i,
     input  logic    hz_chained_i,
     input  logic    wake_i,
+    input  logic    waiting_i,
     // filter decision
     input  logic    dec_i,
     input  logic    dec_retry_i,
@@ -27,9 +28,12 @@ module shn_tracker
     input  logic    dec_send_data_i,
     input  cstate_e dec_grant_i,
     input  logic    dec_wb_post_i,
+    input  logic    dec_evict_wait_i,
+    input  logic    evict_free_i,
     // arrivals
     input  logic    snp_done_i,
     input  logic    snp_fwd_i,
+    input  logic    snp_data_i,
     input  logic    rd_done_i,
     input  logic    rd_err_i,
     input  logic    rd_bypassed_i,
@@ -47,11 +51,13 @@ module shn_tracker
     input  logic    release_sent_i,
     // message requests
     output logic    replay_req_o,
+    output logic    replay_repair_o,
     output logic    job_req_o,
     output logic    job_second_o,
     output logic    rd_req_o,
     output logic    rd_fwd_err_o,
     output logic    wr_req_o,
+    output logic    wr_fwd_err_o,
     output logic    rsp_req_o,
     output rsp_op_e rsp_op_o,
     output logic    dat_req_o,
@@ -78,6 +84,7 @@ module shn_tracker
     logic    head;
     logic    lookup_pending;
     logic    lookup_done;
+    logic    evict_wait;
     // decision
     logic    snp_wait;
     logic    snp2;
@@ -92,6 +99,9 @@ module shn_tracker
     logic    second_sent;
     logic    second_done;
     logic    fwd_missing;
+    logic    fwd_data;
+    logic    repair;
+    logic    repair_done;
     // memory
     logic    rd_need;
     logic    rd_sent;
@@ -145,9 +155,10 @@ module shn_tracker
   assign jobs_done = (!state_q.snp_wait || state_q.first_done) &&
                      (!state_q.snp2 || state_q.second_done);
   assign memory_done = !state_q.rd_need || state_q.rd_in;
-  assign post_done = !state_q.wb_post || state_q.posted;
+  assign post_done = (!state_q.wb_post && !state_q.fwd_data) || state_q.posted;
   assign wdata_done = !datareq_owed || state_q.wdata_in;
-  assign settled = jobs_done && memory_done && post_done && wdata_done && !state_q.lookup_pending;
+  assign settled = jobs_done && memory_done && post_done && wdata_done &&
+                   !state_q.lookup_pending && (!state_q.repair || state_q.repair_done);
 
   // next state
   always_comb begin
@@ -160,20 +171,30 @@ module shn_tracker
       state_d.op = alloc_op_i;
       state_d.caching = alloc_caching_i;
       state_d.err = alloc_err_i;
-      state_d.lookup_pending = alloc_spec_i;
+      state_d.lookup_pending = 1'b0;
       state_d.send_data = alloc_err_i && data_op(alloc_op_i);
       state_d.grant = CsI;
     end
+
+    // speculative lookup taken one cycle after allocation
+    if (spec_i) state_d.lookup_pending = 1'b1;
 
     // track the chain head; a wake wins over a late chained result
     if (hz_res_i) state_d.head = !hz_chained_i;
     if (wake_i) state_d.head = 1'b1;
 
+    // An allocation cancelled on a full eviction buffer replays once an entry
+    // is free. The free flag is a level, so a release in the cycle of the
+    // cancel is still seen afterwards.
+    if (evict_free_i) state_d.evict_wait = 1'b0;
+
     // replay and decision
     if (replay_sent_i) state_d.lookup_pending = 1'b1;
     if (dec_i) begin
       state_d.lookup_pending = 1'b0;
-      if (!dec_retry_i && !state_q.err) begin
+      if (dec_retry_i && dec_evict_wait_i) state_d.evict_wait = 1'b1;
+      if (!dec_retry_i && state_q.lookup_done) state_d.repair_done = 1'b1;
+      if (!dec_retry_i && !state_q.err && !state_q.lookup_done) begin
         state_d.lookup_done = 1'b1;
         state_d.rd_need = dec_mem_read_i;
         state_d.rd_sent = dec_mem_read_i && dec_ar_pushed_i;
@@ -201,9 +222,16 @@ module shn_tracker
       if (state_q.fwd && (state_q.first_done || !state_q.snp2)) begin
         if (snp_fwd_i) begin
           state_d.final_sent = 1'b1;
+        end else if (snp_data_i) begin
+          // The owner broke agent rule 2 and sent the line to the home, so
+          // the requester is answered from the slot and memory is written.
+          state_d.fwd_data = 1'b1;
         end else begin
           state_d.fwd_missing = 1'b1;
           state_d.rd_need = 1'b1;
+          // The owner no longer holds the line, but a shared or one-time
+          // read left it recorded, so a second pass removes it.
+          state_d.repair = state_q.op == ReqReadShared || state_q.op == ReqReadOnce;
         end
       end
     end
@@ -238,8 +266,10 @@ module shn_tracker
   end
 
   // lookup requests
-  assign replay_req_o = state_q.busy && !state_q.err && state_q.head &&
-                        !state_q.lookup_pending && !state_q.lookup_done;
+  assign replay_req_o = state_q.busy && !state_q.err && state_q.head && !state_q.lookup_pending &&
+                        ((!state_q.lookup_done && !state_q.evict_wait && !waiting_i) ||
+                         (state_q.repair && !state_q.repair_done));
+  assign replay_repair_o = state_q.lookup_done;
 
   // second job only after the first is done
   assign job_req_o = state_q.busy && state_q.lookup_done &&
@@ -250,8 +280,9 @@ module shn_tracker
   // memory requests
   assign rd_req_o = state_q.busy && state_q.rd_need && !state_q.rd_sent;
   assign rd_fwd_err_o = state_q.fwd_missing && state_q.was_owned;
-  assign wr_req_o = state_q.busy && state_q.lookup_done && state_q.wb_post &&
-                    state_q.wdata_in && jobs_done && !state_q.wr_sent;
+  assign wr_req_o = state_q.busy && state_q.lookup_done && jobs_done && !state_q.wr_sent &&
+                    ((state_q.wb_post && state_q.wdata_in) || state_q.fwd_data);
+  assign wr_fwd_err_o = state_q.fwd_data;
 
   // DataReq first, then the answer once every invalidation is in
   assign datareq_req = state_q.busy && datareq_owed && !state_q.datareq_sent;
@@ -294,6 +325,7 @@ module shn_tracker
                         (!ack_owed || state_q.ack_in);
 
   `SHN_ASSERT(alloc_idle_a, alloc_i |-> !state_q.busy)
+  `SHN_ASSERT(spec_new_a, spec_i |-> state_q.busy && !state_q.head && !state_q.lookup_pending)
   `SHN_ASSERT(dec_pending_a, dec_i |-> state_q.busy && state_q.lookup_pending)
   `SHN_ASSERT(dec_read_or_fwd_a, dec_i && !dec_retry_i |-> !(dec_mem_read_i && dec_fwd_i))
   `SHN_ASSERT(one_job_a, job_sent_i |-> !job_outstanding)

@@ -11,12 +11,14 @@ module shn_tracker_table
     input  logic                       alloc_valid_i,
     input  alloc_t                     alloc_i,
     input  logic                       alloc_spec_taken_i,
+    input  trk_t                       alloc_spec_trk_i,
     // hazard unit
     input  logic                       hz_res_valid_i,
     input  trk_t                       hz_res_trk_i,
     input  logic                       hz_res_chained_i,
     input  logic                       wake_valid_i,
     input  trk_t                       wake_trk_i,
+    input  logic          [NumTrk-1:0] hz_waiting_i,
     output logic                       release_valid_o,
     output trk_t                       release_trk_o,
     // ingress
@@ -25,9 +27,11 @@ module shn_tracker_table
     // filter pipeline
     output logic                       replay_valid_o,
     output alloc_t                     replay_o,
+    output logic                       replay_repair_o,
     input  logic                       replay_ready_i,
     input  logic                       dec_valid_i,
     input  sf_dec_t                    dec_i,
+    input  logic                       evict_free_i,
     // snoop unit
     output logic                       job_valid_o,
     output snp_job_t                   job_o,
@@ -77,6 +81,7 @@ module shn_tracker_table
 
   // per-tracker events
   logic [NumTrk-1:0] alloc_hit;
+  logic [NumTrk-1:0] spec_hit;
   logic [NumTrk-1:0] hz_hit;
   logic [NumTrk-1:0] wake_hit;
   logic [NumTrk-1:0] dec_hit;
@@ -88,11 +93,13 @@ module shn_tracker_table
 
   // per-tracker requests and status
   logic [NumTrk-1:0] replay_req;
+  logic [NumTrk-1:0][0:0] replay_repair;
   logic [NumTrk-1:0] job_req;
   logic [NumTrk-1:0] job_second;
   logic [NumTrk-1:0] rd_req;
   logic [NumTrk-1:0] rd_fwd_err;
   logic [NumTrk-1:0] wr_req;
+  logic [NumTrk-1:0][0:0] wr_fwd_err;
   logic [NumTrk-1:0] rsp_req;
   rsp_op_e [NumTrk-1:0] rsp_op;
   logic [NumTrk-1:0] dat_req;
@@ -152,8 +159,9 @@ module shn_tracker_table
   node_t hdr_src;
   txn_t hdr_txn;
   logic [NumTrk-1:0][0:0] no_info;
-  logic unused_replay_info;
-  logic unused_wr_info;
+  logic wr_err_out;
+  logic wr_err_pend_q;
+  line_t wr_err_addr_q;
   logic unused_grantable_field_re;
   trk_t unused_grantable_field_trk;
   logic unused_grantable_info;
@@ -176,6 +184,7 @@ module shn_tracker_table
   always_comb begin
     for (int t = 0; t < NumTrk; t++) begin
       alloc_hit[t] = alloc_valid_i && alloc_i.trk == trk_t'(t);
+      spec_hit[t] = alloc_spec_taken_i && alloc_spec_trk_i == trk_t'(t);
       hz_hit[t] = hz_res_valid_i && hz_res_trk_i == trk_t'(t);
       wake_hit[t] = wake_valid_i && wake_trk_i == trk_t'(t);
       dec_hit[t] = dec_valid_i && dec_i.trk == trk_t'(t);
@@ -196,10 +205,11 @@ module shn_tracker_table
         .alloc_op_i      (alloc_i.req.op),
         .alloc_caching_i (is_caching(alloc_i.req.src)),
         .alloc_err_i     (alloc_i.err != ReqOk),
-        .alloc_spec_i    (alloc_spec_taken_i),
+        .spec_i          (spec_hit[t]),
         .hz_res_i        (hz_hit[t]),
         .hz_chained_i    (hz_res_chained_i),
         .wake_i          (wake_hit[t]),
+        .waiting_i       (hz_waiting_i[t]),
         .dec_i           (dec_hit[t]),
         .dec_retry_i     (dec_i.retry),
         .dec_mem_read_i  (dec_i.mem_read),
@@ -212,8 +222,11 @@ module shn_tracker_table
         .dec_send_data_i (dec_i.send_data),
         .dec_grant_i     (dec_i.grant),
         .dec_wb_post_i   (dec_i.wb_post),
+        .dec_evict_wait_i(dec_i.evict_wait),
+        .evict_free_i    (evict_free_i),
         .snp_done_i      (done_hit[t]),
         .snp_fwd_i       (snp_done_i.fwd),
+        .snp_data_i      (snp_done_i.data),
         .rd_done_i       (rd_done_hit[t]),
         .rd_err_i        (rd_done_i.err),
         .rd_bypassed_i   (rd_done_i.bypassed),
@@ -229,11 +242,13 @@ module shn_tracker_table
         .grantable_sent_i(grantable_sent[t]),
         .release_sent_i  (release_sent[t]),
         .replay_req_o    (replay_req[t]),
+        .replay_repair_o (replay_repair[t]),
         .job_req_o       (job_req[t]),
         .job_second_o    (job_second[t]),
         .rd_req_o        (rd_req[t]),
         .rd_fwd_err_o    (rd_fwd_err[t]),
         .wr_req_o        (wr_req[t]),
+        .wr_fwd_err_o    (wr_fwd_err[t]),
         .rsp_req_o       (rsp_req[t]),
         .rsp_op_o        (rsp_op[t]),
         .dat_req_o       (dat_req[t]),
@@ -300,12 +315,12 @@ module shn_tracker_table
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .req_i   (replay_req),
-      .info_i  (no_info),
+      .info_i  (replay_repair),
       .rd_en_o (replay_field_re),
       .rd_idx_o(replay_field_trk),
       .valid_o (replay_valid_o),
       .idx_o   (replay_trk),
-      .info_o(unused_replay_info),
+      .info_o  (replay_repair_o),
       .ready_i (replay_ready_i),
       .sent_o  (replay_sent)
   );
@@ -379,12 +394,12 @@ module shn_tracker_table
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .req_i   (wr_req),
-      .info_i  (no_info),
+      .info_i  (wr_fwd_err),
       .rd_en_o (wr_field_re),
       .rd_idx_o(wr_field_trk),
       .valid_o (wr_req_valid_o),
       .idx_o   (wr_trk),
-      .info_o(unused_wr_info),
+      .info_o  (wr_err_out),
       .ready_i (wr_req_ready_i),
       .sent_o  (wr_sent)
   );
@@ -522,14 +537,34 @@ module shn_tracker_table
     hdr_o.bypass_ok = hdr_bypass_q;
   end
 
-  // log a forward that brought no data when the issued read leaves
+  // Log a forward that brought no data when the issued read leaves, and one
+  // answered with data to the home when its write leaves. A write event that
+  // meets a read event waits one cycle.
+  logic rd_err_evt;
+  logic wr_err_evt;
+
+  assign rd_err_evt = rd_req_valid_o && rd_req_ready_i && rd_err_out;
+  assign wr_err_evt = wr_req_valid_o && wr_req_ready_i && wr_err_out;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_valid_q <= 1'b0;
-      err_addr_q  <= '0;
+      err_valid_q   <= 1'b0;
+      err_addr_q    <= '0;
+      wr_err_pend_q <= 1'b0;
+      wr_err_addr_q <= '0;
     end else begin
-      err_valid_q <= rd_req_valid_o && rd_req_ready_i && rd_err_out;
-      if (rd_req_valid_o && rd_req_ready_i) err_addr_q <= rd_addr;
+      err_valid_q <= rd_err_evt || wr_err_pend_q || wr_err_evt;
+      if (rd_err_evt) begin
+        err_addr_q    <= rd_addr;
+        wr_err_pend_q <= wr_err_evt || wr_err_pend_q;
+        if (wr_err_evt && !wr_err_pend_q) wr_err_addr_q <= wr_addr;
+      end else if (wr_err_pend_q) begin
+        err_addr_q    <= wr_err_addr_q;
+        wr_err_pend_q <= wr_err_evt;
+        if (wr_err_evt) wr_err_addr_q <= wr_addr;
+      end else if (wr_err_evt) begin
+        err_addr_q <= wr_addr;
+      end
     end
   end
 
@@ -540,7 +575,7 @@ module shn_tracker_table
   end
 
   // snoop data is already in the slot
-  assign unused_done = snp_done_i.data ^ snp_done_i.dirty;
+  assign unused_done = snp_done_i.dirty;
 
   // clear the slot of a new tracker
   assign buf_clr_valid_o = alloc_valid_i;

@@ -343,6 +343,7 @@ package shn_pkg;
     logic send_data;
     cstate_e grant;
     logic wb_post;
+    logic evict_wait;
   } sf_dec_t;
 
   // writeback-buffer match of a line, resolved in S3
@@ -411,6 +412,18 @@ package shn_pkg;
     err_code_e code;
     logic [PaW-1:0] info;
   } err_evt_t;
+
+  // ------------------------------------------------------------------
+  // Snoop-filter eviction
+  // ------------------------------------------------------------------
+
+  // entry moved from the array to the eviction buffer
+  typedef struct packed {
+    line_t addr;
+    sf_state_e state;
+    agent_t owner;
+    shr_t sharers;
+  } sf_victim_t;
 
   // ------------------------------------------------------------------
   // Maintenance

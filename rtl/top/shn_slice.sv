@@ -68,12 +68,14 @@ module shn_slice
   logic alloc_valid;
   alloc_t alloc;
   logic alloc_spec_taken;
+  trk_t alloc_spec_trk;
 
   // hazard
   logic hz_res_valid;
   trk_t hz_res_trk;
   logic hz_res_chained;
   logic [NumTrk-1:0] hz_chained;
+  logic [NumTrk-1:0] hz_waiting;
   logic wake_valid;
   trk_t wake_trk;
   logic release_valid;
@@ -86,6 +88,7 @@ module shn_slice
   // filter pipeline
   logic replay_valid;
   alloc_t replay;
+  logic replay_repair;
   logic replay_ready;
   logic dec_valid;
   sf_dec_t dec;
@@ -99,6 +102,31 @@ module shn_slice
   snp_job_t sf_job;
   logic sf_job_ready;
   logic init_busy;
+
+  // eviction engine
+  logic victim_valid;
+  sf_victim_t victim;
+  logic evict_free;
+  logic evict_ins_valid;
+  evict_t evict_ins_idx;
+  line_t evict_ins_addr;
+  logic evict_wake_valid;
+  evict_t evict_wake_idx;
+  logic evict_release_valid;
+  evict_t evict_release_idx;
+  logic evict_job_valid;
+  snp_job_t evict_job;
+  logic evict_job_ready;
+  logic evict_clr_valid;
+  slot_t evict_clr_slot;
+  logic evict_wr_valid;
+  wr_req_t evict_wr;
+  logic evict_wr_ready;
+
+  // maintenance port of the filter pipeline, tied off below
+  logic unused_maint_ready;
+  logic unused_maint_done_valid;
+  maint_done_t unused_maint_done;
 
   // snoop
   logic trk_job_valid;
@@ -216,16 +244,18 @@ module shn_slice
       .hz_res_trk_o         (hz_res_trk),
       .hz_res_chained_o     (hz_res_chained),
       .hz_chained_o         (hz_chained),
+      .hz_waiting_o         (hz_waiting),
       .wake_valid_o         (wake_valid),
       .wake_trk_o           (wake_trk),
-      .evict_ins_valid_i    (1'b0),
-      .evict_ins_idx_i      ('0),
-      .evict_ins_addr_i     ('0),
-      .evict_release_valid_i(1'b0),
-      .evict_release_idx_i  ('0),
-      .evict_wake_valid_o   (),
-      .evict_wake_idx_o     ()
+      .evict_ins_valid_i    (evict_ins_valid),
+      .evict_ins_idx_i      (evict_ins_idx),
+      .evict_ins_addr_i     (evict_ins_addr),
+      .evict_release_valid_i(evict_release_valid),
+      .evict_release_idx_i  (evict_release_idx),
+      .evict_wake_valid_o   (evict_wake_valid),
+      .evict_wake_idx_o     (evict_wake_idx)
   );
+
 
   shn_sf_pipe u_sf_pipe (
       .clk_i             (clk_i),
@@ -233,10 +263,21 @@ module shn_slice
       .alloc_valid_i     (alloc_valid),
       .alloc_i           (alloc),
       .alloc_spec_taken_o(alloc_spec_taken),
+      .alloc_spec_trk_o  (alloc_spec_trk),
       .hz_chained_i      (hz_chained),
+      .hz_waiting_i      (hz_waiting),
       .replay_valid_i    (replay_valid),
       .replay_i          (replay),
+      .replay_repair_i   (replay_repair),
       .replay_ready_o    (replay_ready),
+      .maint_valid_i     (1'b0),
+      .maint_i           ('0),
+      .maint_ready_o     (unused_maint_ready),
+      .maint_done_valid_o(unused_maint_done_valid),
+      .maint_done_o      (unused_maint_done),
+      .victim_valid_o    (victim_valid),
+      .victim_o          (victim),
+      .evict_free_i      (evict_free),
       .dec_valid_o       (dec_valid),
       .dec_o             (dec),
       .ar_valid_o        (sf_ar_valid),
@@ -253,6 +294,36 @@ module shn_slice
       .err_o             (err[ErrSfPipe])
   );
 
+  shn_sf_evict #(
+      .SliceId(SliceId)
+  ) u_sf_evict (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .victim_valid_i   (victim_valid),
+      .victim_i         (victim),
+      .free_o           (evict_free),
+      .valid_o          (evict_valid),
+      .ins_valid_o      (evict_ins_valid),
+      .ins_idx_o        (evict_ins_idx),
+      .ins_addr_o       (evict_ins_addr),
+      .wake_valid_i     (evict_wake_valid),
+      .wake_idx_i       (evict_wake_idx),
+      .release_valid_o  (evict_release_valid),
+      .release_idx_o    (evict_release_idx),
+      .job_valid_o      (evict_job_valid),
+      .job_o            (evict_job),
+      .job_ready_i      (evict_job_ready),
+      .done_valid_i     (snp_done_valid),
+      .done_i           (snp_done),
+      .buf_clr_valid_o  (evict_clr_valid),
+      .buf_clr_slot_o   (evict_clr_slot),
+      .wr_valid_o       (evict_wr_valid),
+      .wr_o             (evict_wr),
+      .wr_ready_i       (evict_wr_ready),
+      .wr_posted_valid_i(wr_posted_valid),
+      .wr_posted_i      (wr_posted)
+  );
+
   shn_tracker_table #(
       .SliceId(SliceId)
   ) u_tracker_table (
@@ -261,20 +332,24 @@ module shn_slice
       .alloc_valid_i        (alloc_valid),
       .alloc_i              (alloc),
       .alloc_spec_taken_i   (alloc_spec_taken),
+      .alloc_spec_trk_i     (alloc_spec_trk),
       .hz_res_valid_i       (hz_res_valid),
       .hz_res_trk_i         (hz_res_trk),
       .hz_res_chained_i     (hz_res_chained),
       .wake_valid_i         (wake_valid),
       .wake_trk_i           (wake_trk),
+      .hz_waiting_i         (hz_waiting),
       .release_valid_o      (release_valid),
       .release_trk_o        (release_trk),
       .trk_grantable_valid_o(trk_grantable_valid),
       .trk_grantable_o      (trk_grantable),
       .replay_valid_o       (replay_valid),
       .replay_o             (replay),
+      .replay_repair_o      (replay_repair),
       .replay_ready_i       (replay_ready),
       .dec_valid_i          (dec_valid),
       .dec_i                (dec),
+      .evict_free_i         (evict_free),
       .job_valid_o          (trk_job_valid),
       .job_o                (trk_job),
       .job_ready_i          (trk_job_ready),
@@ -322,9 +397,9 @@ module shn_slice
       .trk_job_valid_i  (trk_job_valid),
       .trk_job_i        (trk_job),
       .trk_job_ready_o  (trk_job_ready),
-      .evict_job_valid_i(1'b0),
-      .evict_job_i      ('0),
-      .evict_job_ready_o(),
+      .evict_job_valid_i(evict_job_valid),
+      .evict_job_i      (evict_job),
+      .evict_job_ready_o(evict_job_ready),
       .snp_valid_o      (snp_valid_o),
       .snp_flit_o       (snp_flit_o),
       .snp_credit_i     (snp_credit_i),
@@ -376,6 +451,8 @@ module shn_slice
       .rst_ni         (rst_ni),
       .clr_valid_i    (buf_clr_valid),
       .clr_slot_i     (buf_clr_slot),
+      .evict_clr_valid_i(evict_clr_valid),
+      .evict_clr_slot_i (evict_clr_slot),
       .wr_valid_i     (buf_wr_valid),
       .wr_i           (buf_wr),
       .wr_ready_o     (buf_wr_ready),
@@ -401,6 +478,9 @@ module shn_slice
       .wr_req_valid_i     (wr_req_valid),
       .wr_req_i           (wr_req),
       .wr_req_ready_o     (wr_req_ready),
+      .evict_wr_valid_i   (evict_wr_valid),
+      .evict_wr_i         (evict_wr),
+      .evict_wr_ready_o   (evict_wr_ready),
       .rd_done_valid_o    (rd_done_valid),
       .rd_done_o          (rd_done),
       .wr_posted_valid_o  (wr_posted_valid),
@@ -503,12 +583,11 @@ module shn_slice
       .offb_clear_i         (offb_clear)
   );
 
-  // The filter pipeline takes no maintenance operation, and no eviction
-  // entry is used, until the eviction engine is in the slice.
+  // The filter pipeline's maintenance port is not connected to the
+  // sequencer yet.
   assign maint_ready = 1'b0;
   assign maint_done_valid = 1'b0;
   assign maint_done = '0;
-  assign evict_valid = '0;
 
   logic unused_maint;
   assign unused_maint = maint_valid ^ (^maint_op);

@@ -54,6 +54,9 @@ filter cut to 1,024 sets, for placement).
 - Snoop-filter pipeline (S0 to S5) on four single-port banks per slice, true
   LRU over 16 ways, SECDED on every entry and on the LRU state, a write
   queue with forwarding, and an initialization sweep after reset.
+- Filter eviction engine: the LRU victim of a full set moves to an eviction
+  buffer (32 entries large, 16 small), is back-invalidated in its line's
+  chain, and its dirty data is written to memory.
 - Snoop fan-out of one flit a cycle with exact-once response counting and
   forwarding snoops for direct cache-to-cache transfer, including dirty
   sharing with an owner.
@@ -99,9 +102,9 @@ are before placement, at the slow corner, with an ideal clock.
 
 | Figure | Target | Small build | Large build | Measured by |
 |---|---|---|---|---|
-| Request to AXI AR on a filter miss | at most 8 cycles | 6 | 6 | `make test` (`top lat_ar`) |
-| Request to forwarding snoop | at most 9 cycles | 7 | 7 | `make test` (`top lat_snp`) |
-| R-channel use, 8 agents streaming read misses | 45% small, 85% large | **43.2%** | 100.0% | `make test` (`top perf_stream`) |
+| Request to AXI AR on a filter miss | at most 8 cycles | 7 | 6 | `make test` (`top lat_ar`) |
+| Request to forwarding snoop | at most 9 cycles | 8 | 7 | `make test` (`top lat_snp`) |
+| R-channel use, 8 agents streaming read misses | 45% small, 85% large | **42.9%** | 100.0% | `make test` (`top perf_stream`) |
 | One line hammered with ReadUnique for 20,000 cycles, completions per agent max minus min | at most 1, no request retried twice | 1 | 1 | `make test` (`top perf_hammer`) |
 | Worst setup slack at 600 MHz | 0 or more | +120 ps | **-1,634 ps** | `make synth` |
 | Cells, flops, RAM macros (one slice) | 55,000 cells small | 238,672, 37,854, 38 | 291,545, 44,277, 156 | `make synth` |
@@ -111,7 +114,7 @@ are before placement, at the slow corner, with an ideal clock.
 
 ## Known issues
 
-- The small build reaches 43.2% R-channel use against its 45% target
+- The small build reaches 42.9% R-channel use against its 45% target
   (`make test`, `small top perf_stream`). Every request of the test is
   retried once and a tracker is held about 104 cycles, against the budget's
   100. The test stays in the suite and is listed in
@@ -119,8 +122,9 @@ are before placement, at the slow corner, with an ideal clock.
 - The large build misses 600 MHz by 1,634 ps before placement (`make synth`).
   The failing paths run from the tracker request field RAM through the
   filter pipeline's S0 choice to the enables of a filter bank, whose last
-  gate drives all 29 macros of a bank row. The enable needs its own register
-  and buffering per row.
+  gate drives all 29 macros of a bank row. The S0 inputs are now registered,
+  which cuts the field RAM out of that path; the design has not been
+  synthesized again since.
 - The small slice synthesizes to 238,672 cells, about four times the aim of
   55,000. Tracker fields, byte masks and FIFOs of 4,096 bits or fewer stay in
   flops, against the design review's fix DR-7. The whole-slice layout
@@ -140,14 +144,9 @@ are before placement, at the slow corner, with an ideal clock.
   k-induction or PDR proof has closed. Every formal task together runs for
   well over two hours and has not been run as one job.
 - Not built yet: WriteFull, WritePartial and Atomic are answered with the
-  error flag; the filter eviction engine (an allocation into a full set
-  replays until a way frees, which can repeat for as long as the set stays
-  full); set/way flush and agent offboarding; ordered commit of I/O write
+  error flag; set/way flush and agent offboarding (the filter pipeline's
+  maintenance port exists and is tied off); ordered commit of I/O write
   streams; the atomic operand buffer and ALU.
-- A ReadShared that finds an E owner which has already dropped its clean
-  line records that agent as owner in O. A later forwarding snoop to it is
-  then logged as `ErrFwdMissing` and raises the interrupt, although memory
-  is current and no data is lost.
 - Mutants M18 and M25 (a loop bound in the hazard unit and one in the
   filter's LRU victim logic moved one past the last element) survive
   `make mutants`. The extra iteration reads or writes out of range, which
