@@ -123,10 +123,6 @@ module shn_slice
   wr_req_t evict_wr;
   logic evict_wr_ready;
 
-  // maintenance port of the filter pipeline, tied off below
-  logic unused_maint_ready;
-  logic unused_maint_done_valid;
-  maint_done_t unused_maint_done;
 
   // snoop
   logic trk_job_valid;
@@ -270,11 +266,11 @@ module shn_slice
       .replay_i          (replay),
       .replay_repair_i   (replay_repair),
       .replay_ready_o    (replay_ready),
-      .maint_valid_i     (1'b0),
-      .maint_i           ('0),
-      .maint_ready_o     (unused_maint_ready),
-      .maint_done_valid_o(unused_maint_done_valid),
-      .maint_done_o      (unused_maint_done),
+      .maint_valid_i     (maint_valid),
+      .maint_i           (maint_op),
+      .maint_ready_o     (maint_ready),
+      .maint_done_valid_o(maint_done_valid),
+      .maint_done_o      (maint_done),
       .victim_valid_o    (victim_valid),
       .victim_o          (victim),
       .evict_free_i      (evict_free),
@@ -582,14 +578,5 @@ module shn_slice
       .offb_agent_o         (offb_agent),
       .offb_clear_i         (offb_clear)
   );
-
-  // The filter pipeline's maintenance port is not connected to the
-  // sequencer yet.
-  assign maint_ready = 1'b0;
-  assign maint_done_valid = 1'b0;
-  assign maint_done = '0;
-
-  logic unused_maint;
-  assign unused_maint = maint_valid ^ (^maint_op);
 
 endmodule
