@@ -122,6 +122,8 @@ module shn_sf_pipe
   logic       [  WayW-1:0] s4_maint_way_q;
   logic                    s4_maint_found_q;
   logic                    s4_maint_more_q;
+  sf_entry_t               s4_maint_victim_q;
+  sf_entry_t               s4_maint_next_q;
   logic       [  WayW-1:0] s5_way_q;
   sf_entry_t               s5_entry_q;
   logic                    err_valid_q;
@@ -370,29 +372,25 @@ module shn_sf_pipe
       .way_o (s3_victim)
   );
 
-  // Select the way of a maintenance operation
-  logic [SfWays-1:0] s3_records;
-  logic [SfWays-1:0] s3_rec_rest;
-  logic [  WayW-1:0] s3_maint_way;
-  logic              s3_maint_found;
+  // Decide a maintenance operation: the way, what leaves and what stays
+  logic      [WayW-1:0] s3_maint_way;
+  logic                 s3_maint_found;
+  logic                 s3_maint_more;
+  sf_entry_t            s3_maint_victim;
+  sf_entry_t            s3_maint_next;
 
-  always_comb begin
-    s3_maint_way = s3_op_q.mop.way;
-    for (int w = 0; w < SfWays; w++) begin
-      s3_records[w] = !s3_free[w] && (
-          ((s3_ways_q[w].entry.state == SfE || s3_ways_q[w].entry.state == SfO) &&
-           s3_ways_q[w].entry.owner == s3_op_q.mop.agent) ||
-          ((s3_ways_q[w].entry.state == SfS || s3_ways_q[w].entry.state == SfO) &&
-           shr_mask(s3_ways_q[w].entry.sharers) [s3_op_q.mop.agent]));
-    end
-    if (s3_op_q.mop.op == MaintSweepAgent) begin
-      for (int w = SfWays - 1; w >= 0; w--) begin
-        if (s3_records[w]) s3_maint_way = WayW'(w);
-      end
-    end
-    s3_rec_rest = s3_records & ~(SfWays'(1) << s3_maint_way);
-    s3_maint_found = (s3_op_q.mop.op == MaintSweepAgent) ? |s3_records : !s3_free[s3_op_q.mop.way];
-  end
+  shn_sf_maint u_maint (
+      .kind_i  (s3_op_q.mop.op),
+      .way_i   (s3_op_q.mop.way),
+      .agent_i (s3_op_q.mop.agent),
+      .ways_i  (s3_ways_q),
+      .ded_i   (s3_ded_q),
+      .evict_o (s3_maint_found),
+      .way_o   (s3_maint_way),
+      .victim_o(s3_maint_victim),
+      .next_o  (s3_maint_next),
+      .more_o  (s3_maint_more)
+  );
 
   // S4: decide
   logic      s4_need_victim;
@@ -456,7 +454,7 @@ module shn_sf_pipe
   assign unused_s4_mop        = ^s4_op_q.mop;
   assign s4_victim_req        = s4_op_q.maint ? s4_maint_found_q : s4_need_victim;
   assign s4_victim_way        = s4_op_q.maint ? s4_maint_way_q : s4_free_way_q;
-  assign s4_victim            = s4_ways_q[s4_victim_way].entry;
+  assign s4_victim            = s4_op_q.maint ? s4_maint_victim_q : s4_ways_q[s4_victim_way].entry;
   assign s4_full              = s4_victim_req && !evict_free_i;
   assign s4_evict             = s4_valid_q && s4_victim_req && evict_free_i && !s4_cancel;
   assign s4_retry             = !s4_op_q.maint && (s4_cancel || s4_full);
@@ -583,11 +581,13 @@ module shn_sf_pipe
     s5_ded_q <= s4_ded_q;
     s4_maint_way_q <= s3_maint_way;
     s4_maint_found_q <= s3_maint_found;
-    s4_maint_more_q <= s3_op_q.mop.op == MaintSweepAgent && |s3_rec_rest;
+    s4_maint_more_q <= s3_maint_more;
+    s4_maint_victim_q <= s3_maint_victim;
+    s4_maint_next_q <= s3_maint_next;
     s5_place_q <= s4_op_q.maint ? s4_evict : s4_place;
     s5_touch_q <= !s4_op_q.maint && s4_place;
     s5_way_q <= s4_op_q.maint ? s4_maint_way_q : (s4_use_free ? s4_free_way_q : s4_hit_way_q);
-    s5_entry_q <= s4_op_q.maint ? '0 : s4_next;
+    s5_entry_q <= s4_op_q.maint ? s4_maint_next_q : s4_next;
     err_q.code <= s2_err_code;
     err_q.info <= {(PaW - 32)'(0), 24'(s2_set), s2_err_way};
 
