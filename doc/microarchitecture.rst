@@ -296,8 +296,8 @@ Maintenance
 starts ``shn_maint_ctrl``, which runs one operation at a time. The
 sequencer offers operations to S0 on ``maint_valid``, and S0 takes one
 (``maint_ready``) only in a cycle in which it takes no replay and no new
-request. S4 answers each operation taken with exactly one ``maint_res``, in
-order. ``shn_sf_maint`` computes that answer from the corrected set: the way
+request. S4 answers each operation taken with exactly one ``maint_done``,
+in order. ``shn_sf_maint`` computes that answer from the corrected set: the way
 to remove, the victim image handed to the eviction engine, the entry left in
 the way, and ``more`` when another way of the set still records the agent.
 A result with ``full`` changed nothing (the eviction buffer was full), and
@@ -360,7 +360,8 @@ S4       decision. Cancel if the hazard unit chained the request, if a
          eviction buffer, decision to the tracker.
 S5       new entry placed in the set image (in the victim's way after an
          eviction), SECDED encode, write queue load. A maintenance eviction
-         clears its way and leaves the LRU order alone.
+         writes its way with what stays of the entry (free after a flush)
+         and leaves the LRU order alone.
 ======== ====================================================================
 
 The write queue holds 4 sets. A write goes to its bank in a cycle when that

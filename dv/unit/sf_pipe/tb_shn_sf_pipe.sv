@@ -952,6 +952,37 @@ module tb_shn_sf_pipe;
     return 0;
   endfunction
 
+  // a sweep evicts a whole entry only where a coarse group bit covers the agent
+  function automatic bit sweep_covers_coarse(mline_t m, agent_t a);
+    return !SfPrecise && (m.st == SfS || m.st == SfO) && m.coarse && m.groups[group_of(int'(a))];
+  endfunction
+
+  // otherwise the agent alone leaves, and the other holders stay recorded
+  task automatic sweep_remove(MSet ms, int way, int a);
+    mline_t m;
+    line_t  l;
+    l = ms.line[way];
+    m = lines[l];
+    check_eq("victim.addr", 128'(victim.addr), 128'(l));
+    if ((m.st == SfE || m.st == SfO) && m.owner == a) begin
+      check_eq("victim.state", 128'(victim.state), 128'(SfE));
+      check_eq("victim.owner", 128'(victim.owner), 128'(a));
+      m.st = SfS;
+    end else begin
+      check_eq("victim.state", 128'(victim.state), 128'(SfS));
+      check_eq("victim.sharers", 128'(victim.sharers), 128'(m_enc(m_add(m_empty(), a))));
+      m = m_del(m, a);
+      if (m_none(m) && m.st == SfO) m.st = SfE;
+      else if (m_none(m)) m.st = SfI;
+    end
+    if (m.st == SfI || (m.st == SfS && m_none(m))) begin
+      lines.delete(l);
+      ms.used[way] = 0;
+    end else begin
+      lines[l] = m;
+    end
+  endtask
+
   task automatic observe_maint();
     mop_t mo;
     MSet  ms;
@@ -991,9 +1022,13 @@ module tb_shn_sf_pipe;
     check_eq("maint.more", 128'(maint_done.more), 128'(count > 1));
     check_eq("maint victim_valid", 128'(victim_valid), 128'(found && evict_free));
     if (found && evict_free) begin
-      check_victim(ms.line[way]);
-      lines.delete(ms.line[way]);
-      ms.used[way] = 0;
+      if (mo.mop.op == MaintFlushWay || sweep_covers_coarse(lines[ms.line[way]], mo.mop.agent)) begin
+        check_victim(ms.line[way]);
+        lines.delete(ms.line[way]);
+        ms.used[way] = 0;
+      end else begin
+        sweep_remove(ms, way, int'(mo.mop.agent));
+      end
     end
     ms.sec_way = NoWay;
     ms.lru_sec = 0;
