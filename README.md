@@ -144,9 +144,13 @@ are before placement, at the slow corner, with an ideal clock.
   k-induction or PDR proof has closed. Every formal task together runs for
   well over two hours and has not been run as one job.
 - Not built yet: WriteFull, WritePartial and Atomic are answered with the
-  error flag; set/way flush and agent offboarding (the filter pipeline's
-  maintenance port exists and is tied off); ordered commit of I/O write
-  streams; the atomic operand buffer and ALU.
+  error flag; ordered commit of I/O write streams; the atomic operand buffer
+  and ALU.
+- Set/way flush and offboarding run end to end, but the top-level tests of
+  them (flush of clean, dirty, shared and coarse entries, offboarding with
+  requests, dirty lines and snoops in flight, reset in the middle of a sweep)
+  have not been run against this release. Their sequencer and command rules
+  pass their own unit testbench (`make test`, `unit maint`).
 - Mutants M18 and M25 (a loop bound in the hazard unit and one in the
   filter's LRU victim logic moved one past the last element) survive
   `make mutants`. The extra iteration reads or writes out of range, which
