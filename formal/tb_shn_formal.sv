@@ -70,7 +70,34 @@ module tb_shn_formal
   always #5 clk = !clk;
 
   // Drive fresh choices away from the clock edge
+  bit fast;
+
+  initial fast = $test$plusargs("fast");
+
   always @(negedge clk) begin
+    if (fast) begin
+      req_try     <= 1'b1;
+      req_agent   <= 2'(cycle % 2);
+      req_line    <= 1'b0;
+      req_kind    <= 3'd0;
+      req_qos     <= 1'b0;
+      drop_try    <= 1'b0;
+      drop_agent  <= 1'b0;
+      drop_line   <= 1'b0;
+      store_try   <= 1'b0;
+      rsp_hold    <= 1'b0;
+      rsp_start   <= 3'(cycle);
+      dat_hold    <= 1'b0;
+      dat_start   <= 3'(cycle);
+      credit_hold <= 3'd0;
+      ar_go       <= 1'b1;
+      r_go        <= 1'b1;
+      r_pick      <= 2'd0;
+      aw_go       <= 1'b1;
+      w_go        <= 1'b1;
+      b_go        <= 1'b1;
+      data        <= '0;
+    end else begin
     req_try     <= $urandom_range(3) != 0;
     req_agent   <= 2'($urandom_range(2));
     req_line    <= 1'($urandom);
@@ -92,6 +119,7 @@ module tb_shn_formal
     w_go        <= 1'($urandom);
     b_go        <= 1'($urandom);
     for (int i = 0; i < DataW / 32; i++) data[i*32+:32] <= $urandom;
+    end
   end
 
   // Check the immediate forms every cycle
@@ -103,6 +131,7 @@ module tb_shn_formal
   int grants;
   int longest;
   int quiet_holders;
+  int first_snoop;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -143,8 +172,15 @@ module tb_shn_formal
       end
       answers <= answers + $countones(dut.answer);
       if (dut.snp_valid) snoops <= snoops + 1;
+      if (dut.snp_valid && first_snoop == 0) first_snoop <= cycle + 1;
       if (dut.rsp_out_valid && dut.rsp_out_flit.op == RspRetryAck) retries <= retries + 1;
       if (dut.rsp_out_valid && dut.rsp_out_flit.op == RspCreditGrant) grants <= grants + 1;
+      if (fast && cycle < 60) begin
+        $display("cycle %0d: req %0b alloc %0b dec %0b rel %0b wake %0b replay %0b rspin %0b snp %0b rsp %0b dat %0b ar %0b r %0b",
+                 cycle + 1, dut.req_valid, dut.alloc_valid, dut.dec_valid, dut.release_valid,
+                 dut.u_slice.wake_valid, dut.u_slice.replay_valid, dut.rsp_in_valid,
+                 dut.snp_valid, dut.rsp_out_valid, dut.dat_out_valid, dut.ar_valid, dut.r_valid);
+      end
       if (cycle % 5000 == 0) begin
         $display("cycle %0d: %0d answers, %0d snoops, %0d retries, %0d grants", cycle, answers,
                  snoops, retries, grants);
@@ -161,6 +197,7 @@ module tb_shn_formal
     grants = 0;
     longest = 0;
     quiet_holders = 0;
+    first_snoop = 0;
     rst_n = 1'b0;
     $display("formal harness: random run of %0d cycles", Cycles);
     repeat (3) @(posedge clk);
@@ -169,6 +206,7 @@ module tb_shn_formal
     $display("done: %0d answers, %0d snoops, %0d retries, %0d grants, longest wait %0d cycles",
              answers, snoops, retries, grants, longest);
     $display("done: %0d holder checks on lines not busy", quiet_holders);
+    $display("done: first snoop in cycle %0d after reset", first_snoop);
     if (failures == 0 && answers > 100 && snoops > 10 && retries > 0 && grants > 0 &&
         quiet_holders > 100) begin
       $display("TEST PASSED");

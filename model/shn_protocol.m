@@ -3,42 +3,49 @@
 -- Three caching agents and one I/O agent with two request slots share two
 -- lines. The filter holds a single entry, so the two lines collide and an
 -- allocation evicts the other line's entry. The sharer field is one pointer
--- that overflows to a two-bit coarse vector (agents 0 and 1 share a group).
--- Every message class has its own slot, so delivery order is free.
+-- that overflows to a coarse bit covering every caching agent. Every
+-- message class has its own slot, so delivery order is free.
+--
+-- Caching agents and lines are scalarsets, so symmetric states are stored
+-- once. The I/O slots are ordered and stay a range.
 --
 -- Data is kept as one freshness bit per line: a write marks the writer's
 -- copy fresh and every other copy, message and memory stale. A check that
--- data is the latest value is then a check that it is fresh, which keeps the
--- state space small. A partial write or an atomic must merge over a fresh
--- line, which is what the model checks of them.
+-- data is the latest value is then a check that it is fresh. A partial
+-- write or an atomic must merge over a fresh line.
 
 const
   NumAg: 3;
   NumIo: 2;
   NumAddr: 2;
   MaxChain: 6;
-  IoReads: true;
-  IoWrites: true;
-  -- size cuts: line 1 is used by agent 2 alone, agent 2 only reads shared
-  -- on line 0, and the I/O agent uses line 0 only
-  Line1Alone: true;
-  Agent2Shared: true;
-  IoOneLine: true;
+  -- size cuts, all off in the full model
+  MaxBusy: NumAg + NumIo;
+  MaxPend: NumAg + NumIo;
+  IoOn: true;
+  IoReadSlot0: false;
+  NoCleanUnique: false;
 
 type
-  Agent: 0..NumAg-1;
-  Node: 0..NumAg+NumIo-1;
-  IoNode: NumAg..NumAg+NumIo-1;
-  Addr: 0..NumAddr-1;
-  Group: 0..1;
+  Agent: scalarset(NumAg);
+  IoSlot: 0..NumIo-1;
+  Addr: scalarset(NumAddr);
   Line: boolean;
   Count: 0..NumAg;
-  ChainId: 0..NumAg+NumIo;
+  ChainPos: 0..MaxChain;
 
   CState: enum { CI, CS, CE, CO, CM };
   DState: enum { SfI, SfS, SfE, SfO };
   Op: enum { RS, RU, CU, RO, WB, EV, WF, WP, AT };
   SnpOp: enum { SSF, SUF, SOF, SINV, SCI };
+  WhoKind: enum { WAg, WIo, WEv };
+
+  -- a requester's tracker, or the eviction entry
+  Who: record
+    k: WhoKind;
+    a: Agent;
+    s: IoSlot;
+  end;
 
   Entry: record
     st: DState;
@@ -46,22 +53,13 @@ type
     ptrv: boolean;
     ptr: Agent;
     coarse: boolean;
-    cv: array [Group] of boolean;
-  end;
-
-  -- messages, one slot per class and endpoint
-  ReqMsg: record
-    v: boolean;
-    op: Op;
-    addr: Addr;
   end;
 
   SnpMsg: record
     v: boolean;
     op: SnpOp;
-    fwdTo: Node;
     ev: boolean;
-    tn: Node;
+    tn: Who;
   end;
 
   SnpRspMsg: record
@@ -70,7 +68,7 @@ type
     fwd: boolean;
     d: Line;
     ev: boolean;
-    tn: Node;
+    tn: Who;
   end;
 
   DataMsg: record
@@ -80,11 +78,7 @@ type
     d: Line;
   end;
 
-  WdMsg: record
-    v: boolean;
-    d: Line;
-  end;
-
+  -- requester state with its own message slots
   AgRec: record
     cs: array [Addr] of CState;
     d: array [Addr] of Line;
@@ -93,14 +87,17 @@ type
     pa: Addr;
     wbs: CState;
     wbd: Line;
+    reqv: boolean;
+    hr: DataMsg;
+    cack: boolean;
   end;
 
   IoRec: record
     pend: boolean;
     pop: Op;
     pa: Addr;
-    wd: Line;
     accepted: boolean;
+    reqv: boolean;
   end;
 
   Trk: record
@@ -138,42 +135,66 @@ type
   end;
 
   ChainRec: record
-    n: 0..MaxChain;
-    q: array [0..MaxChain-1] of ChainId;
+    n: ChainPos;
+    q: array [0..MaxChain-1] of Who;
   end;
 
 var
   ag: array [Agent] of AgRec;
-  io: array [IoNode] of IoRec;
-  trk: array [Node] of Trk;
+  io: array [IoSlot] of IoRec;
+  at: array [Agent] of Trk;
+  it: array [IoSlot] of Trk;
   sfv: boolean;
   sftag: Addr;
   sf: Entry;
   evb: EvRec;
   chain: array [Addr] of ChainRec;
   mem: array [Addr] of Line;
-
-  req: array [Node] of ReqMsg;
   snp: array [Agent] of array [Addr] of SnpMsg;
   srsp: array [Agent] of array [Addr] of SnpRspMsg;
-  hrsp: array [Node] of DataMsg;
-  fdat: array [Node] of DataMsg;
-  dreq: array [Node] of boolean;
-  wdat: array [Node] of WdMsg;
-  cack: array [Node] of boolean;
 
 -- ------------------------------------------------------------------
 -- Helpers
 -- ------------------------------------------------------------------
 
-function grp(a: Agent): Group;
+function whoAg(a: Agent): Who;
+var w: Who;
 begin
-  if a = 2 then return 1; else return 0; endif;
+  undefine w;
+  w.k := WAg;
+  w.a := a;
+  return w;
 end;
 
-function isIo(n: Node): boolean;
+function whoIo(s: IoSlot): Who;
+var w: Who;
 begin
-  return n >= NumAg;
+  undefine w;
+  w.k := WIo;
+  w.s := s;
+  return w;
+end;
+
+function whoEv(): Who;
+var w: Who;
+begin
+  undefine w;
+  w.k := WEv;
+  return w;
+end;
+
+function sameWho(p: Who; q: Who): boolean;
+begin
+  if p.k != q.k then return false; endif;
+  if p.k = WAg then return p.a = q.a; endif;
+  if p.k = WIo then return p.s = q.s; endif;
+  return true;
+end;
+
+function trkOf(w: Who): Trk;
+begin
+  if w.k = WAg then return at[w.a]; endif;
+  return it[w.s];
 end;
 
 function hasOwner(e: Entry): boolean;
@@ -184,32 +205,39 @@ end;
 function inShr(e: Entry; a: Agent): boolean;
 begin
   if e.st = SfI then return false; endif;
-  if e.coarse then return e.cv[grp(a)]; endif;
-  return e.ptrv & e.ptr = a;
+  if e.coarse then return true; endif;
+  if !e.ptrv then return false; endif;
+  return e.ptr = a;
 end;
 
 function inEntry(e: Entry; a: Agent): boolean;
 begin
-  if hasOwner(e) & e.owner = a then return true; endif;
+  if hasOwner(e) then
+    if e.owner = a then return true; endif;
+  endif;
   return inShr(e, a);
+end;
+
+function isOwner(e: Entry; a: Agent): boolean;
+begin
+  if !hasOwner(e) then return false; endif;
+  return e.owner = a;
 end;
 
 function precise(e: Entry; a: Agent): boolean;
 begin
-  return e.st != SfI & !e.coarse & e.ptrv & e.ptr = a;
+  if e.st = SfI | e.coarse | !e.ptrv then return false; endif;
+  return e.ptr = a;
 end;
 
 function shrEmpty(e: Entry): boolean;
 begin
-  if e.coarse then return !e.cv[0] & !e.cv[1]; endif;
-  return !e.ptrv;
+  return !e.coarse & !e.ptrv;
 end;
 
 procedure clrShr(var e: Entry);
 begin
   e.coarse := false;
-  e.cv[0] := false;
-  e.cv[1] := false;
   e.ptrv := false;
   undefine e.ptr;
 end;
@@ -223,16 +251,13 @@ end;
 
 procedure addShr(var e: Entry; a: Agent);
 begin
-  if e.coarse then
-    e.cv[grp(a)] := true;
-  elsif !e.ptrv then
+  if e.coarse then return; endif;
+  if !e.ptrv then
     e.ptrv := true;
     e.ptr := a;
   elsif e.ptr != a then
     -- overflow to coarse
     e.coarse := true;
-    e.cv[grp(e.ptr)] := true;
-    e.cv[grp(a)] := true;
     e.ptrv := false;
     undefine e.ptr;
   endif;
@@ -240,7 +265,7 @@ end;
 
 procedure remShr(var e: Entry; a: Agent);
 begin
-  if !e.coarse & e.ptrv & e.ptr = a then
+  if precise(e, a) then
     e.ptrv := false;
     undefine e.ptr;
   endif;
@@ -253,38 +278,83 @@ begin
   if shrEmpty(e) then clrEntry(e); else e.st := SfS; endif;
 end;
 
-procedure sendSnp(a: Agent; x: Addr; o: SnpOp; fwdTo: Node; ev: boolean; tn: Node);
+procedure sendSnp(a: Agent; x: Addr; o: SnpOp; tn: Who);
 begin
   assert !snp[a][x].v "two snoops to one agent and line";
   snp[a][x].v := true;
   snp[a][x].op := o;
-  snp[a][x].ev := ev;
-  if ev then undefine snp[a][x].tn; else snp[a][x].tn := tn; endif;
-  if o = SSF | o = SUF | o = SOF then
-    snp[a][x].fwdTo := fwdTo;
-  else
-    undefine snp[a][x].fwdTo;
-  endif;
+  snp[a][x].ev := tn.k = WEv;
+  if tn.k = WEv then undefine snp[a][x].tn; else snp[a][x].tn := tn; endif;
 end;
 
 -- SnpInv to every sharer but the requester and the owner
-procedure invShr(e: Entry; x: Addr; skipReq: boolean; r: Node; ev: boolean; tn: Node; var n: Count);
+procedure invShr(e: Entry; x: Addr; tn: Who; var n: Count);
 begin
   for a: Agent do
-    if inShr(e, a) & !(skipReq & !isIo(r) & a = r) & !(hasOwner(e) & e.owner = a) then
-      sendSnp(a, x, SINV, r, ev, tn);
+    if inShr(e, a) & !(tn.k = WAg & tn.a = a) & !isOwner(e, a) then
+      sendSnp(a, x, SINV, tn);
       n := n + 1;
     endif;
   endfor;
 end;
 
-procedure sendHome(n: Node; isData: boolean; st: CState; d: Line);
+procedure putData(var m: DataMsg; isData: boolean; st: CState; d: Line);
 begin
-  assert !hrsp[n].v "two home responses to one requester";
-  hrsp[n].v := true;
-  hrsp[n].isData := isData;
-  hrsp[n].st := st;
-  if isData then hrsp[n].d := d; else undefine hrsp[n].d; endif;
+  assert !m.v "two data messages in one slot";
+  m.v := true;
+  m.isData := isData;
+  m.st := st;
+  if isData then m.d := d; else undefine m.d; endif;
+end;
+
+-- Take an answer at the requester. Nothing can reach a reading agent on
+-- its line before its CompAck, so its answer is taken at once; Comp for a
+-- WriteBack or Evict waits in a slot, because the next transaction on the
+-- line can snoop the agent before it arrives.
+procedure sendHome(w: Who; isData: boolean; st: CState; d: Line);
+var x: Addr;
+begin
+  if w.k = WIo then
+    assert io[w.s].pend "response with no request";
+    if io[w.s].pop = RO | io[w.s].pop = AT then
+      assert isData "read answered without data";
+    else
+      assert !isData "write answered with data";
+    endif;
+    io[w.s].pend := false;
+    undefine io[w.s].pop;
+    undefine io[w.s].pa;
+    undefine io[w.s].accepted;
+    return;
+  endif;
+  assert ag[w.a].pend "response with no request";
+  x := ag[w.a].pa;
+  switch ag[w.a].pop
+  case RS, RU, CU:
+    if isData then
+      assert st != CI "read granted nothing";
+      ag[w.a].d[x] := d;
+    else
+      assert ag[w.a].pop = CU "Comp without data for a read";
+      assert ag[w.a].cs[x] = CS "CleanUnique requester lost its copy";
+    endif;
+    ag[w.a].cs[x] := st;
+    ag[w.a].cack := true;
+    ag[w.a].pend := false;
+    undefine ag[w.a].pop;
+    undefine ag[w.a].pa;
+  case WB, EV:
+    assert !isData "data for a WriteBack";
+    putData(ag[w.a].hr, isData, st, d);
+  else
+    error "unexpected response";
+  endswitch;
+end;
+
+procedure clrData(var m: DataMsg);
+begin
+  undefine m;
+  m.v := false;
 end;
 
 procedure popChain(x: Addr);
@@ -300,22 +370,29 @@ begin
   chain[x].n := chain[x].n - 1;
 end;
 
-procedure pushChain(x: Addr; id: ChainId);
+procedure pushChain(x: Addr; w: Who);
 begin
   assert chain[x].n < MaxChain "chain overflow";
-  chain[x].q[chain[x].n] := id;
+  chain[x].q[chain[x].n] := w;
   chain[x].n := chain[x].n + 1;
+end;
+
+function isHead(x: Addr; w: Who): boolean;
+begin
+  if chain[x].n = 0 then return false; endif;
+  return sameWho(chain[x].q[0], w);
 end;
 
 -- eviction goes behind a head that has looked up, else at the head
 procedure insertEvict(x: Addr);
-var pos: 0..MaxChain;
+var pos: ChainPos; head: Trk;
 begin
   assert chain[x].n < MaxChain "chain overflow";
   pos := 0;
   if chain[x].n > 0 then
-    if chain[x].q[0] != NumAg+NumIo then
-      if trk[chain[x].q[0]].looked then pos := 1; endif;
+    if chain[x].q[0].k != WEv then
+      head := trkOf(chain[x].q[0]);
+      if head.looked then pos := 1; endif;
     endif;
   endif;
   for i: 0..MaxChain-1 do
@@ -323,14 +400,14 @@ begin
       chain[x].q[MaxChain-1-i] := chain[x].q[MaxChain-2-i];
     endif;
   endfor;
-  chain[x].q[pos] := NumAg+NumIo;
+  chain[x].q[pos] := whoEv();
   chain[x].n := chain[x].n + 1;
 end;
 
-procedure freeTrk(t: Node);
+procedure freeTrk(var t: Trk);
 begin
-  undefine trk[t];
-  trk[t].busy := false;
+  undefine t;
+  t.busy := false;
 end;
 
 function fresh(d: Line): boolean;
@@ -339,32 +416,60 @@ begin
 end;
 
 -- line x was written: every other copy of it is stale now
+procedure staleTrk(var t: Trk; x: Addr);
+begin
+  if t.busy then
+    if t.addr = x then
+      if t.din & t.op = WB then t.wd := false; endif;
+      if t.rec then t.rd := false; endif;
+    endif;
+  endif;
+end;
+
 procedure staleAll(x: Addr);
 begin
   mem[x] := false;
   for a: Agent do
     if ag[a].cs[x] != CI then ag[a].d[x] := false; endif;
-    if ag[a].pend & (ag[a].pop = WB | ag[a].pop = EV) & ag[a].pa = x then ag[a].wbd := false; endif;
     if srsp[a][x].v & srsp[a][x].hasData then srsp[a][x].d := false; endif;
-    if ag[a].pend & ag[a].pa = x then
-      if fdat[a].v then fdat[a].d := false; endif;
-      if hrsp[a].v & hrsp[a].isData then hrsp[a].d := false; endif;
+    if ag[a].pend then
+      if ag[a].pa = x & (ag[a].pop = WB | ag[a].pop = EV) then ag[a].wbd := false; endif;
     endif;
+    staleTrk(at[a], x);
   endfor;
-  for n: Node do
-    if trk[n].busy & trk[n].addr = x then
-      if trk[n].din & trk[n].op = WB then trk[n].wd := false; endif;
-      if trk[n].rec then trk[n].rd := false; endif;
-      if wdat[n].v & trk[n].op = WB then wdat[n].d := false; endif;
-    endif;
+  for s: IoSlot do
+    staleTrk(it[s], x);
   endfor;
-  for s: IoNode do
-    if io[s].pend & io[s].pa = x then
-      if fdat[s].v then fdat[s].d := false; endif;
-      if hrsp[s].v & hrsp[s].isData then hrsp[s].d := false; endif;
-    endif;
+  if evb.busy then
+    if evb.addr = x & evb.rec then evb.rd := false; endif;
+  endif;
+end;
+
+function busyCount(): 0..NumAg+NumIo;
+var n: 0..NumAg+NumIo;
+begin
+  n := 0;
+  for a: Agent do
+    if at[a].busy then n := n + 1; endif;
   endfor;
-  if evb.busy & evb.addr = x & evb.rec then evb.rd := false; endif;
+  for s: IoSlot do
+    if it[s].busy then n := n + 1; endif;
+  endfor;
+  return n;
+end;
+
+-- requests issued and not yet answered, over every requester
+function pendCount(): 0..NumAg+NumIo;
+var n: 0..NumAg+NumIo;
+begin
+  n := 0;
+  for a: Agent do
+    if ag[a].pend then n := n + 1; endif;
+  endfor;
+  for s: IoSlot do
+    if io[s].pend then n := n + 1; endif;
+  endfor;
+  return n;
 end;
 
 function allocates(o: Op): boolean;
@@ -373,246 +478,342 @@ begin
 end;
 
 -- ------------------------------------------------------------------
--- Home actions. The home acts as soon as an action is enabled, so every
--- rule that changes what the home knows ends by settling it. The pipeline
--- timing of these steps is the subject of the filter pipeline model.
+-- Home actions. Every action but a lookup is taken as soon as it is
+-- enabled. Lookups of the two lines meet in the filter, so when both
+-- lines have a lookup ready a rule chooses which goes first.
 -- ------------------------------------------------------------------
 
-procedure lookup(n: Node);
-var x: Addr; e: Entry; r: Agent; hit: boolean; cnt: Count;
-  begin
-    x := trk[n].addr;
-    assert !(evb.busy & evb.addr = x) "lookup of a line under eviction";
-    hit := sfv & sftag = x;
-    if hit then e := sf; else clrEntry(e); endif;
-    cnt := 0;
-    trk[n].looked := true;
+function canLookup(w: Who): boolean;
+var t: Trk;
+begin
+  t := trkOf(w);
+  if !t.busy then return false; endif;
+  if t.looked then return false; endif;
+  if !isHead(t.addr, w) then return false; endif;
+  -- an allocation waits for a free eviction entry
+  if allocates(t.op) & sfv & evb.busy then
+    if sftag != t.addr then return false; endif;
+  endif;
+  return true;
+end;
 
-    -- a recorded owner reading again has dropped a clean E line; a
-    -- WriteBack or Evict from the owner must still see it as owner
-    if !isIo(n) then
-      r := n;
-      if allocates(trk[n].op) & hasOwner(e) & e.owner = r then remOwner(e); endif;
+procedure lookup(var t: Trk; w: Who);
+var x: Addr; e: Entry; r: Agent; isAg: boolean; hit: boolean; cnt: Count;
+begin
+  x := t.addr;
+  if evb.busy then
+    assert evb.addr != x "lookup of a line under eviction";
+  endif;
+  hit := false;
+  if sfv then hit := sftag = x; endif;
+  if hit then e := sf; else clrEntry(e); endif;
+  cnt := 0;
+  t.looked := true;
+  isAg := w.k = WAg;
+  if isAg then r := w.a; else undefine r; endif;
+
+  -- a recorded owner reading again has dropped a clean E line; a
+  -- WriteBack or Evict from the owner must still see it as owner
+  if isAg & allocates(t.op) then
+    if isOwner(e, r) then remOwner(e); endif;
+  endif;
+
+  -- allocate, moving a victim to the eviction buffer
+  if allocates(t.op) & !hit then
+    if sfv then
+      evb.busy := true;
+      evb.addr := sftag;
+      evb.e := sf;
+      evb.started := false;
+      evb.acks := 0;
+      evb.rec := false;
+      undefine evb.rd;
+      insertEvict(sftag);
     endif;
+    sfv := true;
+    sftag := x;
+  endif;
 
-    -- allocate, moving a victim to the eviction buffer
-    if allocates(trk[n].op) & !hit then
-      if sfv then
-        evb.busy := true;
-        evb.addr := sftag;
-        evb.e := sf;
-        evb.started := false;
-        evb.acks := 0;
-        evb.rec := false;
-        undefine evb.rd;
-        insertEvict(sftag);
-      endif;
-      sfv := true;
-      sftag := x;
-    endif;
-
-    switch trk[n].op
-    case RS:
-      if e.st = SfI then
-        trk[n].memRd := true; trk[n].grant := CE;
-        clrEntry(e); e.st := SfE; e.owner := r;
-      elsif e.st = SfS then
-        trk[n].memRd := true; trk[n].grant := CS;
-        addShr(e, r);
-      else
-        sendSnp(e.owner, x, SSF, n, false, n); cnt := 1;
-        trk[n].fwdExp := true; trk[n].grant := CS;
-        e.st := SfO; addShr(e, r);
-      endif;
-    case RU, CU:
-      if trk[n].op = CU & precise(e, r) then
-        invShr(e, x, true, n, false, n, cnt);
-        if hasOwner(e) then
-          sendSnp(e.owner, x, SINV, n, false, n); cnt := cnt + 1;
-          trk[n].grant := CM;
-        else
-          trk[n].grant := CE;
-        endif;
-        trk[n].owesRsp := true;
-      elsif e.st = SfI | e.st = SfS then
-        invShr(e, x, true, n, false, n, cnt);
-        trk[n].memRd := true; trk[n].grant := CE;
-      elsif e.st = SfE then
-        sendSnp(e.owner, x, SUF, n, false, n); cnt := 1;
-        trk[n].fwdExp := true; trk[n].grant := CE;
-      else
-        invShr(e, x, true, n, false, n, cnt);
-        if cnt = 0 then
-          sendSnp(e.owner, x, SUF, n, false, n); cnt := 1;
-        else
-          trk[n].snp2 := true; trk[n].own2 := e.owner;
-        endif;
-        trk[n].fwdExp := true; trk[n].grant := CE;
-      endif;
+  switch t.op
+  case RS:
+    if e.st = SfI then
+      t.memRd := true; t.grant := CE;
       clrEntry(e); e.st := SfE; e.owner := r;
-    case RO:
-      trk[n].grant := CI;
+    elsif e.st = SfS then
+      t.memRd := true; t.grant := CS;
+      addShr(e, r);
+    else
+      sendSnp(e.owner, x, SSF, w); cnt := 1;
+      t.fwdExp := true; t.grant := CS;
+      e.st := SfO; addShr(e, r);
+    endif;
+  case RU, CU:
+    if t.op = CU & precise(e, r) then
+      invShr(e, x, w, cnt);
       if hasOwner(e) then
-        sendSnp(e.owner, x, SOF, n, false, n); cnt := 1;
-        trk[n].fwdExp := true;
+        sendSnp(e.owner, x, SINV, w); cnt := cnt + 1;
+        t.grant := CM;
       else
-        trk[n].memRd := true;
+        t.grant := CE;
       endif;
-    case WB:
-      trk[n].owesRsp := true;
-      if hasOwner(e) & e.owner = r then
-        trk[n].wbPost := true;
-        remOwner(e);
+      t.owesRsp := true;
+    elsif e.st = SfI | e.st = SfS then
+      invShr(e, x, w, cnt);
+      t.memRd := true; t.grant := CE;
+    elsif e.st = SfE then
+      sendSnp(e.owner, x, SUF, w); cnt := 1;
+      t.fwdExp := true; t.grant := CE;
+    else
+      invShr(e, x, w, cnt);
+      if cnt = 0 then
+        sendSnp(e.owner, x, SUF, w); cnt := 1;
+      else
+        t.snp2 := true; t.own2 := e.owner;
       endif;
-    case EV:
-      trk[n].owesRsp := true;
-      if hasOwner(e) & e.owner = r then
-        remOwner(e);
-      elsif precise(e, r) then
-        remShr(e, r);
-        if shrEmpty(e) then
-          if e.st = SfS then clrEntry(e); else e.st := SfE; endif;
-        endif;
-      endif;
-    case WF, WP, AT:
-      invShr(e, x, true, n, false, n, cnt);
-      if hasOwner(e) then
-        if trk[n].op = WF then
-          sendSnp(e.owner, x, SINV, n, false, n);
-        else
-          sendSnp(e.owner, x, SCI, n, false, n);
-        endif;
-        cnt := cnt + 1;
-      endif;
-      trk[n].owesRsp := true;
-      clrEntry(e);
-    endswitch;
-    trk[n].acks := cnt;
-
-    -- write the final state
-    if sfv & sftag = x then
-      if e.st = SfI then sfv := false; undefine sftag; clrEntry(sf); else sf := e; endif;
+      t.fwdExp := true; t.grant := CE;
     endif;
-  end;
+    clrEntry(e); e.st := SfE; e.owner := r;
+  case RO:
+    t.grant := CI;
+    if hasOwner(e) then
+      sendSnp(e.owner, x, SOF, w); cnt := 1;
+      t.fwdExp := true;
+    else
+      t.memRd := true;
+    endif;
+  case WB:
+    t.owesRsp := true;
+    if isOwner(e, r) then
+      t.wbPost := true;
+      remOwner(e);
+    endif;
+  case EV:
+    t.owesRsp := true;
+    if isOwner(e, r) then
+      remOwner(e);
+    elsif precise(e, r) then
+      remShr(e, r);
+      if shrEmpty(e) then
+        if e.st = SfS then clrEntry(e); else e.st := SfE; endif;
+      endif;
+    endif;
+  case WF, WP, AT:
+    invShr(e, x, w, cnt);
+    if hasOwner(e) then
+      if t.op = WF then
+        sendSnp(e.owner, x, SINV, w);
+      else
+        sendSnp(e.owner, x, SCI, w);
+      endif;
+      cnt := cnt + 1;
+    endif;
+    t.owesRsp := true;
+    clrEntry(e);
+  endswitch;
+  t.acks := cnt;
 
+  -- write the final state
+  if sfv then
+    if sftag = x then
+      if e.st = SfI then
+        sfv := false; undefine sftag; clrEntry(sf);
+      else
+        sf := e;
+      endif;
+    endif;
+  endif;
+end;
 
-procedure finalResponse(n: Node);
+-- CompAck for an answer from the home reaches it at once; only CompAck after
+-- forwarded data races the owner's snoop response
+procedure ackAtOnce(var t: Trk; w: Who);
+begin
+  if w.k = WAg then
+    if ag[w.a].cack then
+      ag[w.a].cack := false;
+      t.ackOwed := false;
+    endif;
+  endif;
+end;
+
+procedure finalResponse(var t: Trk; w: Who);
 var x: Addr; line: Line; old: Line;
-  begin
-    x := trk[n].addr;
-    switch trk[n].op
-    case WB:
-      if trk[n].wbPost then
-        assert fresh(trk[n].wd) "written-back data is not the latest";
-        mem[x] := trk[n].wd;
-      endif;
-      sendHome(n, false, CI, line);
-    case EV:
-      sendHome(n, false, CI, line);
-    case CU:
-      sendHome(n, false, trk[n].grant, line);
-    case WF:
-      staleAll(x);
-      mem[x] := trk[n].wd;
-      sendHome(n, false, CI, line);
-    case WP:
-      if trk[n].rec then line := trk[n].rd; else line := mem[x]; endif;
-      assert fresh(line) "partial write merged over stale data";
-      staleAll(x);
-      mem[x] := true;
-      sendHome(n, false, CI, line);
-    case AT:
-      if trk[n].rec then old := trk[n].rd; else old := mem[x]; endif;
-      assert fresh(old) "atomic read stale data";
-      sendHome(n, true, CI, old);
-      staleAll(x);
-      mem[x] := true;
-    endswitch;
-    trk[n].owesRsp := false;
-    trk[n].committed := true;
-    -- the other write of the stream may commit now
-    if trk[n].op = WF | trk[n].op = WP then
-      for o: IoNode do
-        if o != n & trk[o].busy then trk[o].older := false; endif;
-      endfor;
+begin
+  x := t.addr;
+  undefine line;
+  switch t.op
+  case WB:
+    if t.wbPost then
+      assert fresh(t.wd) "written-back data is not the latest";
+      mem[x] := t.wd;
     endif;
-  end;
+    sendHome(w, false, CI, line);
+  case EV:
+    sendHome(w, false, CI, line);
+  case CU:
+    sendHome(w, false, t.grant, line);
+    ackAtOnce(t, w);
+  case WF:
+    staleAll(x);
+    mem[x] := true;
+    sendHome(w, false, CI, line);
+  case WP:
+    if t.rec then line := t.rd; else line := mem[x]; endif;
+    assert fresh(line) "partial write merged over stale data";
+    staleAll(x);
+    mem[x] := true;
+    undefine line;
+    sendHome(w, false, CI, line);
+  case AT:
+    if t.rec then old := t.rd; else old := mem[x]; endif;
+    assert fresh(old) "atomic read stale data";
+    sendHome(w, true, CI, old);
+    staleAll(x);
+    mem[x] := true;
+  endswitch;
+  t.owesRsp := false;
+  t.committed := true;
+  -- the other write of the stream may commit now
+  if t.op = WF | t.op = WP then
+    for o: IoSlot do
+      if w.k = WIo then
+        if o != w.s & it[o].busy then it[o].older := false; endif;
+      endif;
+    endfor;
+  endif;
+end;
 
-
--- one enabled action of tracker n
-procedure stepTracker(n: Node);
+-- one enabled action of a tracker other than its lookup
+procedure stepTracker(var t: Trk; w: Who; var progress: boolean);
 var x: Addr;
 begin
-  if !trk[n].busy then return; endif;
-  if trk[n].busy & !trk[n].looked & chain[trk[n].addr].n > 0 & chain[trk[n].addr].q[0] = n & !(allocates(trk[n].op) & sfv & sftag != trk[n].addr & evb.busy) then
-    lookup(n);
+  if !t.busy then return; endif;
+  if !t.looked then return; endif;
+  x := t.addr;
+  if t.snp2 & t.acks = 0 then
+    sendSnp(t.own2, x, SUF, w);
+    t.acks := 1;
+    t.snp2 := false;
+    undefine t.own2;
+    progress := true;
     return;
   endif;
-  if trk[n].busy & trk[n].looked & trk[n].snp2 & trk[n].acks = 0 then
-    sendSnp(trk[n].own2, trk[n].addr, SUF, n, false, n);
-    trk[n].acks := 1;
-    trk[n].snp2 := false;
-    undefine trk[n].own2;
+  if t.fwdExp & !t.snp2 & t.acks = 0 then
+    t.fwdExp := false;
+    if !t.fwdOk then t.memRd := true; endif;
+    progress := true;
     return;
   endif;
-  if trk[n].busy & trk[n].looked & trk[n].fwdExp & !trk[n].snp2 & trk[n].acks = 0 then
-    trk[n].fwdExp := false;
-    if !trk[n].fwdOk then trk[n].memRd := true; endif;
+  if t.memRd & !t.snp2 & !t.fwdExp & t.acks = 0 then
+    assert fresh(mem[x]) "memory stale when read";
+    sendHome(w, true, t.grant, mem[x]);
+    t.memRd := false;
+    ackAtOnce(t, w);
+    progress := true;
     return;
   endif;
-  if trk[n].busy & trk[n].looked & trk[n].memRd & !trk[n].snp2 & !trk[n].fwdExp & trk[n].acks = 0 then
-    assert fresh(mem[trk[n].addr]) "memory stale when read";
-    sendHome(n, true, trk[n].grant, mem[trk[n].addr]);
-    trk[n].memRd := false;
+  if t.owesRsp & t.acks = 0 & (!t.dreq | t.din) & !((t.op = WF | t.op = WP) & t.older) then
+    finalResponse(t, w);
+    progress := true;
     return;
   endif;
-  if trk[n].busy & trk[n].looked & trk[n].owesRsp & trk[n].acks = 0 & (!trk[n].dreq | trk[n].din) & !((trk[n].op = WF | trk[n].op = WP) & trk[n].older) then
-    finalResponse(n);
-    return;
-  endif;
-  if trk[n].busy & trk[n].looked & trk[n].acks = 0 & !trk[n].snp2 & !trk[n].fwdExp & !trk[n].memRd & !trk[n].owesRsp & !trk[n].ackOwed & (!trk[n].dreq | trk[n].din) then
-    x := trk[n].addr;
-    assert chain[x].q[0] = n "completing tracker is not head";
+  if t.acks = 0 & !t.snp2 & !t.fwdExp & !t.memRd & !t.owesRsp & !t.ackOwed & (!t.dreq | t.din) then
+    assert isHead(x, w) "completing tracker is not head";
     popChain(x);
-    freeTrk(n);
+    freeTrk(t);
+    progress := true;
   endif;
 end;
 
 -- one enabled action of the eviction entry
-procedure stepEvict();
-var cnt: Count;
+procedure stepEvict(var progress: boolean);
+var cnt: Count; x: Addr;
 begin
-  if evb.busy & !evb.started & chain[evb.addr].n > 0 & chain[evb.addr].q[0] = NumAg+NumIo then
+  if !evb.busy then return; endif;
+  x := evb.addr;
+  if !evb.started & isHead(x, whoEv()) then
     cnt := 0;
-    invShr(evb.e, evb.addr, false, 0, true, 0, cnt);
+    invShr(evb.e, x, whoEv(), cnt);
     if hasOwner(evb.e) then
-      sendSnp(evb.e.owner, evb.addr, SCI, 0, true, 0);
+      sendSnp(evb.e.owner, x, SCI, whoEv());
       cnt := cnt + 1;
     endif;
     evb.acks := cnt;
     evb.started := true;
+    progress := true;
     return;
   endif;
-  if evb.busy & evb.started & evb.acks = 0 then
+  if evb.started & evb.acks = 0 then
     if evb.rec then
       assert fresh(evb.rd) "recalled data is not the latest";
-      mem[evb.addr] := evb.rd;
+      mem[x] := evb.rd;
     endif;
-    popChain(evb.addr);
+    popChain(x);
     undefine evb;
     evb.busy := false;
+    progress := true;
   endif;
+end;
+
+-- a lookup is taken at once when it is the only one ready
+procedure lookupAlone(var progress: boolean);
+var n: 0..NumAg+NumIo; a0: Agent; s0: IoSlot; isAg: boolean;
+begin
+  n := 0;
+  undefine a0;
+  undefine s0;
+  isAg := false;
+  for a: Agent do
+    if canLookup(whoAg(a)) then n := n + 1; a0 := a; isAg := true; endif;
+  endfor;
+  for s: IoSlot do
+    if canLookup(whoIo(s)) then n := n + 1; s0 := s; endif;
+  endfor;
+  if n != 1 then return; endif;
+  if isAg then lookup(at[a0], whoAg(a0)); else lookup(it[s0], whoIo(s0)); endif;
+  progress := true;
 end;
 
 -- run home actions to a fixpoint
 procedure settle();
+var progress: boolean;
 begin
-  for k: 0..11 do
-    for n: Node do
-      stepTracker(n);
+  progress := true;
+  while progress do
+    progress := false;
+    for a: Agent do
+      stepTracker(at[a], whoAg(a), progress);
     endfor;
-    stepEvict();
-  endfor;
+    for s: IoSlot do
+      stepTracker(it[s], whoIo(s), progress);
+    endfor;
+    stepEvict(progress);
+    lookupAlone(progress);
+  end;
+end;
+
+procedure acceptReq(var t: Trk; w: Who; o: Op; x: Addr);
+begin
+  undefine t;
+  t.busy := true;
+  t.op := o;
+  t.addr := x;
+  t.looked := false;
+  t.acks := 0;
+  t.snp2 := false;
+  t.fwdExp := false;
+  t.fwdOk := false;
+  t.memRd := false;
+  t.owesRsp := false;
+  t.wbPost := false;
+  t.din := false;
+  t.rec := false;
+  -- CompAck can overtake the forwarding owner's snoop response
+  t.ackOwed := w.k = WAg & allocates(o);
+  t.dreq := o = WB | o = WF | o = WP;
+  t.older := false;
+  t.committed := false;
+  pushChain(x, w);
 end;
 
 -- ------------------------------------------------------------------
@@ -623,15 +824,12 @@ startstate
 begin
   undefine ag;
   undefine io;
-  undefine trk;
+  undefine at;
+  undefine it;
   undefine evb;
   undefine chain;
-  undefine req;
   undefine snp;
   undefine srsp;
-  undefine hrsp;
-  undefine fdat;
-  undefine wdat;
   undefine sf;
   undefine sftag;
   for a: Agent do
@@ -641,18 +839,15 @@ begin
       srsp[a][x].v := false;
     endfor;
     ag[a].pend := false;
+    ag[a].reqv := false;
+    clrData(ag[a].hr);
+    ag[a].cack := false;
+    at[a].busy := false;
   endfor;
-  for s: IoNode do
+  for s: IoSlot do
     io[s].pend := false;
-  endfor;
-  for n: Node do
-    trk[n].busy := false;
-    req[n].v := false;
-    hrsp[n].v := false;
-    fdat[n].v := false;
-    dreq[n] := false;
-    wdat[n].v := false;
-    cack[n] := false;
+    io[s].reqv := false;
+    it[s].busy := false;
   endfor;
   for x: Addr do
     chain[x].n := 0;
@@ -663,59 +858,88 @@ begin
   evb.busy := false;
 end;
 
+-- snoop responses to a tracker or the eviction entry
+procedure takeSnpRsp(a: Agent; x: Addr);
+var w: Who;
+begin
+  if srsp[a][x].ev then
+    assert evb.busy & evb.started & evb.addr = x & evb.acks > 0 "unexpected snoop response";
+    evb.acks := evb.acks - 1;
+    if srsp[a][x].hasData then evb.rec := true; evb.rd := srsp[a][x].d; endif;
+  else
+    w := srsp[a][x].tn;
+    if w.k = WAg then
+      assert at[w.a].busy & at[w.a].acks > 0 "unexpected snoop response";
+      at[w.a].acks := at[w.a].acks - 1;
+      if srsp[a][x].fwd then at[w.a].fwdOk := true; endif;
+      if srsp[a][x].hasData then at[w.a].rec := true; at[w.a].rd := srsp[a][x].d; endif;
+    else
+      assert it[w.s].busy & it[w.s].acks > 0 "unexpected snoop response";
+      it[w.s].acks := it[w.s].acks - 1;
+      if srsp[a][x].fwd then it[w.s].fwdOk := true; endif;
+      if srsp[a][x].hasData then it[w.s].rec := true; it[w.s].rd := srsp[a][x].d; endif;
+    endif;
+  endif;
+  undefine srsp[a][x];
+  srsp[a][x].v := false;
+end;
+
 -- ------------------------------------------------------------------
 -- Caching agents
 -- ------------------------------------------------------------------
 
+procedure issue(a: Agent; o: Op; x: Addr);
+begin
+  assert pendCount() < MaxPend "issue over the request limit";
+  ag[a].pend := true;
+  ag[a].pop := o;
+  ag[a].pa := x;
+  ag[a].reqv := true;
+end;
+
 ruleset a: Agent; x: Addr do
 
   rule "issue ReadShared"
-    !ag[a].pend & ag[a].cs[x] = CI
-        & !(Line1Alone & x != 0 & a != 2)
+    pendCount() < MaxPend & !ag[a].pend & ag[a].cs[x] = CI
   ==>
   begin
-    ag[a].pend := true; ag[a].pop := RS; ag[a].pa := x;
-    req[a].v := true; req[a].op := RS; req[a].addr := x;
+    issue(a, RS, x);
   end;
 
   rule "issue ReadUnique"
-    !ag[a].pend & (ag[a].cs[x] = CI | ag[a].cs[x] = CS) & !(Agent2Shared & a = 2 & x = 0)
-        & !(Line1Alone & x != 0 & a != 2)
+    pendCount() < MaxPend & !ag[a].pend & (ag[a].cs[x] = CI | ag[a].cs[x] = CS)
   ==>
   begin
-    ag[a].pend := true; ag[a].pop := RU; ag[a].pa := x;
-    req[a].v := true; req[a].op := RU; req[a].addr := x;
+    issue(a, RU, x);
   end;
 
   rule "issue CleanUnique"
-    !ag[a].pend & ag[a].cs[x] = CS & !(Agent2Shared & a = 2 & x = 0)
-        & !(Line1Alone & x != 0 & a != 2)
+    !NoCleanUnique & pendCount() < MaxPend & !ag[a].pend & ag[a].cs[x] = CS
   ==>
   begin
-    ag[a].pend := true; ag[a].pop := CU; ag[a].pa := x;
-    req[a].v := true; req[a].op := CU; req[a].addr := x;
+    issue(a, CU, x);
   end;
 
   rule "issue WriteBack"
-    !ag[a].pend & (ag[a].cs[x] = CM | ag[a].cs[x] = CO)
-        & !(Line1Alone & x != 0 & a != 2)
+    pendCount() < MaxPend & !ag[a].pend & (ag[a].cs[x] = CM | ag[a].cs[x] = CO)
   ==>
   begin
-    ag[a].pend := true; ag[a].pop := WB; ag[a].pa := x;
-    ag[a].wbs := ag[a].cs[x]; ag[a].wbd := ag[a].d[x];
-    ag[a].cs[x] := CI; undefine ag[a].d[x];
-    req[a].v := true; req[a].op := WB; req[a].addr := x;
+    issue(a, WB, x);
+    ag[a].wbs := ag[a].cs[x];
+    ag[a].wbd := ag[a].d[x];
+    ag[a].cs[x] := CI;
+    undefine ag[a].d[x];
   end;
 
   rule "issue Evict"
-    !ag[a].pend & ag[a].cs[x] = CE
-        & !(Line1Alone & x != 0 & a != 2)
+    pendCount() < MaxPend & !ag[a].pend & ag[a].cs[x] = CE
   ==>
   begin
-    ag[a].pend := true; ag[a].pop := EV; ag[a].pa := x;
-    ag[a].wbs := CE; ag[a].wbd := ag[a].d[x];
-    ag[a].cs[x] := CI; undefine ag[a].d[x];
-    req[a].v := true; req[a].op := EV; req[a].addr := x;
+    issue(a, EV, x);
+    ag[a].wbs := CE;
+    ag[a].wbd := ag[a].d[x];
+    ag[a].cs[x] := CI;
+    undefine ag[a].d[x];
   end;
 
   -- a CleanUnique requester keeps its copy until the answer
@@ -724,11 +948,13 @@ ruleset a: Agent; x: Addr do
     & !(ag[a].pend & ag[a].pop = CU & ag[a].pa = x)
   ==>
   begin
-    ag[a].cs[x] := CI; undefine ag[a].d[x];
+    ag[a].cs[x] := CI;
+    undefine ag[a].d[x];
   end;
 
+  -- a store to an M line changes nothing the model sees
   rule "store"
-    (ag[a].cs[x] = CE | ag[a].cs[x] = CM)
+    ag[a].cs[x] = CE
   ==>
   begin
     ag[a].cs[x] := CM;
@@ -740,10 +966,14 @@ ruleset a: Agent; x: Addr do
   rule "snoop"
     snp[a][x].v
   ==>
-  var st: CState; d: Line; wbuf: boolean;
+  var st: CState; d: Line; wbuf: boolean; dest: Who;
   begin
     assert !srsp[a][x].v "snoop response slot busy";
-    wbuf := ag[a].pend & (ag[a].pop = WB | ag[a].pop = EV) & ag[a].pa = x;
+    wbuf := false;
+    if ag[a].pend then
+      wbuf := (ag[a].pop = WB | ag[a].pop = EV) & ag[a].pa = x;
+    endif;
+    undefine d;
     if wbuf then st := ag[a].wbs; d := ag[a].wbd; else st := ag[a].cs[x]; endif;
     if !wbuf & st != CI then d := ag[a].d[x]; endif;
     srsp[a][x].v := true;
@@ -755,19 +985,16 @@ ruleset a: Agent; x: Addr do
     switch snp[a][x].op
     case SSF, SUF, SOF:
       if st = CE | st = CM | st = CO then
-        assert !fdat[snp[a][x].fwdTo].v "two forwarded lines to one requester";
-        fdat[snp[a][x].fwdTo].v := true;
-        fdat[snp[a][x].fwdTo].isData := true;
-        fdat[snp[a][x].fwdTo].d := d;
+        dest := snp[a][x].tn;
         srsp[a][x].fwd := true;
         if snp[a][x].op = SSF then
-          fdat[snp[a][x].fwdTo].st := CS;
+          sendHome(dest, true, CS, d);
           st := CO;
         elsif snp[a][x].op = SUF then
-          if st = CE then fdat[snp[a][x].fwdTo].st := CE; else fdat[snp[a][x].fwdTo].st := CM; endif;
+          if st = CE then sendHome(dest, true, CE, d); else sendHome(dest, true, CM, d); endif;
           st := CI;
         else
-          fdat[snp[a][x].fwdTo].st := CI;
+          sendHome(dest, true, CI, d);
         endif;
       endif;
     case SINV:
@@ -787,55 +1014,67 @@ ruleset a: Agent; x: Addr do
     endif;
     undefine snp[a][x];
     snp[a][x].v := false;
+    -- only a response after forwarded data can be overtaken by CompAck
+    if !srsp[a][x].fwd then
+      takeSnpRsp(a, x);
+      settle();
+    endif;
   end;
 
 endruleset;
 
 ruleset a: Agent do
 
-  rule "data to agent"
-    hrsp[a].v | fdat[a].v
+  rule "Comp to agent"
+    ag[a].hr.v
   ==>
-  var m: DataMsg;
   begin
-    assert ag[a].pend "response with no request";
-    if fdat[a].v then m := fdat[a]; undefine fdat[a]; fdat[a].v := false;
-    else m := hrsp[a]; undefine hrsp[a]; hrsp[a].v := false; endif;
-    switch ag[a].pop
-    case RS, RU, CU:
-      if m.isData then
-        assert m.st != CI "read granted nothing";
-        ag[a].d[ag[a].pa] := m.d;
-      else
-        assert ag[a].pop = CU "Comp without data for a read";
-        assert ag[a].cs[ag[a].pa] = CS "CleanUnique requester lost its copy";
-      endif;
-      ag[a].cs[ag[a].pa] := m.st;
-      cack[a] := true;
-      ag[a].pend := false;
-      undefine ag[a].pop;
-      undefine ag[a].pa;
-    case WB, EV:
-      assert !m.isData "data for a WriteBack";
-      assert !dreq[a] "Comp before the DataReq was served";
-      ag[a].pend := false;
-      undefine ag[a].pop;
-      undefine ag[a].pa;
-      undefine ag[a].wbs;
-      undefine ag[a].wbd;
-    else
-      error "unexpected response";
-    endswitch;
+    assert ag[a].pend & (ag[a].pop = WB | ag[a].pop = EV) "Comp with no WriteBack or Evict";
+    clrData(ag[a].hr);
+    ag[a].pend := false;
+    undefine ag[a].pop;
+    undefine ag[a].pa;
+    undefine ag[a].wbs;
+    undefine ag[a].wbd;
   end;
 
-  rule "DataReq to agent"
-    dreq[a]
+  -- DataReq and the WriteData that answers it
+  rule "WriteData to home"
+    at[a].busy & at[a].dreq & !at[a].din
   ==>
   begin
     assert ag[a].pend & ag[a].pop = WB "DataReq without WriteBack";
-    dreq[a] := false;
-    wdat[a].v := true;
-    wdat[a].d := ag[a].wbd;
+    at[a].din := true;
+    at[a].wd := ag[a].wbd;
+    settle();
+  end;
+
+  -- one tracker per requester: a new request waits for the last to free
+  rule "home accepts request"
+    ag[a].reqv & !at[a].busy & busyCount() < MaxBusy
+  ==>
+  begin
+    acceptReq(at[a], whoAg(a), ag[a].pop, ag[a].pa);
+    ag[a].reqv := false;
+    settle();
+  end;
+
+  rule "home takes CompAck"
+    ag[a].cack
+  ==>
+  begin
+    assert at[a].busy & at[a].ackOwed "unexpected CompAck";
+    at[a].ackOwed := false;
+    ag[a].cack := false;
+    settle();
+  end;
+
+  rule "home looks up"
+    canLookup(whoAg(a))
+  ==>
+  begin
+    lookup(at[a], whoAg(a));
+    settle();
   end;
 
 endruleset;
@@ -844,176 +1083,94 @@ endruleset;
 -- I/O agent, two request slots of one stream
 -- ------------------------------------------------------------------
 
-ruleset s: IoNode; x: Addr do
+procedure ioIssue(s: IoSlot; o: Op; x: Addr);
+begin
+  assert pendCount() < MaxPend "issue over the request limit";
+  io[s].pend := true;
+  io[s].pop := o;
+  io[s].pa := x;
+  io[s].accepted := false;
+  io[s].reqv := true;
+end;
+
+ruleset s: IoSlot; x: Addr do
 
   rule "io ReadOnce"
-    IoReads & !io[s].pend & !(IoOneLine & x != 0)
-    ==>
+    IoOn & pendCount() < MaxPend & !io[s].pend & !(IoReadSlot0 & s != 0)
+  ==>
   begin
-    io[s].pend := true; io[s].pop := RO; io[s].pa := x; io[s].accepted := false;
-    req[s].v := true; req[s].op := RO; req[s].addr := x;
+    ioIssue(s, RO, x);
   end;
 
   rule "io Atomic"
-    IoWrites & !io[s].pend & !(IoOneLine & x != 0)
-    ==>
+    IoOn & pendCount() < MaxPend & !io[s].pend & !(IoReadSlot0 & s != 0)
+  ==>
   begin
-    io[s].pend := true; io[s].pop := AT; io[s].pa := x; io[s].accepted := false;
-    req[s].v := true; req[s].op := AT; req[s].addr := x;
+    ioIssue(s, AT, x);
   end;
 
   -- a write goes only once every earlier one was accepted
   ruleset full: boolean do
     rule "io write"
-      IoWrites & !io[s].pend & !(IoOneLine & x != 0)
-      & forall o: IoNode do o = s | !io[o].pend | io[o].accepted endforall
-      ==>
+      IoOn & pendCount() < MaxPend & !io[s].pend
+      & forall o: IoSlot do o = s | !io[o].pend | io[o].accepted endforall
+    ==>
     begin
-      io[s].pend := true; io[s].pa := x; io[s].accepted := false;
-      if full then io[s].pop := WF; else io[s].pop := WP; endif;
-      io[s].wd := true;
-      req[s].v := true; req[s].op := io[s].pop; req[s].addr := x;
+      if full then ioIssue(s, WF, x); else ioIssue(s, WP, x); endif;
     end;
   endruleset;
 
 endruleset;
 
-ruleset s: IoNode do
+ruleset s: IoSlot do
 
-  rule "data to io"
-    hrsp[s].v | fdat[s].v
-  ==>
-  var m: DataMsg;
-  begin
-    assert io[s].pend "response with no request";
-    if fdat[s].v then m := fdat[s]; undefine fdat[s]; fdat[s].v := false;
-    else m := hrsp[s]; undefine hrsp[s]; hrsp[s].v := false; endif;
-    if io[s].pop = RO | io[s].pop = AT then
-      assert m.isData "read answered without data";
-    else
-      assert !m.isData "write answered with data";
-      assert !dreq[s] "Comp before DataReq was served";
-    endif;
-    undefine io[s];
-    io[s].pend := false;
-  end;
-
-  rule "DataReq to io"
-    dreq[s]
+  rule "io WriteData to home"
+    it[s].busy & it[s].dreq & !it[s].din
   ==>
   begin
     assert io[s].pend & (io[s].pop = WF | io[s].pop = WP) "DataReq without a write";
-    dreq[s] := false;
-    wdat[s].v := true;
-    wdat[s].d := io[s].wd;
+    it[s].din := true;
+    it[s].wd := true;
+    settle();
   end;
 
-endruleset;
-
--- ------------------------------------------------------------------
--- Home: acceptance, lookup, responses, completion
--- ------------------------------------------------------------------
-
-ruleset n: Node do
-
-  -- one tracker per requester: a new request waits for the last to free
-  rule "home accepts request"
-    req[n].v & !trk[n].busy
+  rule "home accepts io request"
+    io[s].reqv & !it[s].busy & busyCount() < MaxBusy
   ==>
   begin
-    assert !trk[n].busy "tracker busy";
-    undefine trk[n];
-    trk[n].busy := true;
-    trk[n].op := req[n].op;
-    trk[n].addr := req[n].addr;
-    trk[n].looked := false;
-    trk[n].acks := 0;
-    trk[n].snp2 := false;
-    trk[n].fwdExp := false;
-    trk[n].fwdOk := false;
-    trk[n].memRd := false;
-    trk[n].owesRsp := false;
-    trk[n].wbPost := false;
-    trk[n].din := false;
-    trk[n].rec := false;
-    -- CompAck can overtake the forwarding owner's snoop response
-    trk[n].ackOwed := !isIo(n) & allocates(req[n].op);
-    trk[n].dreq := req[n].op = WB | req[n].op = WF | req[n].op = WP;
-    if trk[n].dreq then dreq[n] := true; endif;
+    acceptReq(it[s], whoIo(s), io[s].pop, io[s].pa);
     -- an older write of the stream still to commit
-    trk[n].older := false;
-    trk[n].committed := false;
-    if isIo(n) & (req[n].op = WF | req[n].op = WP) then
-      for o: IoNode do
-        if o != n & trk[o].busy then
-          if (trk[o].op = WF | trk[o].op = WP) & !trk[o].committed then trk[n].older := true; endif;
+    if it[s].op = WF | it[s].op = WP then
+      for o: IoSlot do
+        if o != s & it[o].busy then
+          if (it[o].op = WF | it[o].op = WP) & !it[o].committed then it[s].older := true; endif;
         endif;
       endfor;
     endif;
-    if isIo(n) then io[n].accepted := true; endif;
-    pushChain(req[n].addr, n);
-    undefine req[n];
-    req[n].v := false;
+    io[s].accepted := true;
+    io[s].reqv := false;
     settle();
   end;
 
-  
-  
-  
-  
-  
-  
-  rule "home takes CompAck"
-    cack[n]
+  rule "home looks up io"
+    canLookup(whoIo(s))
   ==>
   begin
-    assert trk[n].busy & trk[n].ackOwed "unexpected CompAck";
-    trk[n].ackOwed := false;
-    cack[n] := false;
-    settle();
-  end;
-
-  rule "home takes WriteData"
-    wdat[n].v
-  ==>
-  begin
-    assert trk[n].busy & trk[n].dreq & !trk[n].din "unexpected WriteData";
-    trk[n].din := true;
-    trk[n].wd := wdat[n].d;
-    undefine wdat[n];
-    wdat[n].v := false;
+    lookup(it[s], whoIo(s));
     settle();
   end;
 
 endruleset;
 
--- snoop responses to a tracker or the eviction entry
 ruleset a: Agent; x: Addr do
   rule "home takes snoop response"
     srsp[a][x].v
   ==>
   begin
-    if srsp[a][x].ev then
-      assert evb.busy & evb.started & evb.addr = x & evb.acks > 0 "unexpected snoop response";
-      evb.acks := evb.acks - 1;
-      if srsp[a][x].hasData then evb.rec := true; evb.rd := srsp[a][x].d; endif;
-    else
-      assert trk[srsp[a][x].tn].busy & trk[srsp[a][x].tn].acks > 0 "unexpected snoop response";
-      trk[srsp[a][x].tn].acks := trk[srsp[a][x].tn].acks - 1;
-      if srsp[a][x].fwd then trk[srsp[a][x].tn].fwdOk := true; endif;
-      if srsp[a][x].hasData then
-        trk[srsp[a][x].tn].rec := true;
-        trk[srsp[a][x].tn].rd := srsp[a][x].d;
-      endif;
-    endif;
-    undefine srsp[a][x];
-    srsp[a][x].v := false;
+    takeSnpRsp(a, x);
     settle();
   end;
 endruleset;
-
--- back-invalidation once the eviction entry heads its chain
-
 
 -- ------------------------------------------------------------------
 -- Properties
@@ -1044,9 +1201,13 @@ invariant "every valid line is covered"
         ((sfv & sftag = x & inEntry(sf, a))
          | (evb.busy & evb.addr = x & inEntry(evb.e, a))
          | (snp[a][x].v & snp[a][x].op != SSF & snp[a][x].op != SOF)
-         | exists t: Node do trk[t].busy & trk[t].addr = x & trk[t].snp2 & trk[t].own2 = a endexists)
+         | exists b: Agent do
+             at[b].busy & at[b].addr = x & at[b].snp2 & at[b].own2 = a
+           endexists)
     endforall
   endforall;
 
 liveness "the home can always drain"
-  forall t: Node do !trk[t].busy endforall & !evb.busy;
+  (forall a: Agent do !at[a].busy endforall)
+  & (forall s: IoSlot do !it[s].busy endforall)
+  & !evb.busy;
