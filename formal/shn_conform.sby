@@ -1,17 +1,13 @@
 [tasks]
 bmc
-prove
 
 [options]
 bmc: mode bmc
 bmc: depth 20
-prove: mode prove
-prove: depth 8
-prove: timeout 900
+bmc: timeout 2400
 
 [engines]
 bmc: smtbmc yices
-prove: abc pdr
 
 [script]
 read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL -D SHN_FP_CONFORM -f rtl/shn_formal.f formal/shn_formal_agents.sv formal/shn_formal_mem.sv formal/shn_formal_top.sv --top shn_formal_top

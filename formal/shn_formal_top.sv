@@ -536,6 +536,7 @@ module shn_formal_top
 `endif
 `ifdef SHN_FP_SNOOP
       p_snoop : assert (ok_snoop);
+      c_snoop : cover (snp_valid);
 `endif
 `ifdef SHN_FP_FILTER
       p_filter : assert (ok_filter);

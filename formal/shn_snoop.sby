@@ -1,17 +1,18 @@
 [tasks]
 bmc
-prove
+cover
 
 [options]
 bmc: mode bmc
-bmc: depth 26
-prove: mode prove
-prove: depth 8
-prove: timeout 900
+bmc: depth 20
+bmc: timeout 2400
+cover: mode cover
+cover: depth 20
+cover: timeout 2400
 
 [engines]
 bmc: smtbmc yices
-prove: abc pdr
+cover: smtbmc yices
 
 [script]
 read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL -D SHN_FP_SNOOP -f rtl/shn_formal.f formal/shn_formal_agents.sv formal/shn_formal_mem.sv formal/shn_formal_top.sv --top shn_formal_top

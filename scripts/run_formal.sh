@@ -6,10 +6,12 @@ cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
 
 OUT=${OUT:-build}/formal
-TASKS=${TASKS:-"bmc prove"}
-PROPS=${PROPS:-"tracker credit snoop filter complete conform"}
+JOBS=${JOBS:-3}
+PROPS=${PROPS:-"conform snoop filter credit tracker complete"}
+TASKS=${TASKS:-"bmc prove kind cover"}
 SEEDS=${SEEDS:-"1 2 3"}
 mkdir -p "$OUT"
+rm -f "$OUT"/*.result
 
 declare -A title=(
   [tracker]="one active tracker per line"
@@ -21,44 +23,67 @@ declare -A title=(
 )
 
 bound=$(sed -n 's/.*parameter int CompleteBound = \([0-9]*\).*/\1/p' formal/shn_formal_top.sv)
-results=()
 
-# Run one sby task and describe its outcome
+# Read an option of one task from its sby file
+task_opt() {
+  sed -n "s/^$2: $3 \([0-9]*\)/\1/p" "formal/shn_$1.sby"
+}
+
+# Run one sby task and write its outcome to a result file
 run_task() {
-  local prop=$1 task=$2 dir=$OUT/${1}_$2 start elapsed status depth line
-  echo "formal: $prop $task"
+  local prop=$1 task=$2 dir=$OUT/${1}_$2 start elapsed status depth limit line reached
   start=$(date +%s)
   sby -f -d "$dir" "formal/shn_$prop.sby" "$task" >"$dir.log" 2>&1
   elapsed=$(($(date +%s) - start))
   status=$(awk '{print $1}' "$dir/status" 2>/dev/null || echo ERROR)
-  depth=$(sed -n "s/^$task: depth \([0-9]*\)/\1/p" "formal/shn_$prop.sby")
+  depth=$(task_opt "$prop" "$task" depth)
+  limit=$(task_opt "$prop" "$task" timeout)
+  reached=$(grep -o 'Checking assertions in step [0-9]*' "$dir.log" | tail -1 | awk '{print $NF}')
   case "$task/$status" in
     bmc/PASS)
       line="passed BMC to depth $depth"
       if [ "$prop" = complete ] && [ "$depth" -le "$bound" ]; then
-        line="$line, below the bound of $bound cycles, so undecided"
+        line="undecided, passed BMC to depth $depth, below the bound of $bound cycles"
       fi
       ;;
-    prove/PASS) line="proved" ;;
+    bmc/TIMEOUT) line="undecided, no failure in steps 0 to $((${reached:-1} - 1)), stopped by the ${limit} s limit" ;;
+    prove/PASS | kind/PASS) line="proved" ;;
+    prove/TIMEOUT) line="undecided, stopped by the ${limit} s limit" ;;
+    kind/TIMEOUT) line="undecided, stopped by the ${limit} s limit" ;;
+    kind/FAIL | kind/UNKNOWN | kind/ERROR)
+      if grep -q "trace_induct\|induction" "$dir.log" && grep -q "pass for basecase" "$dir.log"; then
+        line="undecided, the induction step fails at depth $depth"
+      else
+        line="failed, trace in $dir/engine_0"
+      fi
+      ;;
+    cover/PASS) line="snoop reached, trace in $dir/engine_0" ;;
+    cover/FAIL) line="no snoop can reach a port within depth $depth" ;;
+    cover/TIMEOUT) line="undecided, stopped by the ${limit} s limit" ;;
     */FAIL) line="failed, trace in $dir/engine_0" ;;
     *) line="undecided ($status)" ;;
   esac
-  results+=("$(printf '%-40s %-6s %s (%ss)' "${title[$prop]}" "$task" "$line" "$elapsed")")
-  echo "formal: $prop $task: $line (${elapsed}s)"
+  printf '%-36s %-6s %s (%s s)\n' "${title[$prop]}" "$task" "$line" "$elapsed" >"$dir.result"
+  echo "formal: $prop $task: $line (${elapsed} s)"
 }
 
+# Start every task that its sby file defines, at most JOBS at a time
 for prop in $PROPS; do
   for task in $TASKS; do
-    run_task "$prop" "$task"
+    grep -qx "$task" <(sed -n '/^\[tasks\]/,/^$/p' "formal/shn_$prop.sby") || continue
+    while [ "$(jobs -rp | wc -l)" -ge "$JOBS" ]; do wait -n; done
+    echo "formal: starting $prop $task"
+    run_task "$prop" "$task" &
   done
 done
+wait
 
 # Run the concurrent forms in Verilator
 echo "formal: building the harness in Verilator"
 start=$(date +%s)
 sim_line="failed to build"
 if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique -j 4 -CFLAGS -O1 -Irtl/include \
+  --x-assign unique --x-initial unique -j "$JOBS" -CFLAGS -O1 -Irtl/include \
   -f rtl/shn_formal.f formal/shn_formal_agents.sv formal/shn_formal_mem.sv \
   formal/shn_formal_top.sv formal/shn_formal_sva.sv formal/tb_shn_formal.sv \
   --top-module tb_shn_formal -Mdir "$OUT/sim" -o Vtb >"$OUT/sim.build.log" 2>&1; then
@@ -72,10 +97,26 @@ if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     fi
     grep "^done:" "$OUT/sim_$seed.log"
   done
+  echo "formal: earliest snoop with every choice at its fastest"
+  "$OUT/sim/Vtb" +fast >"$OUT/sim_fast.log" 2>&1
+  grep "first snoop" "$OUT/sim_fast.log" || sim_line="$sim_line; fast run gave no snoop"
 fi
 elapsed=$(($(date +%s) - start))
-results+=("$(printf '%-40s %-6s %s (%ss)' "concurrent SVA in Verilator" "sim" "$sim_line" "$elapsed")")
+printf '%-36s %-6s %s (%s s)\n' "concurrent SVA in Verilator" "sim" "$sim_line" "$elapsed" \
+  >"$OUT/sim.result"
 
+# A snoop property that no snoop reaches within the depth is undecided
+if grep -q "no snoop can reach" "$OUT/snoop_cover.result" 2>/dev/null &&
+  grep -q " passed BMC to depth " "$OUT/snoop_bmc.result" 2>/dev/null; then
+  sed -i 's/ passed BMC to depth \([0-9]*\)/ undecided, passed BMC to depth \1, which no snoop reaches/' \
+    "$OUT/snoop_bmc.result"
+fi
+
+# Summarize; anything but a pass fails the run
 echo
 echo "formal results"
-printf '%s\n' "${results[@]}"
+cat "$OUT"/*.result
+if grep -qv -e ' passed BMC to depth ' -e ' proved ' -e ' passed on seeds ' "$OUT"/*.result; then
+  echo "formal: not every check passed"
+  exit 1
+fi
