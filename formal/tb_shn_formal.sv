@@ -69,11 +69,12 @@ module tb_shn_formal
   initial clk = 1'b0;
   always #5 clk = !clk;
 
-  // Drive fresh choices away from the clock edge
+  // Take every choice at its fastest with +fast, to find the earliest snoop
   bit fast;
 
   initial fast = $test$plusargs("fast");
 
+  // Drive fresh choices away from the clock edge
   always @(negedge clk) begin
     if (fast) begin
       req_try     <= 1'b1;
@@ -98,27 +99,27 @@ module tb_shn_formal
       b_go        <= 1'b1;
       data        <= '0;
     end else begin
-    req_try     <= $urandom_range(3) != 0;
-    req_agent   <= 2'($urandom_range(2));
-    req_line    <= 1'($urandom);
-    req_kind    <= 3'($urandom_range(5));
-    req_qos     <= 1'($urandom);
-    drop_try    <= $urandom_range(15) == 0;
-    drop_agent  <= 1'($urandom);
-    drop_line   <= 1'($urandom);
-    store_try   <= $urandom_range(3) == 0;
-    rsp_hold    <= 1'($urandom);
-    rsp_start   <= 3'($urandom);
-    dat_hold    <= 1'($urandom);
-    dat_start   <= 3'($urandom);
-    credit_hold <= 3'($urandom);
-    ar_go       <= 1'($urandom);
-    r_go        <= 1'($urandom);
-    r_pick      <= 2'($urandom);
-    aw_go       <= 1'($urandom);
-    w_go        <= 1'($urandom);
-    b_go        <= 1'($urandom);
-    for (int i = 0; i < DataW / 32; i++) data[i*32+:32] <= $urandom;
+      req_try     <= $urandom_range(3) != 0;
+      req_agent   <= 2'($urandom_range(2));
+      req_line    <= 1'($urandom);
+      req_kind    <= 3'($urandom_range(5));
+      req_qos     <= 1'($urandom);
+      drop_try    <= $urandom_range(15) == 0;
+      drop_agent  <= 1'($urandom);
+      drop_line   <= 1'($urandom);
+      store_try   <= $urandom_range(3) == 0;
+      rsp_hold    <= 1'($urandom);
+      rsp_start   <= 3'($urandom);
+      dat_hold    <= 1'($urandom);
+      dat_start   <= 3'($urandom);
+      credit_hold <= 3'($urandom);
+      ar_go       <= 1'($urandom);
+      r_go        <= 1'($urandom);
+      r_pick      <= 2'($urandom);
+      aw_go       <= 1'($urandom);
+      w_go        <= 1'($urandom);
+      b_go        <= 1'($urandom);
+      for (int i = 0; i < DataW / 32; i++) data[i*32+:32] <= $urandom;
     end
   end
 
@@ -176,8 +177,8 @@ module tb_shn_formal
       if (dut.rsp_out_valid && dut.rsp_out_flit.op == RspRetryAck) retries <= retries + 1;
       if (dut.rsp_out_valid && dut.rsp_out_flit.op == RspCreditGrant) grants <= grants + 1;
       if (fast && cycle < 60) begin
-        $display("cycle %0d: req %0b alloc %0b dec %0b rel %0b wake %0b replay %0b rspin %0b snp %0b rsp %0b dat %0b ar %0b r %0b",
-                 cycle + 1, dut.req_valid, dut.alloc_valid, dut.dec_valid, dut.release_valid,
+        $display({"cycle %0d: req %0b alloc %0b dec %0b rel %0b wake %0b replay %0b",
+                  " rspin %0b snp %0b rsp %0b dat %0b ar %0b r %0b"}, cycle + 1, dut.req_valid, dut.alloc_valid, dut.dec_valid, dut.release_valid,
                  dut.u_slice.wake_valid, dut.u_slice.replay_valid, dut.rsp_in_valid,
                  dut.snp_valid, dut.rsp_out_valid, dut.dat_out_valid, dut.ar_valid, dut.r_valid);
       end

@@ -257,6 +257,7 @@ begin
     e.ptr := a;
   elsif e.ptr != a then
     -- overflow to coarse
+    cover "sharer pointer overflows to coarse" true; -- agents2
     e.coarse := true;
     e.ptrv := false;
     undefine e.ptr;
@@ -401,6 +402,8 @@ begin
     endif;
   endfor;
   chain[x].q[pos] := whoEv();
+  cover "eviction placed behind a looked-up transaction" pos = 1; -- evict
+  cover "eviction placed ahead of a waiting transaction" pos = 0 & chain[x].n > 0; -- evict
   chain[x].n := chain[x].n + 1;
 end;
 
@@ -548,6 +551,7 @@ begin
       e.st := SfO; addShr(e, r);
     endif;
   case RU, CU:
+    if t.op = CU then cover "CleanUnique converted after losing its copy" !precise(e, r); endif; -- agents2
     if t.op = CU & precise(e, r) then
       invShr(e, x, w, cnt);
       if hasOwner(e) then
@@ -569,6 +573,7 @@ begin
         sendSnp(e.owner, x, SUF, w); cnt := 1;
       else
         t.snp2 := true; t.own2 := e.owner;
+        cover "sharers invalidated ahead of the owner" true; -- agents3
       endif;
       t.fwdExp := true; t.grant := CE;
     endif;
@@ -583,6 +588,7 @@ begin
     endif;
   case WB:
     t.owesRsp := true;
+    cover "stale WriteBack" !isOwner(e, r);
     if isOwner(e, r) then
       t.wbPost := true;
       remOwner(e);
@@ -658,6 +664,7 @@ begin
     mem[x] := true;
     sendHome(w, false, CI, line);
   case WP:
+    cover "partial write merged over recalled data" t.rec; -- io
     if t.rec then line := t.rd; else line := mem[x]; endif;
     assert fresh(line) "partial write merged over stale data";
     staleAll(x);
@@ -665,6 +672,7 @@ begin
     undefine line;
     sendHome(w, false, CI, line);
   case AT:
+    cover "atomic on recalled data" t.rec; -- io
     if t.rec then old := t.rd; else old := mem[x]; endif;
     assert fresh(old) "atomic read stale data";
     sendHome(w, true, CI, old);
@@ -739,6 +747,7 @@ begin
       cnt := cnt + 1;
     endif;
     evb.acks := cnt;
+    cover "back-invalidation snoops a holder" cnt > 0; -- evict
     evb.started := true;
     progress := true;
     return;
@@ -995,6 +1004,7 @@ ruleset a: Agent; x: Addr do
           st := CI;
         else
           sendHome(dest, true, CI, d);
+          cover "ReadOnce served by the owner" true; -- io
         endif;
       endif;
     case SINV:
@@ -1006,6 +1016,8 @@ ruleset a: Agent; x: Addr do
       endif;
       st := CI;
     endswitch;
+    if wbuf then cover "WriteBack crossing a forwarding snoop" srsp[a][x].fwd & ag[a].pop = WB; endif;
+    if wbuf then cover "Evict crossing a forwarding snoop" srsp[a][x].fwd & ag[a].pop = EV; endif;
     if wbuf then
       ag[a].wbs := st;
     else
@@ -1064,6 +1076,7 @@ ruleset a: Agent do
   ==>
   begin
     assert at[a].busy & at[a].ackOwed "unexpected CompAck";
+    cover "CompAck ahead of the forwarding owner's snoop response" at[a].acks > 0; -- agents2
     at[a].ackOwed := false;
     ag[a].cack := false;
     settle();
@@ -1147,6 +1160,7 @@ ruleset s: IoSlot do
         endif;
       endfor;
     endif;
+    cover "write accepted behind an older write of the stream" it[s].older; -- io
     io[s].accepted := true;
     io[s].reqv := false;
     settle();

@@ -59,21 +59,24 @@ check() {
   results+=("$(printf '%-14s %s' "$name" "$line")")
 }
 
-# Three caching agents on one line, with every request and the full I/O
-# agent on one line, then two agents on two colliding lines with and
-# without the I/O agent
+# Three caching agents on one line, two on two colliding lines, two with the
+# I/O agent on one line and one with the I/O agent on two lines. Cover
+# points of features that a variant leaves out are removed from it.
 p=model/shn_protocol.m
-check proto_ag3 $p -e 's/^  NumAddr: 2;/  NumAddr: 1;/' -e 's/^  IoOn: true;/  IoOn: false;/'
-check proto_ag2 $p -e 's/^  NumAg: 3;/  NumAg: 2;/' -e 's/^  IoOn: true;/  IoOn: false;/'
-check proto_io $p -e 's/^  NumAg: 3;/  NumAg: 2;/' -e 's/^  NumAddr: 2;/  NumAddr: 1;/'
-check proto_io_evict $p -e 's/^  NumAg: 3;/  NumAg: 1;/'
+no_evict=(-e '/-- evict$/d')
+no_io=(-e 's/^  IoOn: true;/  IoOn: false;/' -e '/-- io$/d')
+no_third=(-e '/-- agents3$/d')
+one_line=(-e 's/^  NumAddr: 2;/  NumAddr: 1;/' "${no_evict[@]}")
+check proto_ag3 $p "${one_line[@]}" "${no_io[@]}"
+check proto_ag2 $p -e 's/^  NumAg: 3;/  NumAg: 2;/' "${no_third[@]}" "${no_io[@]}"
+check proto_io $p -e 's/^  NumAg: 3;/  NumAg: 2;/' "${one_line[@]}" "${no_third[@]}"
+check proto_io_evict $p -e 's/^  NumAg: 3;/  NumAg: 1;/' -e '/-- agents[23]$/d'
 check sf_pipeline model/shn_sf_pipeline.m
 
 # Put back each fault that a model found, which its model must catch
-one_line=(-e 's/^  NumAddr: 2;/  NumAddr: 1;/' -e 's/^  IoOn: true;/  IoOn: false;/')
-check fault_m1 $p "${one_line[@]}" -e 's/^  if isAg & allocates(t.op) then$/  if isAg then/'
-check fault_m2 $p "${one_line[@]}" -e 's/^  t.ackOwed := w.k = WAg & allocates(o);$/  t.ackOwed := false;/'
-check fault_m3 $p "${one_line[@]}" -e 's/^  if t.owesRsp & t.acks = 0 & (!t.dreq | t.din) & /  if t.owesRsp \& t.acks = 0 \& /'
+check fault_m1 $p "${one_line[@]}" "${no_io[@]}" -e 's/^  if isAg & allocates(t.op) then$/  if isAg then/'
+check fault_m2 $p "${one_line[@]}" "${no_io[@]}" -e 's/^  t.ackOwed := w.k = WAg & allocates(o);$/  t.ackOwed := false;/'
+check fault_m3 $p "${one_line[@]}" "${no_io[@]}" -e 's/^  if t.owesRsp & t.acks = 0 & (!t.dreq | t.din) & /  if t.owesRsp \& t.acks = 0 \& /'
 check fault_p1 model/shn_sf_pipeline.m -e 's/^  WakeOnLevel: 1;/  WakeOnLevel: 0;/'
 
 echo
