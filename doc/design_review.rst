@@ -176,7 +176,7 @@ written, or a point that had to be decided to write the model.
      - high
      - The rule applies to ReadShared, ReadUnique, CleanUnique and ReadOnce
        only. WriteBack and Evict see the owner as recorded.
-     - ``rows_wb``, ``wb_cross_fwd``
+     - ``rows_wb``, ``wb_cross_fwd``, ``case:owner_wb_written``
    * - M-2
      - A forwarding owner sent CompData and SnpResp together, and the
        requester's CompAck reached the home before the SnpResp. The home did
@@ -184,14 +184,14 @@ written, or a point that had to be decided to write the model.
        never completed.
      - high
      - CompAck is expected from the decision of the lookup on.
-     - ``random_mix``, ``perf_hammer``
+     - ``random_mix``, ``perf_hammer``, ``case:ack_before_snpresp``
    * - M-3
      - A stale WriteBack got Comp before its WriteData had arrived. The
        agent freed its writeback buffer at Comp and then had nothing to
        send for the DataReq still in flight.
      - medium
      - Comp for a WriteBack is sent only once its WriteData has arrived.
-     - ``dr5_owed``
+     - ``dr5_owed``, ``case:stale_wb_late_data``
    * - P-1
      - An allocation cancelled because the eviction buffer was full, in the
        same cycle that an eviction entry freed, missed the one-cycle wake-up
@@ -199,7 +199,8 @@ written, or a point that had to be decided to write the model.
      - high
      - A cancelled allocation replays whenever an eviction entry is free at
        the end of a cycle. The eviction engine is not built yet.
-     - ``evict_own_sharer`` (not built), filter pipeline model
+     - ``evict_own_sharer`` (not built), ``case:evict_buffer_full_wake``,
+       filter pipeline model
    * - P-2
      - The snoop job had no way to say that the entry has no owner, so the
        snoop unit left agent 0 (the owner field of an S entry) out of the
@@ -209,3 +210,18 @@ written, or a point that had to be decided to write the model.
      - The job carries ``has_owner``, and only a recorded owner is left out
        of the SnpInv set.
      - ``random_mix``, ``backpressure``
+
+Each counterexample of a model is also a case file of the top-level
+testbench (``dv/tests/cases/<name>.case``, run as ``case:<name>``), which
+replays it on the RTL and expects every request to complete with every
+check passing.
+
+Model and proof runs
+--------------------
+
+The protocol rules above are checked again by each run of ``make model``
+and ``make formal``. The table lists the last runs, on a shared machine
+with three cores given to them. A run that stopped at its limit is
+undecided and counts as failed.
+
+RESULTS_REVIEW
