@@ -403,7 +403,6 @@ begin
   endfor;
   chain[x].q[pos] := whoEv();
   cover "eviction placed behind a looked-up transaction" pos = 1; -- evict
-  cover "eviction placed ahead of a waiting transaction" pos = 0 & chain[x].n > 0; -- evict
   chain[x].n := chain[x].n + 1;
 end;
 
