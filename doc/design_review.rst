@@ -224,4 +224,47 @@ and ``make formal``. The table lists the last runs, on a shared machine
 with three cores given to them. A run that stopped at its limit is
 undecided and counts as failed.
 
-RESULTS_REVIEW
+.. list-table::
+   :header-rows: 1
+   :widths: 45 25 30
+
+   * - Run
+     - Size
+     - Result
+   * - ``proto_ag3``: 3 caching agents, 1 line
+     - 33,947 states
+     - no error, 6 s
+   * - ``proto_ag2``: 2 caching agents, 2 colliding lines
+     - 209,672 states
+     - no error, 50 s
+   * - ``proto_io``: 2 caching agents and the I/O agent, 1 line
+     - 516,823 states
+     - no error, 81 s
+   * - ``proto_io_evict``: 1 caching agent and the I/O agent, 2 lines
+     - 212,970 states
+     - no error, 45 s
+   * - Whole protocol model
+     - 1.79 million
+     - undecided, stopped by the 300 s limit
+   * - Filter pipeline model
+     - 78,207 states
+     - no error, 8 s
+   * - M-1, M-2, M-3 and P-1 put back into their models
+     - one run each
+     - each found (stale memory read, unexpected CompAck, WriteBack data
+       read before it arrived, deadlock)
+   * - Slice proofs of tracker, credit and filter agreement
+     - depth 20
+     - passed BMC, 568 s to 1,565 s
+   * - Slice proof of message conformance
+     - depth 20
+     - undecided, no failure in steps 0 to 18 at the 2,400 s limit
+   * - Slice proof of the snoop property
+     - depth 20
+     - undecided, no snoop can leave the slice within 20 steps
+   * - Slice proof of completion within 128 cycles
+     - depth 20
+     - undecided, the bound lies beyond the depth
+   * - PDR and k-induction of tracker and credit
+     - unbounded
+     - undecided, stopped at 600 s or failing the induction step

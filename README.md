@@ -105,9 +105,9 @@ are before placement, at the slow corner, with an ideal clock.
 | One line hammered with ReadUnique for 20,000 cycles, completions per agent max minus min | at most 1, no request retried twice | 1 | 1 | `make test` (`top perf_hammer`) |
 | Worst setup slack at 600 MHz | 0 or more | +120 ps | **-1,634 ps** | `make synth` |
 | Cells, flops, RAM macros (one slice) | 55,000 cells small | 238,672, 37,854, 38 | 291,545, 44,277, 156 | `make synth` |
-| Formal, 2 agents, 2 lines, 4 trackers (BMC) | proofs | tracker, credit, filter and message conformance pass to depth 20; snoop undecided past depth 21; completion within 128 cycles not reached at depth 20 | | `make formal` |
-| Filter pipeline model | passes | 78,207 states, no error | | `make model` |
-| Protocol model | passes within 5 minutes | 21.6 million states, no error, not complete after 900 s | | `make model` |
+| Formal, 2 agents, 2 lines, 4 trackers | proofs | tracker, credit and filter pass BMC to depth 20; message conformance undecided at depth 20 (no failure in steps 0 to 18 at its 2,400 s limit); snoop undecided (no snoop within 20 steps); completion undecided (bound of 128 beyond depth 20); no PDR or k-induction proof closed | | `make formal` |
+| Filter pipeline model | passes | 78,207 states, no error, 8 s | | `make model` |
+| Protocol model, four variants | each within 5 minutes | 3 agents on 1 line: 33,947 states, 6 s; 2 agents on 2 lines: 209,672 states, 50 s; 2 agents and I/O on 1 line: 516,823 states, 81 s; 1 agent and I/O on 2 lines: 212,970 states, 45 s; no error; whole model undecided after 300 s | | `make model` |
 
 ## Known issues
 
@@ -127,18 +127,23 @@ are before placement, at the slow corner, with an ideal clock.
   (`make pnr`) reached global placement and did not route; the large slice
   with its filter cut to 1,024 sets has not been run, and placement unit by
   unit from one config and SDC (`UNITS=...`) has not been run either.
-- The protocol model (`make model`) does not finish within five minutes. It
-  is already cut down (agent 2 only reads shared on line 0, line 1 is used by
-  agent 2 alone, the I/O agent uses line 0 only, and home actions are
-  atomic), and its last run explored 21.6 million states with no error in
-  900 seconds on a loaded machine before its time limit.
-- The formal proofs are bounded and shallow (`make formal`, depth 20 with
-  smtbmc and yices). No snoop reaches a port within 20 steps, so the snoop
-  property is undecided and the forwarding cases of the filter check are
-  covered only by simulation of the same harness. The completion bound of
-  128 cycles comes from simulation and is not reached by the proof, and no
-  k-induction or PDR proof has closed. Every formal task together runs for
-  well over two hours and has not been run as one job.
+- The whole protocol model (three caching agents, the I/O agent and two
+  colliding lines) does not finish within five minutes: after 300 s it had
+  explored 1.79 million states and held 1.18 million more. `make model`
+  checks four cut-down variants instead, each within the limit, and no
+  variant combines three caching agents with filter evictions
+  (`formal/README.rst`, Protocol models).
+- No formal proof is unbounded (`make formal`). Tracker, credit and filter
+  agreement pass BMC to depth 20; PDR stops at its 600 s limit and the
+  k-induction step fails at depth 8 on the tracker and credit properties,
+  for want of strengthening invariants. With every choice at its fastest the
+  first snoop leaves the slice in cycle 30, and a cover task proves that
+  none can within 20 steps, so the snoop property is undecided and the forwarding cases of the
+  filter check are covered only by simulation of the same harness. The
+  completion bound of 128 cycles lies beyond any depth reached. Message
+  conformance, which passed BMC to depth 20 on an earlier run, was stopped
+  by its 2,400 s limit during step 19 on the loaded machine and is
+  undecided at depth 20.
 - Not built yet: WriteFull, WritePartial and Atomic are answered with the
   error flag; the filter eviction engine (an allocation into a full set
   replays until a way frees, which can repeat for as long as the set stays
