@@ -233,22 +233,22 @@ undecided and counts as failed.
      - Result
    * - ``proto_ag3``: 3 caching agents, 1 line
      - 33,947 states
-     - no error, 6 s
+     - no error, 11 s
    * - ``proto_ag2``: 2 caching agents, 2 colliding lines
      - 209,672 states
-     - no error, 50 s
+     - no error, 86 s
    * - ``proto_io``: 2 caching agents and the I/O agent, 1 line
      - 516,823 states
-     - no error, 81 s
+     - no error, 200 s
    * - ``proto_io_evict``: 1 caching agent and the I/O agent, 2 lines
      - 212,970 states
-     - no error, 45 s
+     - no error, 80 s
    * - Whole protocol model
      - 1.79 million
      - undecided, stopped by the 300 s limit
    * - Filter pipeline model
      - 78,207 states
-     - no error, 8 s
+     - no error, 14 s
    * - M-1, M-2, M-3 and P-1 put back into their models
      - one run each
      - each found (stale memory read, unexpected CompAck, WriteBack data

@@ -106,8 +106,8 @@ are before placement, at the slow corner, with an ideal clock.
 | Worst setup slack at 600 MHz | 0 or more | +120 ps | **-1,634 ps** | `make synth` |
 | Cells, flops, RAM macros (one slice) | 55,000 cells small | 238,672, 37,854, 38 | 291,545, 44,277, 156 | `make synth` |
 | Formal, 2 agents, 2 lines, 4 trackers | proofs | tracker, credit and filter pass BMC to depth 20; message conformance undecided at depth 20 (no failure in steps 0 to 18 at its 2,400 s limit); snoop undecided (no snoop within 20 steps); completion undecided (bound of 128 beyond depth 20); no PDR or k-induction proof closed | | `make formal` |
-| Filter pipeline model | passes | 78,207 states, no error, 8 s | | `make model` |
-| Protocol model, four variants | each within 5 minutes | 3 agents on 1 line: 33,947 states, 6 s; 2 agents on 2 lines: 209,672 states, 50 s; 2 agents and I/O on 1 line: 516,823 states, 81 s; 1 agent and I/O on 2 lines: 212,970 states, 45 s; no error; whole model undecided after 300 s | | `make model` |
+| Filter pipeline model | passes | 78,207 states, no error, 14 s | | `make model` |
+| Protocol model, four variants | each within 5 minutes | 3 agents on 1 line: 33,947 states, 11 s; 2 agents on 2 lines: 209,672 states, 86 s; 2 agents and I/O on 1 line: 516,823 states, 200 s; 1 agent and I/O on 2 lines: 212,970 states, 80 s; no error; whole model undecided after 300 s | | `make model` |
 
 ## Known issues
 
