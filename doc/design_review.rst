@@ -258,7 +258,8 @@ undecided and counts as failed.
      - passed BMC, 568 s to 1,565 s
    * - Slice proof of message conformance
      - depth 20
-     - undecided, no failure in steps 0 to 18 at the 2,400 s limit
+     - passed BMC in 2,315 s with a 3,600 s limit, after a run stopped
+       by the 2,400 s limit in step 19
    * - Slice proof of the snoop property
      - depth 20
      - undecided, no snoop can leave the slice within 20 steps

@@ -105,7 +105,7 @@ are before placement, at the slow corner, with an ideal clock.
 | One line hammered with ReadUnique for 20,000 cycles, completions per agent max minus min | at most 1, no request retried twice | 1 | 1 | `make test` (`top perf_hammer`) |
 | Worst setup slack at 600 MHz | 0 or more | +120 ps | **-1,634 ps** | `make synth` |
 | Cells, flops, RAM macros (one slice) | 55,000 cells small | 238,672, 37,854, 38 | 291,545, 44,277, 156 | `make synth` |
-| Formal, 2 agents, 2 lines, 4 trackers | proofs | tracker, credit and filter pass BMC to depth 20; message conformance undecided at depth 20 (no failure in steps 0 to 18 at its 2,400 s limit); snoop undecided (no snoop within 20 steps); completion undecided (bound of 128 beyond depth 20); no PDR or k-induction proof closed | | `make formal` |
+| Formal, 2 agents, 2 lines, 4 trackers | proofs | tracker, credit, filter and message conformance pass BMC to depth 20 (conformance only with a 3,600 s limit); snoop undecided (no snoop within 20 steps); completion undecided (bound of 128 beyond depth 20); no PDR or k-induction proof closed | | `make formal` |
 | Filter pipeline model | passes | 78,207 states, no error, 14 s | | `make model` |
 | Protocol model, four variants | each within 5 minutes | 3 agents on 1 line: 33,947 states, 11 s; 2 agents on 2 lines: 209,672 states, 86 s; 2 agents and I/O on 1 line: 516,823 states, 200 s; 1 agent and I/O on 2 lines: 212,970 states, 80 s; no error; whole model undecided after 300 s | | `make model` |
 
@@ -141,9 +141,9 @@ are before placement, at the slow corner, with an ideal clock.
   none can within 20 steps, so the snoop property is undecided and the forwarding cases of the
   filter check are covered only by simulation of the same harness. The
   completion bound of 128 cycles lies beyond any depth reached. Message
-  conformance, which passed BMC to depth 20 on an earlier run, was stopped
-  by its 2,400 s limit during step 19 on the loaded machine and is
-  undecided at depth 20.
+  conformance needs about 2,300 s on the loaded machine and was stopped by
+  the 2,400 s limit of `make formal` during step 19; it passed to depth 20
+  in a rerun with a 3,600 s limit.
 - Not built yet: WriteFull, WritePartial and Atomic are answered with the
   error flag; the filter eviction engine (an allocation into a full set
   replays until a way frees, which can repeat for as long as the set stays
