@@ -4,7 +4,7 @@ bmc
 [options]
 bmc: mode bmc
 bmc: depth 20
-bmc: timeout 2400
+bmc: timeout 3600
 
 [engines]
 bmc: smtbmc yices

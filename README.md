@@ -142,8 +142,8 @@ are before placement, at the slow corner, with an ideal clock.
   filter check are covered only by simulation of the same harness. The
   completion bound of 128 cycles lies beyond any depth reached. Message
   conformance needs about 2,300 s on the loaded machine and was stopped by
-  the 2,400 s limit of `make formal` during step 19; it passed to depth 20
-  in a rerun with a 3,600 s limit.
+  its former limit of 2,400 s during step 19. It passed to depth 20 in a
+  rerun with the 3,600 s limit it now has.
 - Not built yet: WriteFull, WritePartial and Atomic are answered with the
   error flag; the filter eviction engine (an allocation into a full set
   replays until a way frees, which can repeat for as long as the set stays
