@@ -176,7 +176,7 @@ written, or a point that had to be decided to write the model.
      - high
      - The rule applies to ReadShared, ReadUnique, CleanUnique and ReadOnce
        only. WriteBack and Evict see the owner as recorded.
-     - ``rows_wb``, ``wb_cross_fwd``
+     - ``rows_wb``, ``wb_cross_fwd``, ``case:owner_wb_written``
    * - M-2
      - A forwarding owner sent CompData and SnpResp together, and the
        requester's CompAck reached the home before the SnpResp. The home did
@@ -184,14 +184,14 @@ written, or a point that had to be decided to write the model.
        never completed.
      - high
      - CompAck is expected from the decision of the lookup on.
-     - ``random_mix``, ``perf_hammer``
+     - ``random_mix``, ``perf_hammer``, ``case:ack_before_snpresp``
    * - M-3
      - A stale WriteBack got Comp before its WriteData had arrived. The
        agent freed its writeback buffer at Comp and then had nothing to
        send for the DataReq still in flight.
      - medium
      - Comp for a WriteBack is sent only once its WriteData has arrived.
-     - ``dr5_owed``
+     - ``dr5_owed``, ``case:stale_wb_late_data``
    * - P-1
      - An allocation cancelled because the eviction buffer was full, in the
        same cycle that an eviction entry freed, missed the one-cycle wake-up
@@ -199,7 +199,8 @@ written, or a point that had to be decided to write the model.
      - high
      - A cancelled allocation replays whenever an eviction entry is free at
        the end of a cycle. The eviction engine is not built yet.
-     - ``evict_own_sharer`` (not built), filter pipeline model
+     - ``evict_own_sharer`` (not built), ``case:evict_buffer_full_wake``,
+       filter pipeline model
    * - P-2
      - The snoop job had no way to say that the entry has no owner, so the
        snoop unit left agent 0 (the owner field of an S entry) out of the
@@ -209,3 +210,62 @@ written, or a point that had to be decided to write the model.
      - The job carries ``has_owner``, and only a recorded owner is left out
        of the SnpInv set.
      - ``random_mix``, ``backpressure``
+
+Each counterexample of a model is also a case file of the top-level
+testbench (``dv/tests/cases/<name>.case``, run as ``case:<name>``), which
+replays it on the RTL and expects every request to complete with every
+check passing.
+
+Model and proof runs
+--------------------
+
+The protocol rules above are checked again by each run of ``make model``
+and ``make formal``. The table lists the last runs, on a shared machine
+with three cores given to them. A run that stopped at its limit is
+undecided and counts as failed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 25 30
+
+   * - Run
+     - Size
+     - Result
+   * - ``proto_ag3``: 3 caching agents, 1 line
+     - 33,947 states
+     - no error, 11 s
+   * - ``proto_ag2``: 2 caching agents, 2 colliding lines
+     - 209,672 states
+     - no error, 86 s
+   * - ``proto_io``: 2 caching agents and the I/O agent, 1 line
+     - 516,823 states
+     - no error, 200 s
+   * - ``proto_io_evict``: 1 caching agent and the I/O agent, 2 lines
+     - 212,970 states
+     - no error, 80 s
+   * - Whole protocol model
+     - 1.79 million
+     - undecided, stopped by the 300 s limit
+   * - Filter pipeline model
+     - 78,207 states
+     - no error, 14 s
+   * - M-1, M-2, M-3 and P-1 put back into their models
+     - one run each
+     - each found (stale memory read, unexpected CompAck, WriteBack data
+       read before it arrived, deadlock)
+   * - Slice proofs of tracker, credit and filter agreement
+     - depth 20
+     - passed BMC, 568 s to 1,565 s
+   * - Slice proof of message conformance
+     - depth 20
+     - passed BMC in 2,315 s with a 3,600 s limit, after a run stopped
+       by the 2,400 s limit in step 19
+   * - Slice proof of the snoop property
+     - depth 20
+     - undecided, no snoop can leave the slice within 20 steps
+   * - Slice proof of completion within 128 cycles
+     - depth 20
+     - undecided, the bound lies beyond the depth
+   * - PDR and k-induction of tracker and credit
+     - unbounded
+     - undecided, stopped at 600 s or failing the induction step
