@@ -10,8 +10,11 @@ TEST_BUILDS := large small
 
 VERILATOR ?= verilator
 VJOBS ?= 0
+# Compile the simulators without optimization. The testbench module's C++
+# takes over 20 minutes at -O1 and about 2 at -O0, and every test still runs
+# in seconds.
 SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-             --x-assign unique --x-initial unique -j $(VJOBS) -CFLAGS -O1 \
+             --x-assign unique --x-initial unique -j $(VJOBS) -CFLAGS -O0 \
              -Irtl/include -Idv/include
 RTL_DEPS := $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/*.f)
 
@@ -68,10 +71,10 @@ test:
 	@bash scripts/run_tests.sh $(TESTS)
 
 # mutants of the units whose own unit tests pass; the rest run outside CI
-MUTANT_UNITS := shn_ingress shn_slice_hash shn_hazard shn_sf_ shn_secded
+MUTANT_UNITS := shn_ingress shn_slice_hash shn_hazard shn_sf_ shn_secded shn_atomic shn_maint
 
 mutants:
-	@python3 scripts/mutants.py run --units $(MUTANT_UNITS) --jobs 4
+	@python3 scripts/mutants.py run --units $(MUTANT_UNITS) --jobs 8
 
 # ---------------------------------------------------------------- outside CI
 mutants-all:

@@ -8,9 +8,8 @@ below is a case that broke the plan as first written, the fix that was made
 and the test or run that covers it. Rows DR-1 to DR-11 come from the first
 review of the architecture and rows R2-1 to R2-5 from a second review of the
 amended plan. Tests are top-level tests (``+TEST=<name>``), described in
-:doc:`testplan`. A test marked as not built covers a feature that this
-release does not contain yet. Its rule is in the specification and its case
-is in the test plan.
+:doc:`testplan`. A test marked as not written yet has its rule in the
+specification and its case in the test plan.
 
 .. list-table::
    :header-rows: 1
@@ -68,7 +67,7 @@ is in the test plan.
      - Offboarding waits until the agent has no waiting retry and no
        outstanding grant, and its reads are answered with the error flag
        instead of RetryAck.
-     - ``offboard_retry`` (not built)
+     - ``offboard_retry`` (not written yet)
    * - DR-7
      - The large layout slice came to about 130,000 cells, about twice what
        routes in the available memory, and the small slice had little
@@ -125,7 +124,7 @@ is in the test plan.
      - After the sweep, offboarding waits for every tracker and eviction
        entry active at that time, and reports done only when every snoop
        sent to the agent has been answered.
-     - ``offboard_inflight`` (not built)
+     - ``offboard_inflight`` (fails, listed in the README known issues)
    * - R2-3
      - A sharer dropped its copy silently while its CleanUnique waited. The
        dirty owner was then invalidated and the requester got Comp without
@@ -198,8 +197,8 @@ written, or a point that had to be decided to write the model.
        and waited forever.
      - high
      - A cancelled allocation replays whenever an eviction entry is free at
-       the end of a cycle. The eviction engine is not built yet.
-     - ``evict_own_sharer`` (not built), ``case:evict_buffer_full_wake``,
+       the end of a cycle.
+     - ``evict_full``, ``case:evict_buffer_full_wake``,
        filter pipeline model
    * - P-2
      - The snoop job had no way to say that the entry has no owner, so the

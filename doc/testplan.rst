@@ -327,6 +327,9 @@ Directive                                       Action
                                                 slice 0 reads exactly the count
 =============================================== ==========================================
 
+The error code is the number of the code in ``err_code_e`` (for example 8
+for ``ErrRspUnexpected``).
+
 A line that was never written holds the testbench's initial pattern, so
 ``expect value`` and ``expect memory`` are only meaningful after a store. An
 ``expect`` directive is checked after the last stimulus and a final

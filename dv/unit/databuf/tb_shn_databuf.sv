@@ -31,6 +31,8 @@ module tb_shn_databuf;
       .rst_ni         (rst_n),
       .clr_valid_i    (clr_valid),
       .clr_slot_i     (clr_slot),
+      .evict_clr_valid_i(1'b0),
+      .evict_clr_slot_i ('0),
       .wr_valid_i     (wr_valid),
       .wr_i           (wr),
       .wr_ready_o     (wr_ready),

@@ -877,8 +877,9 @@ module tb_shn_sf_pipe;
       rq_op = replayq.pop_front();
       rq_op.accept = cycle;
       rq_valid = 1;
-      // now and then the tracker is pushed back in its chain for a few cycles
-      if ($urandom_range(99) < stale_pct) begin
+      // now and then the tracker is pushed back in its chain for a few cycles;
+      // a repair pass is never, because its tracker has looked up already
+      if (!rq_op.repair && $urandom_range(99) < stale_pct) begin
         wait_from[rq_op.trk] = cycle + 1 + $urandom_range(5);
         wait_to[rq_op.trk]   = wait_from[rq_op.trk] + $urandom_range(2);
       end

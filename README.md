@@ -20,26 +20,27 @@ filter cut to 1,024 sets, for placement).
 ## Block diagram
 
 ```
-            REQ                 RSP/DAT in
-             |                      |
-       +-----v-----+  alloc  +------v------+
-       |  ingress  +--+----->+   rsp_rx    +---------------------+
-       +-----+-----+  |      +--+------+---+                     |
-             |        v         |      | snoop responses         | slot writes
-             |   +----+----+  +-v------+--------+  jobs  +-------v---+
-             |   |  hazard |  |  tracker table  +------->+   snoop   +--> SNP
-             |   +----+----+  |  (FSM per entry)|<-------+-----------+
-             |        |       +--+---+-------+--+  done
-             |        v  replay  |   ^       | rd/wr   +------------+
-             +-->+---------------v---+-+     +-------->+ axi_master +--> AXI4
-                 |  sf_pipe S0..S5     +-------------->+  (WBB)     |
-                 |  4 banks, SECDED    | first AR, job  +-----+------+
-                 +---------------------+                      |
-                                      +-----------+    +------v-----+
-                                      |  egress   +<---+  databuf   |
-                                      +-----+-----+    +------------+
-                                            |
-                                        RSP/DAT out
+            REQ                  RSP/DAT in
+             |                       |
+       +-----v-----+  alloc   +------v------+
+       |  ingress  +--+------>+   rsp_rx    +----------------------+
+       +-----+-----+  |       +--+-------+--+                      | slot writes
+             |        v          |       | snoop responses         v
+             |  +-----+------+ +-v-------+--------+ jobs  +-----------+
+             |  |  hazard    | |  tracker table   +------>+   snoop   +--> SNP
+             |  |  + streams | |  (FSM per entry) |<------+-----+-----+
+             |  +-----+------+ +--+---+--------+--+ done        ^
+             |        |   replay  |   ^        | rd/wr          | back-invalidation
+             +-->+----v-----------v---+-+      +-------->+------+-----+
+                 |  sf_pipe S0..S5      +--------------->+ axi_master +--> AXI4
+                 |  4 banks, SECDED     | first AR, job  |  (WBB)     |
+                 +----+-----------^-----+                +------+-----+
+                      | victim    | flush, sweep                |
+                 +----v-----+ +---+------+ +----------+  +------v-----+
+                 | sf_evict | |  maint   | |  atomic  +<>+  databuf   |
+                 +----------+ +----+-----+ +----------+  +------+-----+
+                                   |                            |
+                                  APB      RSP/DAT out <-- egress
 ```
 
 ## Features
@@ -47,8 +48,8 @@ filter cut to 1,024 sets, for placement).
 - Four-channel credited fabric interface (REQ, SNP, RSP, 512-bit DAT).
 - Request ingress with link credits, four QoS classes with one reserved
   tracker each, RetryAck and CreditGrant in FIFO order per class.
-- Line CAM over every tracker with FIFO chains per busy line, so same-line
-  requests are served in arrival order and never refused.
+- Line CAM over every tracker and eviction entry with FIFO chains per busy
+  line, so same-line requests are served in arrival order and never refused.
 - One tracker FSM per transaction (128 or 48), completing only when
   everything owed has arrived.
 - Snoop-filter pipeline (S0 to S5) on four single-port banks per slice, true
@@ -57,23 +58,26 @@ filter cut to 1,024 sets, for placement).
 - Filter eviction engine: the LRU victim of a full set moves to an eviction
   buffer (32 entries large, 16 small), is back-invalidated in its line's
   chain, and its dirty data is written to memory.
+- Directory repair: an owner that answers a forwarding snoop without the
+  line is removed from the entry by a second filter pass, so
+  `ErrFwdMissing` means a real loss. A line sent to the home instead of
+  being forwarded answers the requester and is written to memory.
 - Snoop fan-out of one flit a cycle with exact-once response counting and
   forwarding snoops for direct cache-to-cache transfer, including dirty
   sharing with an owner.
 - AXI4 master with 512-bit data, out-of-order read IDs, a writeback buffer
-  with full-line forwarding, and memory data sent straight to the requester
-  once its grant condition holds.
-- Data buffer with one slot per tracker, a byte-valid mask and byte-masked
-  merge.
-- Far atomics at the home (add, swap, compare-and-swap, signed and unsigned
-  minimum and maximum on 32- and 64-bit operands) with an operand buffer of
-  eight entries per slice and a pipelined arithmetic unit.
-
+  with full-line forwarding (partial entries never forward), and memory
+  data sent straight to the requester once its grant condition holds.
+- Data buffer with one slot per tracker and eviction entry, a byte-valid
+  mask and byte-masked merge.
 - WriteFull and WritePartial: every holder invalidated, the owner's line
   recalled for a partial write and merged under the requester's bytes, and
   strobed writes to memory otherwise.
 - Ordered commit of 16 I/O write streams per slice, with the post, Comp and
   release of consecutive writes overlapped.
+- Far atomics at the home (add, swap, compare-and-swap, signed and unsigned
+  minimum and maximum on 32- and 64-bit operands) with an operand buffer of
+  eight entries per slice and a pipelined arithmetic unit.
 - APB registers for identification, status, the active-agent mask, error
   logs, counters and the interrupt (`sw/shn_regs.h`), and the commands for
   set/way flush and agent offboarding, with a sequencer that sweeps the
