@@ -92,17 +92,18 @@ The specification is in `doc/` (start at `doc/index.rst`).
 | `make lint` | Verilator `-Wall` and slang on the large, small, layout and formal builds |
 | `make elab` | Yosys elaboration of both product builds; fails on a latch, loop, undriven or multiply driven net |
 | `make test` | every unit and top-level test in `dv/tests/tests.list`, ending with an `N passed, N failed` line |
+| `make mutants` | the drawn mutants of the units whose own unit tests pass, each on a copy (`dv/mutants/mutants.tsv`) |
 | `make model` | the rumur protocol and filter-pipeline models (outside CI) |
 | `make formal` | the SymbiYosys proofs (outside CI) |
-| `make synth` | synthesis and timing of the full-size builds (outside CI) |
+| `make synth` | synthesis and timing of the full-size builds, with a table by unit (outside CI) |
 | `make pnr` | the OpenROAD flow (outside CI) |
-| `make mutants` | the drawn mutants of the unit-tested units, each on a copy (`dv/mutants/mutants.tsv`) |
 
 CI runs `.ci/run`, which calls `make lint`, `make elab`, `make mutants` and
-`make test`; the test command is `make test`. Its lint, elaboration and
-mutant part took about 8 minutes and its test part about 30 minutes here,
-timed separately on a shared machine, which is longer than the ten minutes
-aimed at. Most of it is spent building the two top-level testbenches.
+`make test`; the test command is `make test`. `make test` builds each
+testbench once and runs the tests in parallel on every core (`JOBS=N` sets
+the count). It took 7.6 minutes for 127 tests on 8 otherwise idle cores,
+most of it in building the two top-level testbenches. A machine with 2
+cores takes about four times as long.
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
 rumur (Debian package) and the OpenROAD flow with the ASAP7 platform.
 
@@ -110,101 +111,89 @@ rumur (Debian package) and the OpenROAD flow with the ASAP7 platform.
 
 Every figure below was printed by the make target named beside it. The
 latency and throughput figures come from the top-level testbench (fabric hop
-of 4 cycles, 80-cycle memory for the streaming test); the synthesis figures
-are before placement, at the slow corner, with an ideal clock.
+of 4 cycles, 80-cycle memory for the streaming tests). The synthesis figures
+are before placement, at the slow corner, with an ideal clock, and come from
+earlier commits than this release (see `syn/README.rst`).
 
 | Figure | Target | Small build | Large build | Measured by |
 |---|---|---|---|---|
-| Request to AXI AR on a filter miss | at most 8 cycles | 7 | not run since the S0 register | `make test` (`top lat_ar`) |
-| Request to forwarding snoop | at most 9 cycles | 8 | not run since the S0 register | `make test` (`top lat_snp`) |
-| R-channel use, 8 agents streaming read misses | 45% small, 85% large | **42.9%** | 100.0% | `make test` (`top perf_stream`) |
+| Request to AXI AR on a filter miss | at most 8 cycles | 7 | 7 | `make test` (`top lat_ar`) |
+| Request to forwarding snoop | at most 9 cycles | 8 | 8 | `make test` (`top lat_snp`) |
+| R-channel use, 8 agents streaming read misses, empty filter | 45% small, 85% large | **44.5%** | 100.0% | `make test` (`top perf_stream`) |
+| R-channel use as above, every filter way valid at the start | 45% small, 85% large | **44.1%** | **50.0%** | `make test` (`top perf_stream_full`) |
 | One line hammered with ReadUnique for 20,000 cycles, completions per agent max minus min | at most 1, no request retried twice | 1 | 1 | `make test` (`top perf_hammer`) |
-| Worst setup slack at 600 MHz | 0 or more | +120 ps | **-1,634 ps** | `make synth` |
-| Cells, flops, RAM macros (one slice) | 55,000 cells small | 238,672, 37,854, 38 | 291,545, 44,277, 156 | `make synth` |
-| Formal, 2 agents, 2 lines, 4 trackers | proofs | tracker, credit, filter and message conformance pass BMC to depth 20 (conformance only with a 3,600 s limit); snoop undecided (no snoop within 20 steps); completion undecided (bound of 128 beyond depth 20); no PDR or k-induction proof closed | | `make formal` |
+| Writes of one I/O stream in flight at once (150-cycle snoop answers) | at least 8 (test plan) | 13 | 13 | `make test` (`top io_stream_rate`) |
+| Write rate of one I/O stream, 150-cycle snoop answers | none | 51.9 per 1,000 cycles | 51.9 per 1,000 cycles | `make test` (`top io_stream_rate`) |
+| Worst setup slack at 600 MHz | 0 or more | +120 ps (before this release's units) | **-1,475 ps** | `make synth` |
+| Cells, flops, RAM macros (one slice, flat) | 55,000 cells small | 238,672, 37,854, 38 (before this release's units) | 275,954, 42,205, 159 | `make synth` |
+| Protocol model, four cut-down variants | each within 5 minutes | 33,947 to 516,823 states, no error, 11 s to 200 s each | | `make model` |
 | Filter pipeline model | passes | 78,207 states, no error, 14 s | | `make model` |
-| Protocol model, four variants | each within 5 minutes | 3 agents on 1 line: 33,947 states, 11 s; 2 agents on 2 lines: 209,672 states, 86 s; 2 agents and I/O on 1 line: 516,823 states, 200 s; 1 agent and I/O on 2 lines: 212,970 states, 80 s; no error; whole model undecided after 300 s | | `make model` |
+| Formal, 2 agents, 2 lines, 4 trackers | proofs | tracker, credit, filter and conformance pass BMC to depth 20; snoop and completion undecided | | `make formal` |
 
 ## Known issues
 
-- The small build reaches 42.9% R-channel use against its 45% target
-  (`make test`, `small top perf_stream`). Every request of the test is
-  retried once and a tracker is held about 104 cycles, against the budget's
-  100. The test stays in the suite and is listed in
-  `dv/tests/known_failures.list`.
-- The large build misses 600 MHz by 1,634 ps before placement (`make synth`).
-  The failing paths run from the tracker request field RAM through the
-  filter pipeline's S0 choice to the enables of a filter bank, whose last
-  gate drives all 29 macros of a bank row. The S0 inputs are now registered,
-  which cuts the field RAM out of that path; the design has not been
-  synthesized again since.
-- The small slice synthesizes to 238,672 cells, about four times the aim of
-  55,000. Tracker fields, byte masks and FIFOs of 4,096 bits or fewer stay in
-  flops, against the design review's fix DR-7. The whole-slice layout
-  (`make pnr`) reached global placement and did not route; the large slice
-  with its filter cut to 1,024 sets has not been run, and placement unit by
-  unit from one config and SDC (`UNITS=...`) has not been run either.
-- The whole protocol model (three caching agents, the I/O agent and two
-  colliding lines) does not finish within five minutes: after 300 s it had
-  explored 1.79 million states and held 1.18 million more. `make model`
-  checks four cut-down variants instead, each within the limit, and no
-  variant combines three caching agents with filter evictions
-  (`formal/README.rst`, Protocol models).
-- No formal proof is unbounded (`make formal`). Tracker, credit and filter
-  agreement pass BMC to depth 20; PDR stops at its 600 s limit and the
-  k-induction step fails at depth 8 on the tracker and credit properties,
-  for want of strengthening invariants. With every choice at its fastest the
-  first snoop leaves the slice in cycle 30, and a cover task proves that
-  none can within 20 steps, so the snoop property is undecided and the forwarding cases of the
-  filter check are covered only by simulation of the same harness. The
-  completion bound of 128 cycles lies beyond any depth reached. Message
-  conformance needs about 2,300 s on the loaded machine and was stopped by
-  its former limit of 2,400 s during step 19. It passed to depth 20 in a
-  rerun with the 3,600 s limit it now has.
-- Not built yet: WriteFull, WritePartial and Atomic are answered with the
-  error flag; set/way flush and agent offboarding do not reach the filter,
-  because the filter pipeline's maintenance port is tied off in the slice;
-  ordered commit of I/O write streams; the atomic operand buffer and ALU.
-- No top-level test in the suite evicts a filter entry yet. The eviction
-  engine, the maintenance port and the repair pass are checked by the unit
-  tests `sf_evict` and `sf_pipe`, and the existing top-level tests run with
-  the engine in the slice. The answer from a SnpRespData sent for a
-  forwarding snoop has no test in the suite.
-- The filter pipeline still carries whole set images from S2 to S5 and
-  keeps a write queue of four set images that closes up behind a drained
-  entry; together they are most of the pipeline's cells.
-
-- Not built yet: WriteFull and WritePartial are answered with the
-  error flag; the filter eviction engine (an allocation into a full set
-  replays until a way frees, which can repeat for as long as the set stays
-  full); set/way flush and agent offboarding; ordered commit of I/O write
-  streams.
-
-- Not built yet: Atomic is answered with the error flag; the filter
-  eviction engine (an allocation into a full set replays until a way frees,
-  which can repeat for as long as the set stays full); set/way flush and
-  agent offboarding; the atomic operand buffer and ALU.
-
-  streams; the atomic operand buffer and ALU. The top-level tests of flush
-  and offboarding (`flush`, `offboard`, `offboard_inflight`) are in the suite
-  and listed in `dv/tests/known_failures.list` until these run. So is
-  `perf_stream_full`, which with a full filter reached 42.8% R-channel use
-  in the small build and 49.7% in the large build, against targets of 45%
-  and 85%.
-- A ReadShared that finds an E owner which has already dropped its clean
-  line records that agent as owner in O. A later forwarding snoop to it is
-  then logged as `ErrFwdMissing` and raises the interrupt, although memory
-  is current and no data is lost.
+- The small build streams at 44.5% R-channel use with an empty filter and
+  44.1% with a full one, against its 45% target, and the large build
+  reaches 50.0% with a full filter against 85% (`make test`, `top
+  perf_stream` and `top perf_stream_full`). The register in front of S0
+  added one cycle from request to AR, which costs the small build about
+  half a point, and with a full filter every miss waits for its victim to
+  enter the eviction buffer. The three tests stay in the suite and are
+  listed in `dv/tests/known_failures.list`.
+- `offboard_inflight` fails in both builds and `offboard` in the large
+  build. In the large build a ReadUnique or CleanUnique that finds an O
+  entry during offboarding gets its forwarding snoop sent before its
+  invalidations are acknowledged, according to the reference model. That
+  would be a unique grant ahead of an invalidation, which can corrupt data,
+  and it is not yet known whether the filter entry left by the sweep or the
+  model is at fault. In the small build, agents hold a line in I after
+  offboarding where the model expects S and E. `flush`, `offboard` (small)
+  and `offboard_reset` pass.
+- The large build misses 600 MHz by 1,475 ps before placement (`make synth`
+  on an intermediate commit with the S0 input register). The path runs from
+  that register through the S0 choice to one gate that drives the enables of
+  all 29 macros of a filter bank row. The RAM wrapper can now register the
+  request once per macro column (`RequestReg`), but the pipeline does not
+  use it yet, because that needs one more stage before S1. No synthesis of
+  this release has finished, so the small build's figures are from before
+  the eviction engine, writes, atomics and maintenance were added.
+- The small slice is far above the routable size of about 60,000 cells: a
+  synthesis by unit gave 176,521 cells, of which the filter pipeline holds
+  57,831 (its write queue 32,563 and the set images carried from S2 to S5
+  18,172). Tracker fields, byte masks and FIFOs above 512 bits now map to
+  register files. `make pnr` was not run on this release.
+- The protocol model (`make model`) passes only as four cut-down variants.
+  No variant combines three caching agents with filter evictions, the
+  message-level model never places an eviction ahead of a waiting
+  transaction, and some deliveries are folded into the step that sends
+  them (`formal/README.rst`). The whole model did not finish in 300 s.
+- The formal proofs are bounded at depth 20 (`make formal`). PDR and
+  k-induction did not close for the tracker and credit properties. The
+  first snoop leaves the slice in cycle 30, so the snoop property and the
+  completion bound are undecided. The harness has no evictions, writes,
+  atomics or maintenance yet.
 - Mutants M18 and M25 (a loop bound in the hazard unit and one in the
   filter's LRU victim logic moved one past the last element) survive
   `make mutants`. The extra iteration reads or writes out of range, which
   Verilator turns into a zero read or no write, so no two-state simulation
-  can see them; they are not proved equivalent, because a four-state read
+  can see them. They are not proved equivalent, because a four-state read
   gives X. Both are listed in `dv/mutants/known_survivors.list`.
-- Only the ten mutants of the units with their own unit tests (ingress,
-  slice hash, hazard, filter pipeline) run in CI (`make mutants`). The other
-  twenty need a top-level build each and run with `make mutants-all`, which
-  has not been run. Coverage (`make coverage`) is not built yet.
+- Only the mutants of units with their own unit tests run in CI. The rest
+  need a top-level build each and run with `make mutants-all`, which has not
+  been run. Coverage (`make coverage`) is not built yet.
+- Not yet tests: DR-6 (`offboard_retry`), retry and credit grant with the
+  trackers exhausted in every QoS class, and backpressure on `b_ready` and
+  `r_ready` and the inbound channels.
+- `atomic_rows` takes its expected values from the same function of the
+  reference model that computes atomic results. Only `atomic_corner` and
+  `dr1_atomic_operand` check values worked out by hand.
+- In the data buffer, fabric data always wins its write port, so a long
+  run of inbound data can hold off the atomic unit's and the memory side's
+  slot writes.
+- Offboarding waits for every tracker and eviction entry active when it
+  starts, and for every outstanding snoop response of those transactions,
+  not only those of the departing agent. A flush waits for every eviction
+  entry in use when it starts.
 - The top-level testbench reads the filter through hierarchical paths, so it
-  cannot run on the flat synthesized netlist; the gate-level check
+  cannot run on the flat synthesized netlist. The gate-level check
   (`scripts/run_gls.sh`) runs its own ReadShared miss test instead.
