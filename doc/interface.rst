@@ -24,6 +24,9 @@ Sharer format                     pointers or  precise
                                   coarse       vector
 QoS classes                       4            4
 Writeback buffer entries          16           8
+Eviction entries (``NumEvict``)   32           16
+Atomic operand entries            8            8
+I/O write streams                 16           16
 ================================= ============ ============
 
 Ports
