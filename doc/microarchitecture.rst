@@ -273,6 +273,12 @@ An entry goes through these steps, each taken by one entry a cycle:
    tracker table's writes.
 6. The entry releases its line in the hazard unit and frees.
 
+When several entries wait for step 3, or several for step 5, the engine
+serves them in round-robin order. It takes the lowest waiting entry above
+the one it served last for that step, or else the lowest waiting entry, and
+both pointers start at entry 0 after reset. No entry therefore waits
+behind more than ``NumEvict - 1`` others for either step.
+
 The hold of an entry, from the cycle after S4 to its release, is given
 below for an entry that heads its chain at once, with the fabric hop of 4
 cycles that the performance tests assume and an agent that answers in the

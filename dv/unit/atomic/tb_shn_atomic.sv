@@ -351,6 +351,16 @@ module tb_shn_atomic;
 
   int pending_ops;
 
+  // check that no completion is reported while the unit is in reset, once
+  // a clock edge has applied the reset
+  bit reset_applied = 1'b0;
+
+  always @(posedge clk) reset_applied <= reset_applied || !rst_n;
+
+  always @(negedge clk) begin
+    if (!rst_n && reset_applied && done_valid) fail("done valid during reset");
+  end
+
   always @(negedge clk) begin
     int t;
     if (rst_n) begin

@@ -98,6 +98,8 @@ module tb_shn_sf_evict;
   int hold_sum = 0;
   int hold_max = 0;
   int pending_ins = -1;
+  int job_last = 0;
+  int wr_last = 0;
   int job_ready_pct = 70;
   int wr_ready_pct = 70;
   int victim_pct = 50;
@@ -121,6 +123,17 @@ module tb_shn_sf_evict;
     n = 0;
     foreach (ent[e]) if (ent[e].valid) n++;
     return n;
+  endfunction
+
+  // round-robin choice among the waiting entries, after the last one served
+  function automatic int round_robin(bit waiting[NumEvict], int last);
+    int first;
+    first = -1;
+    for (int k = 0; k < NumEvict; k++) begin
+      if (waiting[k] && k > last) return k;
+      if (waiting[k] && first < 0) first = k;
+    end
+    return first;
   endfunction
 
   function automatic int lowest_free();
@@ -202,6 +215,7 @@ module tb_shn_sf_evict;
     int e;
     int n;
     int alloc_e;
+    bit waiting[NumEvict];
 
     // a victim goes to the lowest entry free at the start of the cycle
     alloc_e = lowest_free();
@@ -220,10 +234,13 @@ module tb_shn_sf_evict;
     end
     pending_ins = -1;
 
-    // back-invalidation of an entry that heads its chain
+    // back-invalidation of an entry that heads its chain, in round-robin order
     if (job_valid) begin
       e = int'(job.htxn[EvictW-1:0]);
       check_eq("job.htxn", 128'(job.htxn), 128'(evict_htxn(evict_t'(e))));
+      foreach (ent[k]) waiting[k] = ent[k].valid && ent[k].ph == PhHead;
+      check_eq("job entry order", 128'(e), 128'(round_robin(waiting, job_last)));
+      if (job_ready) job_last = e;
       if (!ent[e].valid || ent[e].ph != PhHead) begin
         fail($sformatf("job for entry %0d, which does not head its chain", e));
       end else begin
@@ -251,9 +268,12 @@ module tb_shn_sf_evict;
       end
     end
 
-    // dirty data to memory
+    // dirty data to memory, in round-robin order
     if (wr_valid) begin
       e = int'(wr.slot) - NumTrk;
+      foreach (ent[k]) waiting[k] = ent[k].valid && ent[k].ph == PhDone && ent[k].dirty;
+      check_eq("write entry order", 128'(e), 128'(round_robin(waiting, wr_last)));
+      if (wr_ready) wr_last = e;
       if (e < 0 || e >= NumEvict || !ent[e].valid || ent[e].ph != PhDone || !ent[e].dirty) begin
         fail($sformatf("write of slot %0d not owed", wr.slot));
       end else begin
