@@ -101,9 +101,10 @@ The specification is in `doc/` (start at `doc/index.rst`).
 CI runs `.ci/run`, which calls `make lint`, `make elab`, `make mutants` and
 `make test`; the test command is `make test`. `make test` builds each
 testbench once and runs the tests in parallel on every core (`JOBS=N` sets
-the count). It took 7.6 minutes for 127 tests on 8 otherwise idle cores,
-most of it in building the two top-level testbenches. A machine with 2
-cores takes about four times as long.
+the count). On 8 otherwise idle cores `.ci/run` took 12.2 minutes, of
+which `make test` (133 tests, 6 of them listed known failures) took about
+7.6 minutes, most of it in building the two top-level testbenches. A
+machine with 2 cores takes about four times as long.
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
 rumur (Debian package) and the OpenROAD flow with the ASAP7 platform.
 
