@@ -466,12 +466,13 @@ Stage    Work
 In       input registers for the replay and the new request.
 S0       arbitration between replay, new request, maintenance and the
          initialization sweep, in that order, from registers only. A
-         candidate is skipped when an operation in S1 to S5 holds its set or
-         the write queue is full and holds its bank.
-S1       RAM read. The newest image of the same set in the write queue
-         replaces the RAM data.
-S2       SECDED check and correction of the 16 entries and the LRU field.
-         The writeback buffer compare is requested.
+         candidate is skipped when an operation in S1 to S5 or an entry of
+         the write queue holds its set, or when the write queue is full and
+         holds its bank.
+S1       bank access. The bank's request registers hold the read.
+S2       set word from the bank, SECDED check and correction of the 16
+         entries and the LRU field. The writeback buffer compare is
+         requested.
 S3       tag match, sharer decode, LRU victim, writeback buffer match.
 S4       decision. Cancel if the hazard unit chained the request, if a
          replay went stale, or if a victim is needed and no eviction entry
@@ -483,11 +484,32 @@ S5       new entry placed in the set image (in the victim's way after an
          and leaves the LRU order alone.
 ======== ====================================================================
 
-The write queue holds 4 sets. A write goes to its bank in a cycle when that
-bank is not read, and a full queue stalls reads of the banks it holds. The
-same-set hold, the write queue bypass in S1 and the full-queue stall are the
-only stalls and bypasses of the pipeline, and the pipeline model contains
-exactly these.
+Every bank is a ``shn_ram_1p`` with its request registered at each macro
+column (``RequestReg``), so the S0 choice drives flops only and never the
+enables of a row of macros. A read taken by S0 reaches the macros in S1 and
+its set word leaves them in S2, where it goes straight into the SECDED
+check. The check has room for this because the macro output is valid about
+220 ps after the clock at the slow corner, so the registered request costs
+no cycle.
+
+The write queue holds 4 sets. The oldest write whose bank is not read in
+that cycle goes to its bank, and a full queue stalls reads of the banks it
+holds. A write passes the same request registers as a read, so it reaches
+the macros one cycle after it leaves the queue. A set whose image waits in
+the queue is therefore held at S0 like a set in flight, and the queue has no
+bypass. S0 can only take a set once its last write left the queue in an
+earlier cycle, which is early enough for the read to see it. Lookups of one
+set are at least 7 cycles apart: 5 cycles of hold, one in the queue and the
+drain. The same-set hold and the full-queue stall are the only stalls of the
+pipeline, and the pipeline model contains exactly these.
+
+The banks are written a whole set at a time. The ASAP7 macros have no
+write mask, and a set word of the small build shares each 256-bit macro
+between four ways, so a write of one way and the LRU field would need a
+macro per way (68 instead of 16 in the small build) or a read before each
+write. The write queue therefore holds set images. Its entries stay in
+their slot from push to drain, with an age matrix for the drain order, and
+because of the hold it never holds two images of one set.
 
 The latency of an unloaded request counts the cycles after the one in which
 ``req_valid_i`` is high, up to the cycle in which the output is valid. The

@@ -52,6 +52,7 @@ module shn_sf_pipe
 
   localparam int RowW = (BankSetW > 0) ? BankSetW : 1;
   localparam int HoldStages = 5;
+  localparam int WqDepth = 4;
 
   // Lookup carried down the pipeline
   typedef struct packed {
@@ -93,7 +94,6 @@ module shn_sf_pipe
   sf_op_t                  s1_op_q;
   logic                    s2_valid_q;
   sf_op_t                  s2_op_q;
-  sf_set_t                 s2_word_q;
   logic                    s3_valid_q;
   sf_op_t                  s3_op_q;
   sf_way_t    [SfWays-1:0] s3_ways_q;
@@ -142,6 +142,8 @@ module shn_sf_pipe
   // S0: arbitrate between the input registers
   logic                    wq_full;
   logic   [   SfBanks-1:0] wq_bank_held;
+  logic   [   WqDepth-1:0] wq_valid;
+  logic   [      SetW-1:0] wq_set         [   WqDepth];
   logic   [HoldStages-1:0] hold_valid;
   logic   [      SetW-1:0] hold_set       [HoldStages];
   logic                    replay_valid_q;
@@ -172,6 +174,9 @@ module shn_sf_pipe
   assign replay_set  = replay_q.op.req.addr[SetW-1:0];
   assign alloc_set   = alloc_q.op.req.addr[SetW-1:0];
 
+  // Hold a set that is in flight or waits in the write queue. The queue has
+  // no bypass, because a drained write reaches the bank a cycle after the
+  // request registers of the bank take it.
   always_comb begin
     replay_held = 1'b0;
     alloc_held  = 1'b0;
@@ -180,6 +185,11 @@ module shn_sf_pipe
       if (hold_valid[i] && hold_set[i] == replay_set) replay_held = 1'b1;
       if (hold_valid[i] && hold_set[i] == alloc_set) alloc_held = 1'b1;
       if (hold_valid[i] && hold_set[i] == maint_i.set) maint_held = 1'b1;
+    end
+    for (int i = 0; i < WqDepth; i++) begin
+      if (wq_valid[i] && wq_set[i] == replay_set) replay_held = 1'b1;
+      if (wq_valid[i] && wq_set[i] == alloc_set) alloc_held = 1'b1;
+      if (wq_valid[i] && wq_set[i] == maint_i.set) maint_held = 1'b1;
     end
   end
 
@@ -254,8 +264,6 @@ module shn_sf_pipe
   // Connect the banks and the write queue
   logic                  wq_push;
   sf_set_t               wq_push_word;
-  logic                  wq_fwd_hit;
-  sf_set_t               wq_fwd_word;
   logic                  wq_wr_valid;
   logic    [   SetW-1:0] wq_wr_set;
   sf_set_t               wq_wr_word;
@@ -266,23 +274,22 @@ module shn_sf_pipe
   sf_set_t               ram_rdata    [SfBanks];
 
   shn_sf_wq #(
-      .Depth(4)
+      .Depth(WqDepth)
   ) u_wq (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .push_i     (wq_push),
-      .push_set_i (s5_set_q),
-      .push_word_i(wq_push_word),
-      .fwd_set_i  (s1_set),
-      .fwd_hit_o  (wq_fwd_hit),
-      .fwd_word_o (wq_fwd_word),
-      .rd_valid_i (s0_valid),
-      .rd_bank_i  (s0_set[BankW-1:0]),
-      .wr_valid_o (wq_wr_valid),
-      .wr_set_o   (wq_wr_set),
-      .wr_word_o  (wq_wr_word),
-      .full_o     (wq_full),
-      .bank_held_o(wq_bank_held)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_i       (wq_push),
+      .push_set_i   (s5_set_q),
+      .push_word_i  (wq_push_word),
+      .entry_valid_o(wq_valid),
+      .entry_set_o  (wq_set),
+      .rd_valid_i   (s0_valid),
+      .rd_bank_i    (s0_set[BankW-1:0]),
+      .wr_valid_o   (wq_wr_valid),
+      .wr_set_o     (wq_wr_set),
+      .wr_word_o    (wq_wr_word),
+      .full_o       (wq_full),
+      .bank_held_o  (wq_bank_held)
   );
 
   // Drive each bank: sweep, else the S0 read, else a queued write
@@ -309,8 +316,9 @@ module shn_sf_pipe
 
   for (genvar b = 0; b < SfBanks; b++) begin : g_bank
     shn_ram_1p #(
-        .Width(SetWordW),
-        .Depth(BankSets)
+        .Width     (SetWordW),
+        .Depth     (BankSets),
+        .RequestReg(1'b1)
     ) u_ram (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
@@ -322,12 +330,13 @@ module shn_sf_pipe
     );
   end
 
-  // S1: take the newest image of the set
-  sf_set_t s1_word;
+  // S1: access the bank through its request registers
 
-  assign s1_word = wq_fwd_hit ? wq_fwd_word : ram_rdata[s1_set[BankW-1:0]];
+  // S2: check and correct the set as it leaves the bank
+  sf_set_t s2_word;
 
-  // S2: check and correct
+  assign s2_word = ram_rdata[s2_set[BankW-1:0]];
+
   sf_way_t   [SfWays-1:0] s2_ways;
   logic      [  LruW-1:0] s2_lru;
   logic      [SfWays-1:0] s2_ded;
@@ -336,7 +345,7 @@ module shn_sf_pipe
   logic      [       7:0] s2_err_way;
 
   shn_sf_check u_check (
-      .word_i     (s2_word_q),
+      .word_i     (s2_word),
       .ways_o     (s2_ways),
       .lru_o      (s2_lru),
       .ded_o      (s2_ded),
@@ -558,7 +567,6 @@ module shn_sf_pipe
   always_ff @(posedge clk_i) begin
     s1_op_q <= s0_op;
     s2_op_q <= s1_op_q;
-    s2_word_q <= s1_word;
     s3_op_q <= s2_op_q;
     s3_ways_q <= s2_ways;
     s3_lru_q <= s2_lru;
@@ -604,6 +612,13 @@ module shn_sf_pipe
   // Check the invariants
   logic set_twice;
 
+  // Flag a read of a set waiting in the write queue
+  logic [WqDepth-1:0] queued_match;
+
+  for (genvar i = 0; i < WqDepth; i++) begin : g_queued_match
+    assign queued_match[i] = wq_set[i] == s0_set;
+  end
+
   // Flag two lookups of one set in S1 to S5
   always_comb begin
     set_twice = 1'b0;
@@ -615,6 +630,7 @@ module shn_sf_pipe
   end
 
   `SHN_ASSERT(one_lookup_per_set_a, !set_twice)
+  `SHN_ASSERT(no_queued_set_read_a, !s0_valid || !(|(wq_valid & queued_match)))
   `SHN_ASSERT(one_taker_a, !(replay_ok && alloc_spec_taken_o))
   `SHN_ASSERT(spec_only_ok_a, !alloc_spec_taken_o || alloc_q.op.err == ReqOk)
   `SHN_ASSERT(ar_push_ready_a, !ar_valid_o || ar_ready_i)

@@ -675,11 +675,16 @@ module tb_shn_sf_pipe;
   } queued_t;
   queued_t queued[$];
 
+  // a set is held while a lookup of it is in S1 to S5 or its image waits
+  // in the write queue
   function automatic bit set_held(int s);
     foreach (recent[i]) begin
       if (recent[i].set == s && recent[i].take >= cycle - 5 && recent[i].take < cycle &&
           !(recent[i].retried && recent[i].take < cycle - 4))
         return 1;
+    end
+    foreach (queued[i]) begin
+      if (queued[i].set == s && queued[i].enter <= cycle) return 1;
     end
     return 0;
   endfunction
@@ -1486,7 +1491,7 @@ module tb_shn_sf_pipe;
     $display("[%0d] first access after the sweep: decided at S4", cycle);
   endtask
 
-  // lookups of one set wait for the previous one to reach the write queue
+  // lookups of one set wait for the previous one to leave the write queue
   task automatic same_set();
     line_t l;
     int first;
@@ -1501,12 +1506,12 @@ module tb_shn_sf_pipe;
     first = take_log.size();
     drain();
     for (int i = first + 1; i < take_log.size(); i++) begin
-      check_eq("same-set spacing", 128'(take_log[i] - take_log[i-1]), 128'(6));
+      check_eq("same-set spacing", 128'(take_log[i] - take_log[i-1]), 128'(7));
     end
     check_eq("same-set final state", 128'(lines[l].st), 128'(SfE));
     check_eq("same-set final owner", 128'(lines[l].owner), 128'(3));
     replay_pct = 90;
-    $display("[%0d] same set: lookups 6 cycles apart, final state E", cycle);
+    $display("[%0d] same set: lookups 7 cycles apart, final state E", cycle);
   endtask
 
   // back-to-back reads of one bank fill the write queue
