@@ -173,8 +173,8 @@ written, or a point that had to be decided to write the model.
        from the recorded owner was treated as stale and its dirty data was
        dropped. The next read of the line returned stale memory.
      - high
-     - The rule applies to ReadShared, ReadUnique, CleanUnique and ReadOnce
-       only. WriteBack and Evict see the owner as recorded.
+     - The rule applies to every request but WriteBack and Evict, which
+       see the owner as recorded.
      - ``rows_wb``, ``wb_cross_fwd``, ``case:owner_wb_written``
    * - M-2
      - A forwarding owner sent CompData and SnpResp together, and the

@@ -5,9 +5,8 @@ The home node is placed as ``shn_top``, which holds ``NumSlices`` slices
 (``shn_slice``), a reset synchronizer and an APB splitter. Each slice is the
 home of the lines that the slice hash assigns to it, and it has its own
 fabric link and its own AXI4 master port. The slices share nothing but the
-clock, the reset, the APB port and the interrupt output. This page describes
-what you see at those ports. The coherence protocol that the home runs over
-them is in :doc:`protocol`.
+clock, the reset, the APB port and the interrupt output. The coherence
+protocol that the home runs over these ports is given in :doc:`protocol`.
 
 Two builds are delivered, chosen by the file list (``rtl/shn_large.f`` or
 ``rtl/shn_small.f``). Widths on this page that differ between builds are
@@ -374,15 +373,12 @@ Agent rules
 ~~~~~~~~~~~
 
 The home relies on the agents to behave as follows. Rules 2, 5, 8 and 9
-amend the architecture (Fabric interface). Rule 5 lets an agent drop a clean E
-
-The home relies on the agents to behave as follows. Rules 2, 5, 8 and 9 amend
-the architecture (Fabric interface). Rule 5 lets an agent drop a clean E
-line silently, because a mandatory Evict would cost a second request and a
+amend the architecture (Fabric interface). Rule 5 lets an agent drop a clean
+E line silently, because a mandatory Evict would cost a second request and a
 second filter operation per streaming read and hold R-channel use near 50%.
-Rule 8 closes a hole in which a dropped copy during an upgrade lost the
-only dirty data. Rule 9 is needed because a write never snoops its own
-requester.
+Rule 8 closes a hole in which a copy dropped during an upgrade lost the only
+dirty data. Rule 9 is needed because a write or an Atomic never snoops its
+own requester.
 
 1. An agent answers every snoop exactly once, and never waits for one of
    its own requests to finish before it does.
@@ -408,13 +404,9 @@ requester.
    it orders a stream by waiting for Comp.
 8. From sending CleanUnique until Comp or CompData arrives, the requester
    keeps its copy and gives it up only to a snoop.
-9. A caching agent sends Atomic only for a line that it does not hold. It
-   drops an S copy silently before it sends the request, because the home
-   never snoops the requester.
-
-9. A caching agent sends WriteFull or WritePartial only for a line that it
-   does not hold. It drops a clean copy first, and it writes a dirty one
-   back instead.
+9. A caching agent sends WriteFull, WritePartial or Atomic only for a line
+   that it does not hold. It drops a clean copy silently first, and it
+   writes a dirty one back first.
 
 Caching agents may send any request opcode. The I/O agent may send
 ReadOnce, WriteFull, WritePartial and Atomic only.
@@ -491,9 +483,9 @@ I/O stream reach AW in the order in which they were accepted.
 APB registers
 -------------
 
-Each slice has a 4 KiB window at ``slice << 12``. Bits 1 and 0 of
-``paddr_i`` are ignored, and the registers are 32 bits wide. The slice
-answers each access without wait states. An access to a slice that is not
+Each slice has a 4 KiB window at ``slice << 12``. The registers are 32 bits
+wide and word aligned, and an offset with bit 1 or bit 0 set matches no
+register. The slice answers each access without wait states. An access to a slice that is not
 built gets ``pslverr_o`` with zero read data. An offset that is not listed
 reads as zero and ignores writes, without an error. A write to a read-only
 register is ignored without an error. The only other accesses that get
@@ -519,11 +511,11 @@ Register                     Offset Access Contents
 ``SHN_ERR_LOG_INFO_LO``      0x034  RO     info bits 31..0 of the logged error
 ``SHN_ERR_LOG_INFO_HI``      0x038  RO     info bits 47..32 in bits 15..0
 ``SHN_ERR_COUNT(code)``      0x040  RW     bits 15..0 event count of error code
-                             + 4 x         ``code``, saturating at 0xFFFF, and any
-                             code          write clears it
-``SHN_FLUSH``                0x080  RW     bits 12..0 set, bits 19..16 way; a write
+                             + 4 x         ``code`` (1 to 9), saturating at 0xFFFF,
+                             code          and any write clears it
+``SHN_FLUSH``                0x080  RW     bits 12..0 set, bits 19..16 way. A write
                                            starts a set/way flush
-``SHN_OFFBOARD``             0x084  RW     bits 5..0 caching agent; a write starts
+``SHN_OFFBOARD``             0x084  RW     bits 5..0 caching agent. A write starts
                                            its offboarding
 ============================ ====== ====== ==============================================
 
@@ -558,10 +550,12 @@ Bits        Field            Meaning
 =========== ================ ===================================================
 
 The active mask resets to ones for every caching agent that exists. Bits of
-agents that do not exist read as zero and ignore writes. ``irq_o`` is high
-while any slice has a bit set in both ``SHN_IRQ_STATUS`` and
-``SHN_IRQ_ENABLE``. Bits 0 and 12 to 31 of these two registers read as
+agents that do not exist read as zero and ignore writes.
+
+Bits 0 and 12 to 31 of ``SHN_IRQ_STATUS`` and ``SHN_IRQ_ENABLE`` read as
 zero and ignore writes. Bits 10 and 11 count no event and are never logged.
+``irq_o`` is high from the cycle after any slice has a bit set in both
+registers until the cycle after none has.
 
 When an event and a clearing write fall in the same cycle, the event is
 kept: the status bit stays set, the counter reads 1 and the log holds the
@@ -692,9 +686,10 @@ that applies is reported.
    * - line hashes to another slice
      - ``ErrReqSlice`` (5)
      - bits 7..0 ``txn``, bits 15..8 source node, bits 19..16 opcode
-   * - opcode undefined, or not supported in this release, or a caching
-       opcode from the I/O agent, or an Atomic with an undefined ``aop`` (7)
-       or an ``offset`` that is not a multiple of its operand size
+   * - opcode undefined, a caching opcode (ReadShared, ReadUnique,
+       CleanUnique, WriteBack or Evict) from the I/O agent, or an Atomic
+       with an undefined ``aop`` (7) or an ``offset`` that is not a multiple
+       of its operand size
      - ``ErrReqOpcode`` (6)
      - as above
    * - source neither an active caching agent nor the I/O agent, a
@@ -748,12 +743,9 @@ A forwarding snoop answered without forwarding is normal for an entry in E,
 because its owner may have dropped a clean line. The home then reads memory,
 answers the requester itself and removes that owner from the filter before
 the line is released. For an entry in O it does the same and logs
-``ErrFwdMissing``, which then always means that the owner lost its line.
-
-because its owner may have dropped a clean line. The home then reads memory
-and answers the requester itself. For an entry in O it does the same and
-logs ``ErrFwdMissing``. An O owner that answers the SnpCleanInv of an Atomic
-without its line is treated in the same way.
+``ErrFwdMissing``, which then always means that the owner lost its line. An
+O owner that answers the SnpCleanInv of an Atomic without its line is
+treated in the same way.
 
 Latency and throughput
 ----------------------
@@ -863,17 +855,3 @@ Where requests meet
        running offboarding on later requests and snoops. A change of the
        active mask applies to requests that reach the REQ port after the
        write, and for a request already in the REQ buffer the order is free.
-
-Known limitations
------------------
-
-This release does not build WriteFull and WritePartial. They are
-answered with the error flag and ``ErrReqOpcode`` until their units exist.
-Their rules are given in :doc:`protocol`.
-
-This release does not build Atomic. It is answered with the error flag and
-``ErrReqOpcode`` until its unit exists. Its rules are given in
-:doc:`protocol`.
-The layout of atomic operands in WriteData will be given with the atomic
-unit.
-

@@ -69,127 +69,6 @@ architecture (Directory state), in which a group bit covering the owner
 would have sent it SnpInv, destroying its dirty data in the first phase of
 a ReadUnique on O or before SnpCleanInv.
 
-Filter entry protection
------------------------
-
-Each entry and the LRU field of each set are protected by a separate
-SECDED code, an extended Hamming code over the ``k`` data bits
-``d[k-1:0]``. For an entry the data is ``sf_entry_t`` as a packed vector,
-and for the LRU field it is the field itself, bit 0 being the least
-significant bit in both. The code has ``r`` check bits, where ``r`` is the
-smallest value with ``2^r >= k + r + 1``, and one overall parity bit.
-
-================ ======= ====== ==========
-Protected field  ``k``   ``r``  Code bits
-================ ======= ====== ==========
-entry, large     54      6      7
-entry, small     45      6      7
-LRU field        120     7      8
-================ ======= ====== ==========
-
-Encode as follows.
-
-1. Number the code word positions 1 to ``k + r``. The positions that are
-   powers of two (1, 2, 4 and so on) hold the check bits ``c[0]``, ``c[1]``,
-   ``c[2]`` and so on. The other positions hold the data bits in increasing
-   order (``d[0]`` at position 3, ``d[1]`` at 5, ``d[2]`` at 6, ``d[3]`` at 7,
-   ``d[4]`` at 9).
-2. Set ``c[i]`` to the XOR of every data bit whose position has bit ``i``
-   set.
-3. Set ``p`` to the XOR of all data bits and check bits.
-4. Store ``{p, c[r-1:0]}``, with ``p`` in the most significant bit.
-
-Decode as follows.
-
-1. Compute the syndrome ``s[i]`` as ``c[i]`` XOR the data bits whose
-   position has bit ``i`` set, from the bits as read.
-2. Compute ``q`` as ``p`` XOR all data bits and check bits as read.
-3. With ``s = 0`` and ``q = 0`` there is no error.
-4. With ``q = 1`` there is a single error at position ``s``, which is
-   corrected. ``s = 0`` means that ``p`` itself is in error.
-5. With ``s != 0`` and ``q = 0`` there is a double error, which cannot be
-   corrected.
-
-An all-zero data field has an all-zero code, so an all-zero set word is a
-valid free set. These examples let you check an implementation:
-
-======= ========================== ======
-``k``   Data (hexadecimal)         Code
-======= ========================== ======
-54      0x1                        0x43
-54      0x2                        0x45
-54      0x1_2345_6789_ABCD         0x5D
-54      0x20_0000_0000_0000        0x7C
-54      0x3F_FFFF_FFFF_FFFF        0x03
-45      0x1                        0x43
-45      0x1000_0000_0000           0x73
-45      0x1FFF_FFFF_FFFF           0x7F
-120     0x1                        0x83
-120     0x2                        0x85
-120     0x1_2345_6789_ABCD         0x9D
-120     bit 119 alone              0x7F
-120     all 120 bits set           0xFF
-======= ========================== ======
-
-Set word and banks
-~~~~~~~~~~~~~~~~~~
-
-One RAM word (``sf_set_t``) holds a whole set. Way ``w`` (``sf_way_t``, the
-code above the entry) is placed at the low end, way 0 lowest, followed by
-the LRU field and its code on top.
-
-======================== ===================== =====================
-Part                     Large build (bits)    Small build (bits)
-======================== ===================== =====================
-entry tag                53..25 (29)           44..13 (32)
-entry state              24..23                12..11
-entry owner              22..17                10..8
-entry sharer field       16..0                 7..0
-way code                 60..54                51..45
-way ``w``                ``61w+60`` .. ``61w`` ``52w+51`` .. ``52w``
-LRU field                1095..976             951..832
-LRU code                 1103..1096            959..952
-set word                 1,104 bits            960 bits
-======================== ===================== =====================
-
-The set index is the low ``SetW`` bits of the line address (13 large, 10
-small) and the tag is the rest. The filter is four banks, and set ``x``
-lies in bank ``x[1:0]`` at row ``x >> 2``.
-
-The LRU field is a pairwise order of the 16 ways. For ways ``i < j`` its bit
-``i*(31 - i)/2 + j - i - 1`` is set when way ``i`` was used more recently
-than way ``j``. Using way ``w`` sets the bits of every pair ``(w, j)`` and
-clears the bits of every pair ``(i, w)``. The least recently used way is the
-one that is older than all the others. A lookup that matches an entry uses
-its way, an allocation uses the way it fills, and a lookup that does neither
-leaves the order unchanged. An allocation takes the lowest-numbered free
-way, and only a full set picks the least recently used way as the victim.
-
-Each operation writes its set back, corrected, whether or not the entry
-changed.
-
-Slice hash
-----------
-
-The home slice of a line, for ``n`` slices (1 to 8), is computed as
-follows (``shn_pkg::slice_of``).
-
-1. Zero-extend the 42-bit line address ``a`` to 48 bits.
-2. Fold it to 16 bits as ``f = a[15:0] ^ a[31:16] ^ a[47:32]``.
-3. Multiply ``f`` by ``n`` into a 19-bit product.
-4. The slice is bits 18..16 of the product.
-
-============= ======== ====================================
-Line address  ``f``    Slice for ``n`` = 1 to 8
-============= ======== ====================================
-0x0000000FFFF 0xFFFF   0 1 2 3 4 5 6 7
-0x00080000000 0x8000   0 1 1 2 2 3 3 4
-0x12345678ABC 0xCEF8   0 1 2 3 4 4 5 6
-0x20000002000 0x2200   0 0 0 0 0 0 0 1
-============= ======== ====================================
-
-A slice answers a request whose line hashes elsewhere with the error flag.
-
 Transactions
 ------------
 
@@ -226,7 +105,6 @@ Atomic           I or S                SnpInv to every holder, memory    CompDat
                                        read
 Atomic           E or O                SnpCleanInv to the owner, SnpInv  CompData I with the old line  I, new line written to memory
                                        to the sharers
-
 WriteFull        any                   SnpInv to every holder            Comp, after every ack and     I
                                                                          the posting of the line
 WritePartial     I or S                SnpInv to every holder            Comp, after every ack and     I
@@ -235,16 +113,52 @@ WritePartial     E or O                SnpCleanInv to the owner, SnpInv  Comp, a
                                        to the other sharers              the posting of the line
 ================ ===================== ================================= ============================= ==============================
 
-A ReadShared, ReadUnique, CleanUnique, ReadOnce or Atomic from the agent
-recorded as owner is looked up as if that owner were absent. An entry in E is then
-treated as I, and an entry in O as S with the same sharers. WriteBack and
-Evict see the owner as recorded. The agent can only have dropped a clean E line silently,
+Any request but WriteBack and Evict from the agent recorded as owner is
+looked up as if that owner were absent. An entry in E is then treated as I,
+and an entry in O as S with the same sharers. WriteBack and Evict see the
+owner as recorded. The agent can only have dropped a clean E line silently,
 so memory is current. This and the silent drop of E lines amend the
 architecture (Fabric interface, rule 5), because a mandatory Evict would
 cost a second request and filter operation per streaming read.
 
 Removing R leaves E as I, O owned by R as S, the last sharer of S as I, and
 the last sharer of O as E.
+
+WriteBack gets DataReq as soon as its tracker is allocated, and Comp only
+after its WriteData has arrived. Its data is posted to the writeback
+buffer, and a later read of the line may be served from there, as described
+in :doc:`interface` (AXI4 memory port).
+
+Forwarding without data
+~~~~~~~~~~~~~~~~~~~~~~~
+
+When a forwarding snoop is answered with SnpResp and ``fwd`` clear, the
+owner had dropped its line. The home then reads memory and sends CompData
+itself, with the state in the table (S for ReadShared, E for ReadUnique, I
+for ReadOnce). Memory is current because only a clean line can be dropped.
+This is normal for an entry found in E, and is logged as ``ErrFwdMissing``
+for an entry found in O.
+
+The lookup has already recorded that owner (O with the owner kept for
+ReadShared, the entry unchanged for ReadOnce), so the transaction corrects
+the entry before it completes. Its tracker looks the line up a second time
+and removes the recorded owner as an Evict from that owner would (E to I, O
+to S). The second pass sends no message and changes no other holder, and
+the line stays busy until it is done. A ReadUnique needs no repair, because
+its requester is already the owner. Every owner recorded in O therefore
+holds the line, and ``ErrFwdMissing`` means that an owner lost its line.
+This amends the architecture (Transactions), which writes the filter only
+at the lookup, because a phantom owner would otherwise raise the interrupt
+in ordinary operation.
+
+An owner that answers a forwarding snoop with SnpRespData instead of
+forwarding breaks agent rule 2. The home then takes the line from the
+SnpRespData, answers the requester with CompData from it, with the state in
+the table, and writes it to memory through the writeback buffer, dirty or
+clean. It logs ``ErrFwdMissing`` when the write is issued. No second filter
+pass is made, because the owner held the line. This amends the architecture
+(Errors), which answers from memory and would give the requester stale data
+when the owner held the line dirty.
 
 Writes
 ~~~~~~
@@ -320,39 +234,6 @@ stream was accepted, that is, after its first answer other than RetryAck
 (agent rule 7). Streams are independent of each other, and a stream orders
 nothing but its own writes. Across slices the I/O agent orders a stream by
 waiting for Comp.
-
-The data of a WriteBack is posted to the writeback buffer, and a later read
-of the line may be served from there, as described in :doc:`interface`
-(AXI4 memory port). WriteBack gets DataReq as soon as its tracker is
-allocated, and Comp only after its WriteData has arrived.
-
-When a forwarding snoop is answered with SnpResp and ``fwd`` clear, the
-owner had dropped its line. The home then reads memory and sends CompData
-itself, with the state in the table (S for ReadShared, E for ReadUnique, I
-for ReadOnce). Memory is current because only a clean line can be dropped.
-This is normal for an entry found in E, and is logged as ``ErrFwdMissing``
-for an entry found in O.
-
-The lookup has already recorded that owner (O with the owner kept for
-ReadShared, the entry unchanged for ReadOnce), so the transaction corrects
-the entry before it completes. Its tracker looks the line up a second time
-and removes the recorded owner as an Evict from that owner would (E to I, O
-to S). The second pass sends no message and changes no other holder, and
-the line stays busy until it is done. A ReadUnique needs no repair, because
-its requester is already the owner. Every owner recorded in O therefore
-holds the line, and ``ErrFwdMissing`` means that an owner lost its line.
-This amends the architecture (Transactions), which writes the filter only
-at the lookup, because a phantom owner would otherwise raise the interrupt
-in ordinary operation.
-
-An owner that answers a forwarding snoop with SnpRespData instead of
-forwarding breaks agent rule 2. The home then takes the line from the
-SnpRespData, answers the requester with CompData from it, with the state in
-the table, and writes it to memory through the writeback buffer, dirty or
-clean. It logs ``ErrFwdMissing`` when the write is issued. No second filter
-pass is made, because the owner held the line. This amends the architecture
-(Errors), which answers from memory and would give the requester stale data
-when the owner held the line dirty.
 
 Atomics
 ~~~~~~~
@@ -561,8 +442,11 @@ classes and the rest are shared (124 large, 44 small).
 
 A request with ``allow_retry`` set takes a free shared tracker, else its
 class's reserved tracker if that is free, else it gets RetryAck and its
-class counts one waiting retry for its agent. The home keeps no copy of a
-retried request.
+class counts one waiting retry for its agent. While any class has a waiting
+retry, a new request takes no shared tracker, and while its own class has
+one it takes no reserved tracker either. Free trackers are kept for the
+grants in this way, so a steady stream of new requests cannot overtake the
+retried ones. The home keeps no copy of a retried request.
 
 A tracker becomes grantable once its transaction has sent its last data and
 waits only for CompAck, or when it is released without reaching that point.
@@ -585,6 +469,127 @@ arrives before that tracker has been released, it waits at the head of the
 REQ buffer until the release. A resend is never retried, so no request is
 retried twice. A resend without an outstanding grant to its agent and class
 is an error (``ErrReqAgent``).
+
+Filter entry protection
+-----------------------
+
+Each entry and the LRU field of each set are protected by a separate
+SECDED code, an extended Hamming code over the ``k`` data bits
+``d[k-1:0]``. For an entry the data is ``sf_entry_t`` as a packed vector,
+and for the LRU field it is the field itself, bit 0 being the least
+significant bit in both. The code has ``r`` check bits, where ``r`` is the
+smallest value with ``2^r >= k + r + 1``, and one overall parity bit.
+
+================ ======= ====== ==========
+Protected field  ``k``   ``r``  Code bits
+================ ======= ====== ==========
+entry, large     54      6      7
+entry, small     45      6      7
+LRU field        120     7      8
+================ ======= ====== ==========
+
+Encode as follows.
+
+1. Number the code word positions 1 to ``k + r``. The positions that are
+   powers of two (1, 2, 4 and so on) hold the check bits ``c[0]``, ``c[1]``,
+   ``c[2]`` and so on. The other positions hold the data bits in increasing
+   order (``d[0]`` at position 3, ``d[1]`` at 5, ``d[2]`` at 6, ``d[3]`` at 7,
+   ``d[4]`` at 9).
+2. Set ``c[i]`` to the XOR of every data bit whose position has bit ``i``
+   set.
+3. Set ``p`` to the XOR of all data bits and check bits.
+4. Store ``{p, c[r-1:0]}``, with ``p`` in the most significant bit.
+
+Decode as follows.
+
+1. Compute the syndrome ``s[i]`` as ``c[i]`` XOR the data bits whose
+   position has bit ``i`` set, from the bits as read.
+2. Compute ``q`` as ``p`` XOR all data bits and check bits as read.
+3. With ``s = 0`` and ``q = 0`` there is no error.
+4. With ``q = 1`` there is a single error at position ``s``, which is
+   corrected. ``s = 0`` means that ``p`` itself is in error.
+5. With ``s != 0`` and ``q = 0`` there is a double error, which cannot be
+   corrected.
+
+An all-zero data field has an all-zero code, so an all-zero set word is a
+valid free set. These examples let you check an implementation:
+
+======= ========================== ======
+``k``   Data (hexadecimal)         Code
+======= ========================== ======
+54      0x1                        0x43
+54      0x2                        0x45
+54      0x1_2345_6789_ABCD         0x5D
+54      0x20_0000_0000_0000        0x7C
+54      0x3F_FFFF_FFFF_FFFF        0x03
+45      0x1                        0x43
+45      0x1000_0000_0000           0x73
+45      0x1FFF_FFFF_FFFF           0x7F
+120     0x1                        0x83
+120     0x2                        0x85
+120     0x1_2345_6789_ABCD         0x9D
+120     bit 119 alone              0x7F
+120     all 120 bits set           0xFF
+======= ========================== ======
+
+Set word and banks
+~~~~~~~~~~~~~~~~~~
+
+One RAM word (``sf_set_t``) holds a whole set. Way ``w`` (``sf_way_t``, the
+code above the entry) is placed at the low end, way 0 lowest, followed by
+the LRU field and its code on top.
+
+======================== ===================== =====================
+Part                     Large build (bits)    Small build (bits)
+======================== ===================== =====================
+entry tag                53..25 (29)           44..13 (32)
+entry state              24..23                12..11
+entry owner              22..17                10..8
+entry sharer field       16..0                 7..0
+way code                 60..54                51..45
+way ``w``                ``61w+60`` .. ``61w`` ``52w+51`` .. ``52w``
+LRU field                1095..976             951..832
+LRU code                 1103..1096            959..952
+set word                 1,104 bits            960 bits
+======================== ===================== =====================
+
+The set index is the low ``SetW`` bits of the line address (13 large, 10
+small) and the tag is the rest. The filter is four banks, and set ``x``
+lies in bank ``x[1:0]`` at row ``x >> 2``.
+
+The LRU field is a pairwise order of the 16 ways. For ways ``i < j`` its bit
+``i*(31 - i)/2 + j - i - 1`` is set when way ``i`` was used more recently
+than way ``j``. Using way ``w`` sets the bits of every pair ``(w, j)`` and
+clears the bits of every pair ``(i, w)``. The least recently used way is the
+one that is older than all the others. A lookup that matches an entry uses
+its way, an allocation uses the way it fills, and a lookup that does neither
+leaves the order unchanged. An allocation takes the lowest-numbered free
+way, and only a full set picks the least recently used way as the victim.
+
+Each operation writes its set back, corrected, whether or not the entry
+changed.
+
+Slice hash
+----------
+
+The home slice of a line, for ``n`` slices (1 to 8), is computed as
+follows (``shn_pkg::slice_of``).
+
+1. Zero-extend the 42-bit line address ``a`` to 48 bits.
+2. Fold it to 16 bits as ``f = a[15:0] ^ a[31:16] ^ a[47:32]``.
+3. Multiply ``f`` by ``n`` into a 19-bit product.
+4. The slice is bits 18..16 of the product.
+
+============= ======== ====================================
+Line address  ``f``    Slice for ``n`` = 1 to 8
+============= ======== ====================================
+0x0000000FFFF 0xFFFF   0 1 2 3 4 5 6 7
+0x00080000000 0x8000   0 1 1 2 2 3 3 4
+0x12345678ABC 0xCEF8   0 1 2 3 4 4 5 6
+0x20000002000 0x2200   0 0 0 0 0 0 0 1
+============= ======== ====================================
+
+A slice answers a request whose line hashes elsewhere with the error flag.
 
 Maintenance
 -----------
@@ -694,43 +699,3 @@ of a read is then answered with the error flag and frees its tracker, and a
 resent WriteBack or Evict is served. Step 2 therefore ends only once A has
 resent every retried request, so that no reserved tracker stays granted to
 an agent that has been powered down.
-
-Not built in this release
--------------------------
-
-The rules below are fixed so that the reference model and the test plan can
-cover them. How this release answers the requests concerned is given in
-:doc:`interface` (Known limitations).
-
-Writes
-~~~~~~
-
-Atomics
-~~~~~~~
-
-================ ============= ================================= ================================== ============================
-Request          State         Snoops                            Requester gets                     Final state
-================ ============= ================================= ================================== ============================
-WriteFull        any           SnpInv to every holder            Comp at ordered commit, after      I
-                                                                 every ack
-WritePartial     I or S        SnpInv to every holder            Comp at ordered commit, after      I
-                                                                 every ack, strobed AXI write
-WritePartial     E or O        SnpCleanInv to the owner, SnpInv  Comp at ordered commit, after      I
-                               to the sharers                    every ack, I/O bytes merged over
-                                                                 the owner's line, full-line write
-================ ============= ================================= ================================== =====================
-
-WriteFull and WritePartial get DataReq when their tracker is allocated.
-=======
-Atomic           I or S        SnpInv to every holder, memory    CompData with the old value        I, new line written
-                               read                                                                 to memory
-Atomic           E or O        SnpCleanInv to the owner, SnpInv  CompData with the old value        I, new line written
-                               to the sharers                                                       to memory
-================ ============= ================================= ================================== ============================
-
-An Atomic gets DataReq at its lookup, once an entry of the atomic operand
-buffer is reserved for it, and its operands go to that entry and never to
-the line slot, so that they cannot mask the recalled or memory line.
-Recalled or memory data fills only the bytes that the requester has not
-written.
-

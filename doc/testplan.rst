@@ -236,8 +236,7 @@ reference model records the same entries. Every streaming read therefore
 allocates into a full set, and its eviction sends SnpCleanInv to an agent
 that answers SnpResp I.
 
-Tests of features that this release does not build are planned as follows.
-Each will be added when its feature lands.
+One test of the plan is not yet in ``dv/tests/tests.list``:
 
 ============================ ================================================================
 Test                         What it will show
@@ -316,7 +315,7 @@ Directive                                       Action
 ``expect state <agent> <line> <state>``         the agent holds the line in ``I``, ``S``,
                                                 ``E``, ``O`` or ``M``
 ``expect filter <line> <state> [<agent> ...]``  the filter entry of the line is in ``I``,
-                                                ``S``, ``E`` or ``O``; the agents listed
+                                                ``S``, ``E`` or ``O``, and the agents listed
                                                 are the owner first (for ``E`` and ``O``)
                                                 and then the sharers, recorded precisely
 ``expect value <line> <value>``                 the latest value of the line has the
@@ -383,19 +382,6 @@ errors                         Each error code 1 to 9, each request error cause,
 reset                          Reset during traffic, first APB access, first REQ flit.
 ============================== =============================================================
 
-Unit tests of the filter
-------------------------
-
-The unit testbench ``sf_pipe`` checks every decision, victim and maintenance
-result of the filter pipeline against its own directory and LRU model, with
-random replays, new requests, cancelled lookups, stale replays, repair
-passes, a full eviction buffer and injected SECDED errors. The unit
-testbench ``sf_evict`` stands in for the hazard unit, the snoop unit and the
-writeback buffer around the eviction engine, with random delays and
-back-pressure, and checks the entry taken, the chain insert, the snoop job,
-the write of dirty data and the release of every entry against its own
-model.
-
 Backdoor
 --------
 
@@ -405,7 +391,7 @@ models and the eviction buffer, below the slice instance
 is part of the filter from the lookup that evicted it until it frees, so a
 line is recorded when either the array or a valid eviction entry holds it.
 
-=============================================== ========================================
+=============================================== ===============================================
 Path below the slice                            Content
 =============================================== ===============================================
 ``u_sf_pipe.g_bank[b].u_ram.mem[r]``            set word (``sf_set_t``) of set ``4r + b``, as
@@ -423,17 +409,19 @@ Path below the slice                            Content
                                                 encoding of a filter entry and are meaningful
                                                 only while the entry is valid.
 =============================================== ===============================================
-=======
+
 Unit testbenches
 ----------------
 
 Each unit testbench drives one unit alone from random stimulus and checks
 it against a model of its own, written from :doc:`microarchitecture`. It is
-listed as ``<build> unit <unit> <seed>``.
+listed as ``<build> unit <unit> <seed>`` and runs with assertions on.
 
 ================ ==============================================================
 Unit             What its model checks
 ================ ==============================================================
+``ingress``      Link credits, allocation, RetryAck and CreditGrant order per
+                 class, and the request error checks.
 ``hazard``       Line chains in arrival order with eviction entries inserted
                  at the head or behind a head that has looked up, results,
                  wake-ups and re-reports within their bounds. For I/O write
@@ -442,14 +430,26 @@ Unit             What its model checks
                  is allowed in the cycle after the last of them did, that
                  other requests are never held, and that each of four streams
                  reaches at least 8 writes in flight. Resets in mid-traffic.
+``sf_pipe``      Every decision, victim and maintenance result of the filter
+                 pipeline against its own directory and LRU model, with random
+                 replays, new requests, cancelled lookups, stale replays,
+                 repair passes, a full eviction buffer and injected SECDED
+                 errors.
+``sf_evict``     The eviction engine with stand-ins for the hazard unit, the
+                 snoop unit and the writeback buffer, with random delays and
+                 back-pressure. The entry taken, the chain insert, the snoop
+                 job, the round-robin order of jobs and dirty writes, and the
+                 release of every entry.
 ``databuf``      The byte-valid merge: requester data over any bytes, fill
                  data only over invalid bytes, in any order, on back-to-back
                  writes to one slot, with clears, and the read latency and
                  returned mask on each port.
-``ingress``      Link credits, allocation, RetryAck and CreditGrant order per
-                 class, and the request error checks.
-``sf_pipe``      Lookups and decisions of the filter pipeline against a filter
-                 model, with its stalls and bypasses.
+``atomic``       Every operation and size, at random aligned offsets, against
+                 a byte-level computation of the new line, with boundary and
+                 random operands.
+``maint``        Register reads and writes, refused commands, flush and
+                 offboarding sequences against a filter model, with tracker,
+                 eviction and snoop traffic around them.
 ================ ==============================================================
 
 Results
