@@ -99,7 +99,8 @@ specification and its case in the test plan.
      - medium
      - Stage S5 does placement, encode and the write queue load. The
        same-set hold covers S1 to S5.
-     - ``make synth`` timing at 600 MHz
+     - ``make synth`` timing at 600 MHz (the large build misses it, a
+       known issue)
    * - DR-11
      - The error list promised to detect duplicate snoop responses, which a
        response count cannot see while other responses are outstanding.
@@ -124,7 +125,7 @@ specification and its case in the test plan.
      - After the sweep, offboarding waits for every tracker and eviction
        entry active at that time, and reports done only when every snoop
        sent to the agent has been answered.
-     - ``offboard_inflight`` (fails, listed in the README known issues)
+     - ``offboard_inflight`` (fails in both builds, a known issue)
    * - R2-3
      - A sharer dropped its copy silently while its CleanUnique waited. The
        dirty owner was then invalidated and the requester got Comp without

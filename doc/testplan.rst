@@ -352,7 +352,8 @@ Cover points
 ------------
 
 The coverage run reads these from the coverage database. Each must be hit
-by the test suite of the build that can reach it.
+by the test suite of the build that can reach it. The coverage target
+(``make coverage``) is not built yet, so no cover point has been measured.
 
 ============================== =============================================================
 Group                          Bins
