@@ -216,13 +216,66 @@ testbench (``dv/tests/cases/<name>.case``, run as ``case:<name>``), which
 replays it on the RTL and expects every request to complete with every
 check passing.
 
+Model variants
+--------------
+
+Neither model is run whole. The message-level model with three caching
+agents, the I/O agent and two colliding lines did not finish within 300 s
+(1.79 million states explored and 1.18 million still queued), so ``make
+model`` checks it as four variants. Together they contain every request and
+race of the model, but not every combination of them. Every variant also
+keeps the simplifications of the whole model: the home acts atomically, the
+filter holds a single entry and the sharer field is one pointer that
+overflows to a coarse bit. The home's answer to a read, CleanUnique or I/O
+request, the CompAck that follows it and a snoop response without forwarded
+data are delivered in the step that sends them.
+
+============================ =============================================== ==============================
+Variant                      Scope                                           Leaves out
+============================ =============================================== ==============================
+``proto_ag3``                3 caching agents, 1 line                        evictions, the I/O agent
+``proto_ag2``                2 caching agents, 2 colliding lines             the third agent, the I/O agent
+``proto_io``                 2 caching agents and the I/O agent, 1 line      evictions, the third agent
+``proto_io_evict``           1 caching agent and the I/O agent, 2 lines      sharing between caching agents
+``sf_pipeline``              2 trackers, 1 eviction entry, a write queue of  the full-queue stall
+                             2, 5 lines in 3 one-way sets and 2 banks
+``sf_pipeline_wq1``          as ``sf_pipeline`` with a write queue of 1      the drain order among queued
+                                                                             writes
+============================ =============================================== ==============================
+
+Both pipeline variants leave out maintenance, the initialization sweep,
+SECDED and the LRU order. With two trackers a write queue of two can never
+be kept full, because only a third lookup in flight can stop its oldest
+write from draining, so the full-queue stall is reached only with a queue
+of one.
+
+No variant combines three caching agents with filter evictions, so the
+back-invalidation of a coarse entry with an owner and two sharers is
+covered only by simulation (``evict_coarse``, ``random_evict``). Three cut
+versions of the message-level model with three caching agents, two lines
+and no I/O agent were tried, and none finished within 300 s:
+
+==================================================== ==================== ===================
+Cut                                                  Explored             Still queued
+==================================================== ==================== ===================
+at most two requests issued at a time                900,000 in 198 s     306,000
+as above, and one tracker busy at a time             410,000 in 229 s     138,000
+as above, no CleanUnique, and ReadUnique and stores  690,000 in 207 s     143,000
+on one line only
+==================================================== ==================== ===================
+
+Because a lookup is taken as soon as it is ready, the message-level model
+never places a back-invalidation ahead of a transaction that waits at the
+head of the victim line's chain. The pipeline model reaches that placement.
+
 Model and proof runs
 --------------------
 
 The protocol rules above are checked again by each run of ``make model``
-and ``make formal``. The table lists the last runs, on a shared machine
-with three cores given to them. A run that stopped at its limit is
-undecided and counts as failed.
+and ``make formal``. The table lists the last runs on a shared, heavily
+loaded machine, with two model variants at a time on one thread each.
+Times are those of the verifier and leave out its build. A run that stopped
+at its limit is undecided and counts as failed.
 
 .. list-table::
    :header-rows: 1
@@ -231,24 +284,24 @@ undecided and counts as failed.
    * - Run
      - Size
      - Result
-   * - ``proto_ag3``: 3 caching agents, 1 line
+   * - ``proto_ag3``
      - 33,947 states
-     - no error, 11 s
-   * - ``proto_ag2``: 2 caching agents, 2 colliding lines
+     - no error, 15 s
+   * - ``proto_ag2``
      - 209,672 states
-     - no error, 86 s
-   * - ``proto_io``: 2 caching agents and the I/O agent, 1 line
+     - no error, 102 s
+   * - ``proto_io``
      - 516,823 states
-     - no error, 200 s
-   * - ``proto_io_evict``: 1 caching agent and the I/O agent, 2 lines
+     - no error, 266 s, close to the 300 s limit under this load
+   * - ``proto_io_evict``
      - 212,970 states
-     - no error, 80 s
-   * - Whole protocol model
-     - 1.79 million
-     - undecided, stopped by the 300 s limit
-   * - Filter pipeline model
-     - 78,207 states
-     - no error, 14 s
+     - no error, 120 s
+   * - ``sf_pipeline``
+     - 415,628 states
+     - no error, 96 s
+   * - ``sf_pipeline_wq1``
+     - 393,374 states
+     - no error, 111 s
    * - M-1, M-2, M-3 and P-1 put back into their models
      - one run each
      - each found (stale memory read, unexpected CompAck, WriteBack data

@@ -3,14 +3,14 @@
 -- One rule fires per clock cycle, and its parameters are the inputs of that
 -- cycle: a new request, a tracker release and the end of a back-invalidation.
 --
--- The sizes are cut down so that the run stays within a few minutes. Two
--- banks hold one set each, with one way per set. Lines 0 to 2 collide in
--- set 0 and line 3 sits alone in set 1. There are two trackers, one
--- eviction entry and two write queue entries. A way holds only its line and
--- a version that every acting lookup of that line advances, so a lookup that
--- reads an old image of its set is caught at once. Maintenance, the
--- initialization sweep, SECDED and LRU are left out, and the model starts
--- from the state that the sweep leaves.
+-- The sizes are cut down so that the run stays within a few minutes. Three
+-- sets of one way each lie in two banks: lines 0 to 2 collide in set 0
+-- (bank 0), line 3 sits alone in set 1 (bank 1) and line 4 alone in set 2
+-- (bank 0). There are two trackers, one eviction entry and two write queue
+-- entries. A way holds only its line and a version that every acting lookup
+-- of that line advances, so a lookup that reads an old image of its set is
+-- caught at once. Maintenance, the initialization sweep, SECDED and LRU are
+-- left out, and the model starts from the state that the sweep leaves.
 
 const
   -- Set 3 trackers and a chain of 4 for an eviction between a looked-up
@@ -19,11 +19,15 @@ const
   ChainLen: 3;
 
   NumEvb: 1;
-  NumLine: 4;
-  NumSet: 2;
+  NumLine: 5;
+  NumSet: 3;
   NumBank: 2;
-  WqDepth: 2;
   NumVer: 2;
+
+  -- With two trackers a queue of two never stalls a lookup, because only a
+  -- third lookup in flight can keep its oldest write from draining. Set 1
+  -- to reach the full-queue stall.
+  WqDepth: 2;
 
   -- Set 2 to add a write that frees its entry, at about six times the states
   NumOp: 1;
@@ -116,8 +120,10 @@ function SetOf(l: Line): SetIdx;
 begin
   if l <= 2 then
     return 0;
-  else
+  elsif l = 3 then
     return 1;
+  else
+    return 2;
   endif;
 end;
 
@@ -148,22 +154,6 @@ begin
   return a.line = b.line & a.ver = b.ver;
 end;
 
-function ReadSet(s: SetIdx): Image;
-var img: Image;
-begin
-  img := ram[s];
-
-  -- Take the newest queued image of the set
-  for i: 0..WqDepth-1 do
-    if i < wqCount then
-      if wq[i].set = s then
-        img := wq[i].img;
-      endif;
-    endif;
-  endfor;
-  return img;
-end;
-
 -- Pipeline occupancy
 
 function StageSet(st: Stage): SetIdx;
@@ -188,6 +178,13 @@ begin
   if s5.valid then
     if s5.set = s then return true; endif;
   endif;
+
+  -- A set whose image waits in the write queue is held too
+  for i: 0..WqDepth-1 do
+    if i < wqCount then
+      if wq[i].set = s then return true; endif;
+    endif;
+  endfor;
   return false;
 end;
 
@@ -444,7 +441,7 @@ begin
     endif;
   endif;
 
-  cover "lookup stalled by a full write queue" fullStalled;
+  cover "lookup stalled by a full write queue" fullStalled; -- stall
 
   readValid := pick.valid;
   if pick.valid then
@@ -455,32 +452,27 @@ begin
     endif;
   endif;
 
-  -- S1: read the RAM with the write queue bypass
+  -- S1: read the bank, never the queue
   if s1.valid then
-    s := StageSet(s1);
-    readImg := ReadSet(s);
-    cover "bypass from the write queue" !SameImage(readImg, ram[s]);
+    readImg := ram[StageSet(s1)];
   endif;
 
-  -- Drain the oldest write of every bank not read this cycle
-  for b: Bank do
-    if !(readValid & readBank = b) then
-      drained := false;
-      for i: 0..WqDepth-1 do
-        if !drained & i < wqCount then
-          if BankOf(wq[i].set) = b then
-            ram[wq[i].set] := wq[i].img;
-            for j: 0..WqDepth-2 do
-              if j >= i & j + 1 < wqCount then
-                wq[j] := wq[j + 1];
-              endif;
-            endfor;
-            wqCount := wqCount - 1;
-            undefine wq[wqCount];
-            drained := true;
+  -- Drain the oldest write whose bank is not read this cycle
+  drained := false;
+  for i: 0..WqDepth-1 do
+    if !drained & i < wqCount then
+      if !(readValid & readBank = BankOf(wq[i].set)) then
+        ram[wq[i].set] := wq[i].img;
+        for j: 0..WqDepth-1 do
+          if j >= i & j + 1 < wqCount then
+            wq[j] := wq[j + 1];
           endif;
-        endif;
-      endfor;
+        endfor;
+        wqCount := wqCount - 1;
+        undefine wq[wqCount];
+        drained := true;
+        cover "write drained past a read of another bank" readValid;
+      endif;
     endif;
   endfor;
 

@@ -4,7 +4,7 @@ set -u
 
 cd "$(dirname "$0")/.."
 out=${OUT:-build}/model
-jobs=${JOBS:-3}
+jobs=${JOBS:-2}
 threads=${THREADS:-1}
 limit=${LIMIT:-300}
 mkdir -p "$out"
@@ -29,7 +29,7 @@ check() {
   if [ $# -gt 0 ]; then sed "$@" "$src" >"$out/$name.m"; else cp "$src" "$out/$name.m"; fi
   if ! rumur --quiet --pack-state off --threads "$threads" "$out/$name.m" -o "$out/$name.c" ||
     ! gcc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread; then
-    printf '%-14s did not build\n' "$name" >"$out/$name.result"
+    printf '%-16s did not build\n' "$name" >"$out/$name.result"
     return
   fi
   start=$SECONDS
@@ -50,7 +50,7 @@ check() {
     line="FAILED, see $out/$name.log"
   fi
   echo "model: $name $line"
-  printf '%-14s %s\n' "$name" "$line" >"$out/$name.result"
+  printf '%-16s %s\n' "$name" "$line" >"$out/$name.result"
 }
 
 # Run a check in the background, at most jobs at a time
@@ -73,13 +73,14 @@ start_check proto_ag3 $p "${one_line[@]}" "${no_io[@]}"
 start_check proto_ag2 $p -e 's/^  NumAg: 3;/  NumAg: 2;/' "${no_third[@]}" "${no_io[@]}"
 start_check proto_io $p -e 's/^  NumAg: 3;/  NumAg: 2;/' "${one_line[@]}" "${no_third[@]}"
 start_check proto_io_evict $p -e 's/^  NumAg: 3;/  NumAg: 1;/' -e '/-- agents[23]$/d'
-start_check sf_pipeline model/shn_sf_pipeline.m
+start_check sf_pipeline model/shn_sf_pipeline.m -e '/-- stall$/d'
+start_check sf_pipeline_wq1 model/shn_sf_pipeline.m -e 's/^  WqDepth: 2;/  WqDepth: 1;/'
 
 # Put back each fault that a model found, which its model must catch
 start_check fault_m1 $p "${one_line[@]}" "${no_io[@]}" -e 's/^  if isAg & allocates(t.op) then$/  if isAg then/'
 start_check fault_m2 $p "${one_line[@]}" "${no_io[@]}" -e 's/^  t.ackOwed := w.k = WAg & allocates(o);$/  t.ackOwed := false;/'
 start_check fault_m3 $p "${one_line[@]}" "${no_io[@]}" -e 's/^  if t.owesRsp & t.acks = 0 & (!t.dreq | t.din) & /  if t.owesRsp \& t.acks = 0 \& /'
-start_check fault_p1 model/shn_sf_pipeline.m -e 's/^  WakeOnLevel: 1;/  WakeOnLevel: 0;/'
+start_check fault_p1 model/shn_sf_pipeline.m -e '/-- stall$/d' -e 's/^  WakeOnLevel: 1;/  WakeOnLevel: 0;/'
 
 wait
 
