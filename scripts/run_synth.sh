@@ -5,6 +5,8 @@ set -euo pipefail
 cd "$(dirname "$0")/.."
 builds=${*:-${BUILD:-small large}}
 out_root=${OUT:-build}/synth
+top=${SYNTH_TOP:-shn_top}
+export SYNTH_TOP=$top
 export TMPDIR=/tmp
 : "${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow}"
 
@@ -20,7 +22,9 @@ export SYNTH_MACRO_LIBS=$(ls "$lib_dir"/fakeram7_{64x256,256x256,2048x39}.lib \
   "$lib_dir"/fakeregfile_{32x46,64x64,128x64}.lib)
 
 for build in $builds; do
+  # A unit synthesized alone gets its own folder
   out=$out_root/$build
+  [ "$top" = shn_top ] || out=$out_root/$build/$top
   mkdir -p "$out"
 
   # Count cells, flops and macros by unit in a run that keeps the hierarchy,
@@ -32,8 +36,9 @@ for build in $builds; do
       yosys -q -l "$out/units.log" -c syn/synth.tcl
     echo "synth: $build by unit took $((SECONDS - start)) s," \
       "peak memory $(awk '/MEM:/ {print $(NF-2), $(NF-1); exit}' "$out/units.log")"
-    python3 - "$out/units_stat.txt" "$out/units.txt" <<'PY'
+    python3 - "$out/units_stat.txt" "$out/units.txt" "$top" <<'PY'
 import re, sys
+top = sys.argv[3]
 units = {}
 module = None
 for line in open(sys.argv[1]):
@@ -45,9 +50,12 @@ for line in open(sys.argv[1]):
     if not module or not count:
         continue
     path = module.split("$", 1)[1] if "$" in module else module
-    unit = path.split("u_slice.", 1)[1].split(".")[0] if "u_slice." in path else path
-    if "u_slice" in path and "u_slice." not in path:
-        unit = "shn_slice"
+    if top != "shn_top":
+        unit = path.split(top + ".", 1)[1].split(".")[0] if path.startswith(top + ".") else top
+    else:
+        unit = path.split("u_slice.", 1)[1].split(".")[0] if "u_slice." in path else path
+        if "u_slice" in path and "u_slice." not in path:
+            unit = "shn_slice"
     row = units.setdefault(unit, [0, 0, 0])
     number, kind = int(count.group(1)), count.group(2)
     if re.search(r"fake(ram|regfile)", kind):

@@ -1,12 +1,13 @@
 # Slow-corner timing of the synthesized netlist
 set out $::env(SYNTH_OUT)
+set top [expr {[info exists ::env(SYNTH_TOP)] ? $::env(SYNTH_TOP) : {shn_top}}]
 
 # Read the standard cells first, so their units apply to the constraints
 foreach lib [concat $::env(SYNTH_STD_LIBS) $::env(SYNTH_MACRO_LIBS)] {
   read_liberty $lib
 }
-read_verilog $out/shn_top.v
-link_design shn_top
+read_verilog $out/$top.v
+link_design $top
 read_sdc syn/constraint.sdc
 
 # Time data pins only. The reset net is not buffered before placement, so

@@ -8,6 +8,7 @@ set std_libs $::env(SYNTH_STD_LIBS)
 set macro_libs $::env(SYNTH_MACRO_LIBS)
 set seq_lib [lsearch -inline $std_libs *_SEQ_*]
 set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+set top [expr {[info exists ::env(SYNTH_TOP)] ? $::env(SYNTH_TOP) : {shn_top}}]
 
 # A unit run keeps the hierarchy and only reports the cells of every module
 set units [expr {[info exists ::env(SYNTH_UNITS)] && $::env(SYNTH_UNITS)}]
@@ -24,14 +25,14 @@ read_slang -D SYNTHESIS -D SHN_ASAP7 --ignore-assertions {*}$hier_args \
   rtl/lib/shn_macro_ram_1p.sv \
   rtl/lib/shn_macro_ram_1r1w.sv \
   syn/asap7_macros.v \
-  --top shn_top
-hierarchy -check -top shn_top
+  --top $top
+hierarchy -check -top $top
 
 # Generic synthesis, flattened unless per unit
 if {$units} {
-  synth -top shn_top -noabc
+  synth -top $top -noabc
 } else {
-  synth -top shn_top -flatten -noabc
+  synth -top $top -flatten -noabc
 }
 opt_clean -purge
 
@@ -57,9 +58,9 @@ opt_clean -purge
 # Report and write the netlist
 set lib_args [concat {*}[lmap lib [concat $std_libs $macro_libs] {list -liberty $lib}]]
 if {$units} {
-  tee -o $out/units_stat.txt stat -top shn_top {*}$lib_args
+  tee -o $out/units_stat.txt stat -top $top {*}$lib_args
   exit
 }
 tee -o $out/stat.txt stat {*}$lib_args
-write_verilog -noattr -noexpr -nohex -nodec $out/shn_top.v
+write_verilog -noattr -noexpr -nohex -nodec $out/$top.v
 check -assert -mapped

@@ -109,9 +109,9 @@ module shn_hazard
   entry_vec_t tail_d;
   entry_idx_t [NumEntries-1:0] waits_on_q;
   entry_idx_t [NumEntries-1:0] waits_on_d;
-  line_t trk_addr_q[NumTrk];
-  line_t evict_addr_q[NumEvict];
-  line_t addr[NumEntries];
+  line_t [NumTrk-1:0] trk_addr_q;
+  line_t [NumEvict-1:0] evict_addr_q;
+  line_t [NumEntries-1:0] addr;
   logic [NumTrk-1:0] looked_q;
   logic [NumTrk-1:0] looked_d;
   logic [NumTrk-1:0] chained_q;
@@ -181,16 +181,18 @@ module shn_hazard
   end
 
   // Keep tracker and eviction lines apart, so that each has one write port.
-  // Line addresses need no reset.
+  // The lines are packed vectors rather than arrays, because every one is
+  // compared in parallel and must stay in flops. They need no reset.
   always_ff @(posedge clk_i) begin
-    if (alloc_ok) trk_addr_q[alloc_i.trk] <= alloc_i.req.addr;
-    if (evict_ins_valid_i) evict_addr_q[evict_ins_idx_i] <= evict_ins_addr_i;
+    for (int t = 0; t < NumTrk; t++) begin
+      if (alloc_ok && alloc_i.trk == trk_t'(t)) trk_addr_q[t] <= alloc_i.req.addr;
+    end
+    for (int e = 0; e < NumEvict; e++) begin
+      if (evict_ins_valid_i && evict_ins_idx_i == evict_t'(e)) evict_addr_q[e] <= evict_ins_addr_i;
+    end
   end
 
-  always_comb begin
-    for (int t = 0; t < NumTrk; t++) addr[t] = trk_addr_q[t];
-    for (int e = 0; e < NumEvict; e++) addr[NumTrk+e] = evict_addr_q[e];
-  end
+  assign addr = {evict_addr_q, trk_addr_q};
 
   // ------------------------------------------------------------------
   // Releases
