@@ -176,9 +176,12 @@ module shn_axi_wbb
   assign w_fetch = valid_q[w_ptr_q] && aw_issued_q[w_ptr_q] && !w_fetched_q[w_ptr_q]
                  && !fwd_rd_valid_i && int'(w_count) + int'(w_inflight_q) < WDepth;
 
+  // Drive W from the read register of the queue's own RAM rather than a
+  // 577-bit head register. A beat then reaches W one cycle later.
   shn_fifo #(
-      .T    (axi_w_t),
-      .Depth(WDepth)
+      .T      (axi_w_t),
+      .Depth  (WDepth),
+      .HeadReg(1'b0)
   ) u_w_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

@@ -146,9 +146,10 @@ module shn_databuf
     end
   end
 
-  // hold write payload; data needs no reset
+  // Load the write payload in every cycle. It is used only in the cycle
+  // after a take, and an enable would cost a mux on every bit.
   always_ff @(posedge clk_i) begin
-    if (wr_take) w1_q <= wr_req;
+    w1_q <= wr_req;
   end
 
   // Keep a second copy of the masks for the merge, so that the line RAM

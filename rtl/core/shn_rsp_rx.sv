@@ -322,19 +322,17 @@ module shn_rsp_rx
     end
   end
 
-  // write data needs no reset
+  // Load the slot write in every cycle, because it is read only in the
+  // cycle after a take and an enable on 600 flops costs as much as the flops.
   always_ff @(posedge clk_i) begin
-    if (dat_go && dat_is_wdata) begin
-      buf_wr_q.slot <= trk_slot(trk_t'(dat_head.hdr.txn));
-      buf_wr_q.fill <= 1'b0;
-      buf_wr_q.be   <= dat_head.be;
-      buf_wr_q.data <= dat_head.data;
-    end else if (dat_go && dat_is_snp) begin
-      buf_wr_q.slot <= htxn_slot(dat_head.hdr.txn);
-      buf_wr_q.fill <= 1'b1;
-      buf_wr_q.be   <= '1;
-      buf_wr_q.data <= dat_head.data;
-    end
+    buf_wr_q.slot <= dat_is_wdata ? trk_slot(
+        trk_t'(dat_head.hdr.txn)
+    ) : htxn_slot(
+        dat_head.hdr.txn
+    );
+    buf_wr_q.fill <= !dat_is_wdata;
+    buf_wr_q.be <= dat_is_wdata ? dat_head.be : '1;
+    buf_wr_q.data <= dat_head.data;
   end
 
   // routing and flow-control fields that the home does not check

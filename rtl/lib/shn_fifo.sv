@@ -2,6 +2,7 @@
 module shn_fifo #(
     parameter type T = logic,
     parameter int Depth = 4,
+    parameter bit HeadReg = 1'b1,
     localparam int CountW = $clog2(Depth + 1)
 ) (
     input  logic              clk_i,
@@ -61,8 +62,9 @@ module shn_fifo #(
       if (push_i) mem_q[wr_ptr_q] <= data_i;
     end
 
-    assign data_o = mem_q[rd_ptr_q];
-  end else begin : g_ram
+    assign data_o  = mem_q[rd_ptr_q];
+    assign empty_o = count_q == '0;
+  end else if (HeadReg) begin : g_ram
     // The head is either the bypass register or the RAM read data, which
     // holds until the next read. Entries behind the head wait in the RAM, so
     // a RAM read never meets a write of the same word.
@@ -114,13 +116,58 @@ module shn_fifo #(
         .rdata_o(ram_rdata)
     );
 
-    assign data_o = bypass_q ? bypass_data_q : T'(ram_rdata);
+    assign data_o  = bypass_q ? bypass_data_q : T'(ram_rdata);
+    assign empty_o = count_q == '0;
 
     `SHN_ASSERT(ram_behind_head_a, int'(ram_count_q) + int'(count_q != '0) == int'(count_q))
     `SHN_ASSERT(ram_no_collision_a, !(ram_we && ram_re && wr_ptr_q == rd_ptr_q))
+  end else begin : g_ram_only
+    // Without the bypass register every entry passes through the RAM, and
+    // the head is the held read data. A push reaches the head two cycles
+    // later instead of one, and the FIFO reads empty until then.
+    logic ram_re;
+    logic [Width-1:0] ram_rdata;
+    logic [CountW-1:0] ram_count_q;
+    logic head_valid_q;
+
+    assign ram_re = ram_count_q != '0 && (!head_valid_q || pop_i);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wr_ptr_q     <= '0;
+        rd_ptr_q     <= '0;
+        ram_count_q  <= '0;
+        head_valid_q <= 1'b0;
+      end else begin
+        if (push_i) wr_ptr_q <= next_ptr(wr_ptr_q);
+        if (ram_re) rd_ptr_q <= next_ptr(rd_ptr_q);
+        ram_count_q <= ram_count_q + CountW'(push_i) - CountW'(ram_re);
+        if (ram_re) head_valid_q <= 1'b1;
+        else if (pop_i) head_valid_q <= 1'b0;
+      end
+    end
+
+    shn_ram_1r1w #(
+        .Width(Width),
+        .Depth(Depth)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .we_i   (push_i),
+        .waddr_i(wr_ptr_q),
+        .wdata_i(data_i),
+        .wmask_i('1),
+        .re_i   (ram_re),
+        .raddr_i(rd_ptr_q),
+        .rdata_o(ram_rdata)
+    );
+
+    assign data_o  = T'(ram_rdata);
+    assign empty_o = !head_valid_q;
+
+    `SHN_ASSERT(ram_behind_head_a, int'(ram_count_q) + int'(head_valid_q) == int'(count_q))
+    `SHN_ASSERT(ram_no_collision_a, !(push_i && ram_re && wr_ptr_q == rd_ptr_q))
   end
 
-  assign empty_o = count_q == '0;
   assign full_o  = int'(count_q) == Depth;
   assign count_o = count_q;
 
