@@ -46,6 +46,18 @@ module shn_atomic
 
   typedef logic [WordSelW-1:0] word_sel_t;
 
+  typedef struct packed {
+    atomic_data_t value;
+    atomic_data_t compare;
+  } opnd_pair_t;
+
+  // an Atomic waiting for its slot data and operands
+  typedef struct packed {
+    trk_t        trk;
+    atomic_req_t req;
+    atomic_idx_t idx;
+  } x_stage_t;
+
   function automatic atomic_data_t line_word(input data_t line, input word_sel_t sel);
     return line[sel*AtomicDataW+:AtomicDataW];
   endfunction
@@ -89,8 +101,6 @@ module shn_atomic
   entry_mask_t opnd_in_q;
   trk_t [NumAtomic-1:0] trk_q;
   atomic_req_t [NumAtomic-1:0] req_q;
-  atomic_data_t [NumAtomic-1:0] value_q;
-  atomic_data_t [NumAtomic-1:0] compare_q;
 
   entry_mask_t free;
   atomic_idx_t reserve_idx;
@@ -153,11 +163,18 @@ module shn_atomic
   // entry payload needs no reset
   always_ff @(posedge clk_i) begin
     if (fill_valid_q) req_q[fill_idx_q] <= req_rdata;
-    if (opnd_wr_valid_i) begin
-      value_q[opnd_idx]   <= line_word(opnd_wr_i.data, opnd_word);
-      compare_q[opnd_idx] <= line_word(opnd_wr_i.data, opnd_word ^ word_sel_t'(HalfWords));
-    end
   end
+
+  // Keep the operand words in a register file, read in X1 for the ALU in
+  // X2. An entry freed at X0 cannot take new operands before X3, because
+  // its request fields are copied a cycle after the next reservation.
+  opnd_pair_t opnd_wdata;
+  opnd_pair_t opnd_rdata;
+
+  assign opnd_wdata = '{
+          value: line_word(opnd_wr_i.data, opnd_word),
+          compare: line_word(opnd_wr_i.data, opnd_word ^ word_sel_t'(HalfWords))
+      };
 
   // ------------------------------------------------------------------
   // X0: take an execution and read the slot
@@ -189,9 +206,11 @@ module shn_atomic
   // ------------------------------------------------------------------
 
   logic x1_valid_q;
-  atomic_job_t x1_q;
+  x_stage_t x1_q;
   logic x2_valid_q;
-  atomic_job_t x2_q;
+  trk_t x2_trk_q;
+  atomic_req_t x2_req_q;
+  atomic_job_t x2_job;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -203,15 +222,33 @@ module shn_atomic
     end
   end
 
+  // The stages never stall and carry a valid bit, so they load every cycle
   always_ff @(posedge clk_i) begin
-    if (exec_issue) begin
-      x1_q.trk     <= exec_trk_i;
-      x1_q.req     <= req_q[exec_idx];
-      x1_q.value   <= value_q[exec_idx];
-      x1_q.compare <= compare_q[exec_idx];
-    end
-    if (x1_valid_q) x2_q <= x1_q;
+    x1_q <= '{trk: exec_trk_i, req: req_q[exec_idx], idx: exec_idx};
+    x2_trk_q <= x1_q.trk;
+    x2_req_q <= x1_q.req;
   end
+
+  shn_ram_1r1w #(
+      .Width($bits(opnd_pair_t)),
+      .Depth(NumAtomic)
+  ) u_opnd_ram (
+      .clk_i  (clk_i),
+      .we_i   (opnd_wr_valid_i),
+      .waddr_i(opnd_idx),
+      .wdata_i(opnd_wdata),
+      .wmask_i('1),
+      .re_i   (x1_valid_q),
+      .raddr_i(x1_q.idx),
+      .rdata_o(opnd_rdata)
+  );
+
+  assign x2_job = '{
+          trk: x2_trk_q,
+          req: x2_req_q,
+          value: opnd_rdata.value,
+          compare: opnd_rdata.compare
+      };
 
   // ------------------------------------------------------------------
   // X2 to X5: arithmetic
@@ -224,7 +261,7 @@ module shn_atomic
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (x2_valid_q),
-      .in_i       (x2_q),
+      .in_i       (x2_job),
       .line_i     (buf_rd_data_i.data),
       .out_valid_o(alu_valid),
       .out_o      (alu_out)
@@ -313,6 +350,7 @@ module shn_atomic
   `SHN_ASSERT(exec_one_entry_a, exec_valid_i |-> $onehot(exec_hit))
   `SHN_ASSERT(exec_opnd_in_a, exec_valid_i |-> opnd_in_q[exec_idx])
   `SHN_ASSERT(slot_data_on_time_a, buf_rd_data_valid_i == x2_valid_q)
+  `SHN_ASSERT(opnd_read_clear_a, x1_valid_q |-> !(opnd_wr_valid_i && opnd_idx == x1_q.idx))
   `SHN_ASSERT(inflight_bound_a, int'(inflight_q) <= WrQueueDepth)
   `SHN_ASSERT(queue_room_a, !(alu_valid && wq_full))
   `SHN_ASSERT(queue_count_a, int'(wq_count) <= int'(inflight_q))

@@ -48,11 +48,11 @@ module shn_atomic_alu
     else x3_valid_q <= in_valid_i;
   end
 
+  // Stages load every cycle, because the pipeline never stalls and a valid
+  // bit travels with each Atomic.
   always_ff @(posedge clk_i) begin
-    if (in_valid_i) begin
-      x3_q     <= in_i;
-      x3_old_q <= line_i[word_sel*AtomicDataW+:AtomicDataW];
-    end
+    x3_q     <= in_i;
+    x3_old_q <= line_i[word_sel*AtomicDataW+:AtomicDataW];
   end
 
   // ------------------------------------------------------------------
@@ -74,13 +74,11 @@ module shn_atomic_alu
   end
 
   always_ff @(posedge clk_i) begin
-    if (x3_valid_q) begin
-      x4_q.trk     <= x3_q.trk;
-      x4_q.req     <= x3_q.req;
-      x4_q.value   <= extend(x3_q.value, x3_q.req.asize, x3_upper, x3_signed);
-      x4_q.compare <= extend(x3_q.compare, x3_q.req.asize, x3_upper, 1'b0);
-      x4_old_q     <= extend(x3_old_q, x3_q.req.asize, x3_upper, x3_signed);
-    end
+    x4_q.trk     <= x3_q.trk;
+    x4_q.req     <= x3_q.req;
+    x4_q.value   <= extend(x3_q.value, x3_q.req.asize, x3_upper, x3_signed);
+    x4_q.compare <= extend(x3_q.compare, x3_q.req.asize, x3_upper, 1'b0);
+    x4_old_q     <= extend(x3_old_q, x3_q.req.asize, x3_upper, x3_signed);
   end
 
   // ------------------------------------------------------------------
@@ -111,15 +109,13 @@ module shn_atomic_alu
   end
 
   always_ff @(posedge clk_i) begin
-    if (x4_valid_q) begin
-      x5_trk_q   <= x4_q.trk;
-      x5_req_q   <= x4_q.req;
-      x5_value_q <= x4_q.value;
-      x5_old_q   <= x4_old_q;
-      x5_sum_q   <= x4_old_q + x4_q.value;
-      x5_equal_q <= x4_old_q == x4_q.compare;
-      x5_less_q  <= x4_old_key < x4_value_key;
-    end
+    x5_trk_q   <= x4_q.trk;
+    x5_req_q   <= x4_q.req;
+    x5_value_q <= x4_q.value;
+    x5_old_q   <= x4_old_q;
+    x5_sum_q   <= x4_old_q + x4_q.value;
+    x5_equal_q <= x4_old_q == x4_q.compare;
+    x5_less_q  <= x4_old_key < x4_value_key;
   end
 
   // ------------------------------------------------------------------
