@@ -342,6 +342,13 @@ set and egress takes the flit in that cycle. ``wr_req`` copies a slot and its
 byte-valid mask into the writeback buffer as data and strobes;
 ``wr_posted`` follows, after which the tracker may complete.
 
+AW is issued for the oldest filled entry. Its data is then read from the
+writeback buffer into a W queue of four beats, whenever forwarding does not
+need the read port. The queue keeps every beat in its own register file and
+drives W from the read register, so a beat reaches W three cycles after its
+read and the four entries still cover the loop from a W handshake to the
+next beat at one beat a cycle.
+
 Atomic unit
 ~~~~~~~~~~~
 
@@ -358,10 +365,10 @@ three steps, each through an arbiter of the tracker table:
 2. ``shn_rsp_rx`` sends the WriteData of a tracker whose ``opnd_exp`` bit
    is set to the unit (``opnd_wr``) instead of the data buffer. The unit
    finds the entry by a compare of the tracker index over all entries and
-   keeps the 64-bit word that holds the operand and the 64-bit word at the
-   same place in the other half of the line, which holds a compare value.
-   This port is never refused, because the entry was reserved before
-   DataReq.
+   writes the 64-bit word that holds the operand and the 64-bit word at the
+   same place in the other half of the line, which holds a compare value,
+   into a register file of one 128-bit word per entry. This port is never
+   refused, because the entry was reserved before DataReq.
 3. Once CompData has left the slot, the tracker asks for execution
    (``exec``). The unit frees the entry as it takes the request, so an entry
    is held only from DataReq to execution. An Atomic whose memory read
@@ -373,10 +380,10 @@ Execution runs one Atomic a cycle through these stages:
 ======== ====================================================================
 Stage    Work
 ======== ====================================================================
-X0       entry compare and read, slot read request on ``BufRdAtomic``, entry
-         freed
-X1       slot read in flight
-X2       slot data returns. The 64-bit word at the offset is selected.
+X0       entry compare, slot read request on ``BufRdAtomic``, entry freed
+X1       slot read in flight, operand words read from the register file
+X2       slot data and operand words return. The 64-bit word at the offset
+         is selected.
 X3       the 32-bit half is selected and the three operands are extended to
          64 bits, signed for the signed minimum and maximum, else unsigned
 X4       64-bit add, equality and signed and unsigned less-than, in parallel
@@ -389,7 +396,10 @@ The write queue (8 entries) writes the new operand bytes into the slot on
 unit then raises ``alu_done`` for the tracker, which posts the slot to the
 writeback buffer. A counter of Atomics between X0 and the end of the queue
 holds X0 while the queue could overflow, because the data buffer read
-cannot be stalled once issued.
+cannot be stalled once issued. Note that an entry freed at X0 keeps its
+operand words until they are read at X1, because a new reservation copies
+its request fields a cycle later and operands can only be written after
+that.
 
 The tracker sends CompData from the slot before it asks for execution, so
 CompData carries the old line and the unit never has to keep the old value.
