@@ -137,6 +137,17 @@ package shn_tb_pkg;
     int credit_bp_on = 200;
     int credit_bp_off = 300;
 
+    // inbound senders pausing in stretches, and home credits reaching them late
+    bit in_bp = 1'b0;
+    int in_bp_on = 200;
+    int in_bp_off = 300;
+    int credit_lag = 0;
+
+    // memory side: ready low and R and B held back, in long stretches
+    bit axi_bp = 1'b0;
+    int axi_bp_on = 400;
+    int axi_bp_off = 300;
+
     // random traffic
     bit traffic = 1'b0;
     int num_active = 4;
@@ -391,9 +402,16 @@ package shn_tb_pkg;
     tb_wr_exp_t wr_exp[line_t][$];
     int next_id = 0;
     int retry_pending[NumCaching+1][NumQos];
-    int retry_fifo[NumQos][$];
-    int grant_out[NumCaching+1][NumQos];
     int grants[NumQos];
+
+    // each slice keeps its own class FIFOs and grants
+    int slice_pending[TbSlices][NumCaching+1][NumQos];
+    int retry_fifo[TbSlices][NumQos][$];
+    int grant_out[TbSlices][NumCaching+1][NumQos];
+    longint retry_at[TbSlices][NumCaching+1][NumQos][$];
+    int grant_seq[TbSlices][$];
+    longint wait_max[NumQos];
+    longint wait_sum[NumQos];
     int retries = 0;
     int resends = 0;
     int rerelated = 0;
@@ -442,8 +460,13 @@ package shn_tb_pkg;
     function new(tb_env e);
       env = e;
       foreach (retry_pending[a, q]) retry_pending[a][q] = 0;
-      foreach (grant_out[a, q]) grant_out[a][q] = 0;
-      foreach (grants[q]) grants[q] = 0;
+      foreach (slice_pending[s, a, q]) slice_pending[s][a][q] = 0;
+      foreach (grant_out[s, a, q]) grant_out[s][a][q] = 0;
+      foreach (grants[q]) begin
+        grants[q] = 0;
+        wait_max[q] = 0;
+        wait_sum[q] = 0;
+      end
       foreach (cov_rows[o, s]) cov_rows[o][s] = 0;
       foreach (cov_owner_req[o]) cov_owner_req[o] = 0;
       foreach (cov_fwd[o, f]) cov_fwd[o][f] = 0;
@@ -502,7 +525,7 @@ package shn_tb_pkg;
       if (!f.allow_retry) resends++;
       t.is_err = is_error_request(slice, f);
       if (!f.allow_retry && t.src <= NumCaching) begin
-        if (grant_out[t.src][f.qos] > 0) grant_out[t.src][f.qos]--;
+        if (grant_out[slice][t.src][f.qos] > 0) grant_out[slice][t.src][f.qos]--;
         else t.is_err = 1'b1;
       end
       if (by_key.exists(
@@ -755,8 +778,11 @@ package shn_tb_pkg;
           fail($sformatf("RetryAck to %s during its agent's offboarding", t.name()));
         t.status = StRetried;
         retries++;
-        if (retry_pending[t.src][t.req.qos] == 0) retry_fifo[t.req.qos].push_back(t.src);
+        if (slice_pending[slice][t.src][t.req.qos] == 0)
+          retry_fifo[slice][t.req.qos].push_back(t.src);
+        slice_pending[slice][t.src][t.req.qos]++;
         retry_pending[t.src][t.req.qos]++;
+        retry_at[slice][t.src][t.req.qos].push_back(cycle);
         if (!t.is_err) advance(t.line);
         return;
       end
@@ -804,28 +830,38 @@ package shn_tb_pkg;
     function automatic void on_grant(int slice, rsp_flit_t f);
       int a;
       int q;
+      longint waited;
       a = int'(f.tgt);
       q = int'(f.qos);
       grants[q]++;
-      if (a > NumCaching || retry_pending[a][q] == 0) begin
-        fail($sformatf("CreditGrant class %0d to agent %0d without a retried request", q, a));
+      grant_seq[slice].push_back(q);
+      if (a > NumCaching || slice_pending[slice][a][q] == 0) begin
+        fail($sformatf("slice %0d CreditGrant class %0d to agent %0d without a retried request",
+                       slice, q, a));
         return;
       end
-      if (retry_fifo[q][0] != a)
+      if (retry_fifo[slice][q][0] != a)
         fail($sformatf(
-             "CreditGrant class %0d to agent %0d, head of the class FIFO is agent %0d",
+             "slice %0d CreditGrant class %0d to agent %0d, head of the class FIFO is agent %0d",
+             slice,
              q,
              a,
-             retry_fifo[q][0]
+             retry_fifo[slice][q][0]
              ));
-      foreach (retry_fifo[q][i])
-      if (retry_fifo[q][i] == a) begin
-        retry_fifo[q].delete(i);
+      foreach (retry_fifo[slice][q][i])
+      if (retry_fifo[slice][q][i] == a) begin
+        retry_fifo[slice][q].delete(i);
         break;
       end
+      slice_pending[slice][a][q]--;
       retry_pending[a][q]--;
-      if (retry_pending[a][q] > 0) retry_fifo[q].push_back(a);
-      grant_out[a][q]++;
+      if (slice_pending[slice][a][q] > 0) retry_fifo[slice][q].push_back(a);
+      grant_out[slice][a][q]++;
+
+      // wait of the agent's oldest retry in the class
+      waited = cycle - retry_at[slice][a][q].pop_front();
+      wait_sum[q] += waited;
+      if (waited > wait_max[q]) wait_max[q] = waited;
     endfunction
 
     function automatic void on_dat_out(int slice, dat_flit_t f);
@@ -1795,7 +1831,7 @@ package shn_tb_pkg;
     tb_cline_t wbuf[line_t];
     tb_oreq_t reqs[int];
     int line_txn[line_t];
-    int retry_q[NumQos][$];
+    int retry_q[TbSlices][NumQos][$];
     int next_txn = 0;
     bit enabled = 1'b0;
     int done_count = 0;
@@ -1970,15 +2006,18 @@ package shn_tb_pkg;
     function automatic void on_rsp(rsp_flit_t f);
       int txn;
       int q;
+      int s;
       dat_flit_t d;
       txn = int'(f.txn);
       if (f.op == RspCreditGrant) begin
         q = int'(f.qos);
-        if (retry_q[q].size() == 0) begin
-          fail($sformatf("agent %0d got CreditGrant class %0d with nothing to resend", id, q));
+        s = int'(f.src) - int'(home_node(0));
+        if (s < 0 || s >= TbSlices || retry_q[s][q].size() == 0) begin
+          fail($sformatf("agent %0d got CreditGrant class %0d from node %0d with nothing to resend",
+                         id, q, f.src));
           return;
         end
-        txn = retry_q[q].pop_front();
+        txn = retry_q[s][q].pop_front();
         reqs[txn].resent = 1'b1;
         send_req(txn, 1'b0);
         return;
@@ -1990,7 +2029,7 @@ package shn_tb_pkg;
       case (f.op)
         RspRetryAck: begin
           reqs[txn].retried = 1'b1;
-          retry_q[reqs[txn].qos].push_back(txn);
+          retry_q[reqs[txn].slice][reqs[txn].qos].push_back(txn);
         end
         RspDataReq: begin
           if (wops.exists(txn)) begin
@@ -2315,7 +2354,7 @@ package shn_tb_pkg;
     tb_env env;
     tb_oreq_t reqs[int];
     int line_txn[line_t];
-    int retry_q[NumQos][$];
+    int retry_q[TbSlices][NumQos][$];
     int next_txn = 0;
     bit enabled = 1'b0;
     int done_count = 0;
@@ -2389,13 +2428,15 @@ package shn_tb_pkg;
 
     function automatic void on_rsp(rsp_flit_t f);
       int txn;
+      int s;
       txn = int'(f.txn);
       if (f.op == RspCreditGrant) begin
-        if (retry_q[f.qos].size() == 0) begin
+        s = int'(f.src) - int'(home_node(0));
+        if (s < 0 || s >= TbSlices || retry_q[s][f.qos].size() == 0) begin
           fail("I/O agent got CreditGrant with nothing to resend");
           return;
         end
-        txn = retry_q[f.qos].pop_front();
+        txn = retry_q[s][f.qos].pop_front();
         reqs[txn].resent = 1'b1;
         send_req(txn, 1'b0);
         return;
@@ -2405,7 +2446,7 @@ package shn_tb_pkg;
         return;
       end
       if (f.op == RspRetryAck) begin
-        retry_q[reqs[txn].qos].push_back(txn);
+        retry_q[reqs[txn].slice][reqs[txn].qos].push_back(txn);
         if (ops.exists(txn)) retried++;
       end else if (ops.exists(txn)) op_rsp(txn, f);
       else if (f.op == RspComp) begin
@@ -2701,6 +2742,19 @@ package shn_tb_pkg;
     int r_beats = 0;
     int reads = 0;
     int writes = 0;
+
+    // stall stretches of AR, AW, W, R and B, and what the home held back
+    bit stall[5];
+    longint stall_until[5];
+    int stall_cycles[5];
+    int r_held = 0;
+    int b_held = 0;
+    bit ar_wait = 0;
+    bit aw_wait = 0;
+    bit w_wait = 0;
+    axi_ax_t ar_last;
+    axi_ax_t aw_last;
+    axi_w_t w_last;
     int rresp_errs = 0;
     int bresp_errs = 0;
 
@@ -2741,6 +2795,32 @@ package shn_tb_pkg;
       int pick;
       line_t line;
       cfg = env.cfg;
+
+      // check AR, AW and W held stable until ready
+      if (ar_wait && (!ar_valid || ar != ar_last))
+        fail($sformatf("slice %0d AR dropped or changed before AR ready", slice));
+      if (aw_wait && (!aw_valid || aw != aw_last))
+        fail($sformatf("slice %0d AW dropped or changed before AW ready", slice));
+      if (w_wait && (!w_valid || w != w_last))
+        fail($sformatf("slice %0d W dropped or changed before W ready", slice));
+      ar_wait = ar_valid && !ar_ready;
+      aw_wait = aw_valid && !aw_ready;
+      w_wait  = w_valid && !w_ready;
+      ar_last = ar;
+      aw_last = aw;
+      w_last  = w;
+      if (r_valid && !r_ready) r_held++;
+      if (b_valid && !b_ready) b_held++;
+
+      // toggle the stall stretches
+      for (int c = 0; c < 5; c++) begin
+        if (cfg.axi_bp && cycle >= stall_until[c]) begin
+          stall[c] = !stall[c];
+          stall_until[c] = cycle + $urandom_range(stall[c] ? cfg.axi_bp_on : cfg.axi_bp_off, 1);
+        end
+        if (!cfg.axi_bp) stall[c] = 0;
+        if (stall[c]) stall_cycles[c]++;
+      end
 
       // read address
       if (ar_valid && ar_ready) begin
@@ -2798,7 +2878,7 @@ package shn_tb_pkg;
         r_beats++;
         id_busy.delete(int'(r.id));
       end
-      if (!r_valid && !percent(cfg.r_stall_pct)) begin
+      if (!r_valid && !stall[3] && !percent(cfg.r_stall_pct)) begin
         pick = -1;
         foreach (rds[i]) if (rds[i].due <= cycle && (pick < 0 || percent(50))) pick = i;
         if (pick >= 0) begin
@@ -2829,15 +2909,15 @@ package shn_tb_pkg;
         env.ref_model.on_mem_b(slice, wr.line);
         if (wr.resp != 0) bresp_errs++;
       end
-      if (!b_valid && bq.size() > 0 && bq[0].due <= cycle) begin
+      if (!b_valid && !stall[4] && bq.size() > 0 && bq[0].due <= cycle) begin
         b_valid = 1;
         b.id = '0;
         b.resp = bq[0].resp;
       end
 
-      ar_ready = percent(cfg.ar_ready_pct);
-      aw_ready = percent(cfg.aw_ready_pct);
-      w_ready  = percent(cfg.w_ready_pct);
+      ar_ready = !stall[0] && percent(cfg.ar_ready_pct);
+      aw_ready = !stall[1] && percent(cfg.aw_ready_pct);
+      w_ready  = !stall[2] && percent(cfg.w_ready_pct);
     endfunction
 
     function automatic bit idle();
@@ -2910,6 +2990,10 @@ package shn_tb_pkg;
     int granted[TbSlices][3];
     bit withhold[TbSlices][3];
     longint bp_until[TbSlices][3];
+    bit in_hold[TbSlices][3];
+    longint in_until[TbSlices][3];
+    longint lag_due[TbSlices][3][$];
+    int in_paused[TbSlices][3];
 
     // driven to the DUT
     logic [TbSlices-1:0] req_valid;
@@ -2958,6 +3042,9 @@ package shn_tb_pkg;
           granted[s][c] = 0;
           withhold[s][c] = 0;
           bp_until[s][c] = 0;
+          in_hold[s][c] = 0;
+          in_until[s][c] = 0;
+          lag_due[s][c].delete();
         end
       end
       fwd_q.delete();
@@ -3178,7 +3265,7 @@ package shn_tb_pkg;
         req_valid[s] = 0;
         rsp_valid[s] = 0;
         dat_valid[s] = 0;
-        if (in_ready[s] && req_q[s].size() > 0 && req_q[s][0].due <= cycle && credits[s][ChReq] > 0) begin
+        if (in_ready[s] && req_q[s].size() > 0 && req_q[s][0].due <= cycle && can_send(s, ChReq)) begin
           req_valid[s] = 1;
           req_flit[s]  = req_q[s].pop_front().f;
           credits[s][ChReq]--;
@@ -3198,7 +3285,7 @@ package shn_tb_pkg;
                  ));
           ref_model.on_req(s, req_flit[s]);
         end
-        if (in_ready[s] && rspi_q[s].size() > 0 && rspi_q[s][0].due <= cycle && credits[s][ChRsp] > 0) begin
+        if (in_ready[s] && rspi_q[s].size() > 0 && rspi_q[s][0].due <= cycle && can_send(s, ChRsp)) begin
           rsp_valid[s] = 1;
           ri = rspi_q[s].pop_front();
           rsp_flit[s] = ri.f;
@@ -3211,7 +3298,7 @@ package shn_tb_pkg;
             last_snp_rsp[int'(ri.f.src)] = cycle;
           ref_model.on_rsp_in(s, ri.f, ri.line, ri.req_key);
         end
-        if (in_ready[s] && dati_q[s].size() > 0 && dati_q[s][0].due <= cycle && credits[s][ChDat] > 0) begin
+        if (in_ready[s] && dati_q[s].size() > 0 && dati_q[s][0].due <= cycle && can_send(s, ChDat)) begin
           dat_valid[s] = 1;
           dat_flit[s]  = dati_q[s].pop_front().f;
           if (dat_flit[s].hdr.op == DatSnpRespData && int'(dat_flit[s].hdr.src) < NumCaching)
@@ -3274,8 +3361,28 @@ package shn_tb_pkg;
              ));
     endfunction
 
+    // a sender spends a credit only once it has reached it, and not while it pauses
+    function automatic bit can_send(int s, int c);
+      int in_flight;
+      if (cfg.in_bp && cycle >= in_until[s][c]) begin
+        in_hold[s][c] = !in_hold[s][c];
+        in_until[s][c] = cycle + $urandom_range(in_hold[s][c] ? cfg.in_bp_on : cfg.in_bp_off, 1);
+      end
+      if (!cfg.in_bp) in_hold[s][c] = 0;
+      while (lag_due[s][c].size() > 0 && lag_due[s][c][0] <= cycle) void'(lag_due[s][c].pop_front());
+      in_flight = lag_due[s][c].size();
+      if (credits[s][c] > 0 && (in_hold[s][c] || credits[s][c] - in_flight <= 0)) in_paused[s][c]++;
+      return !in_hold[s][c] && credits[s][c] - in_flight > 0;
+    endfunction
+
     function automatic void credit_back(int s, int c);
+      longint due;
       credits[s][c]++;
+      if (cfg.credit_lag > 0) begin
+        due = cycle + $urandom_range(cfg.credit_lag, 1);
+        if (lag_due[s][c].size() > 0 && due < lag_due[s][c][$]) due = lag_due[s][c][$];
+        lag_due[s][c].push_back(due);
+      end
       if (verbose)
         note($sformatf("slice %0d credit on channel %0d, %0d held", s, c, credits[s][c]));
       if (init_credits[s][c] < (c == ChReq ? ReqBufDepth : c == ChRsp ? RspInDepth : DatInDepth))
