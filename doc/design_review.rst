@@ -8,8 +8,7 @@ below is a case that broke the plan as first written, the fix that was made
 and the test or run that covers it. Rows DR-1 to DR-11 come from the first
 review of the architecture and rows R2-1 to R2-5 from a second review of the
 amended plan. Tests are top-level tests (``+TEST=<name>``), described in
-:doc:`testplan`. A test marked as not written yet has its rule in the
-specification and its case in the test plan.
+:doc:`testplan`.
 
 .. list-table::
    :header-rows: 1
@@ -67,7 +66,7 @@ specification and its case in the test plan.
      - Offboarding waits until the agent has no waiting retry and no
        outstanding grant, and its reads are answered with the error flag
        instead of RetryAck.
-     - ``offboard_retry`` (not written yet)
+     - ``offboard_retry``
    * - DR-7
      - The large layout slice came to about 130,000 cells, about twice what
        routes in the available memory, and the small slice had little

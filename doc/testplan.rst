@@ -226,6 +226,24 @@ Test                         What it shows
 ``offboard_reset``           Reset during the offboarding sweep, then an APB access in the
                              first cycle after reset and commands refused during the
                              initialization sweep.
+``offboard_retry``           Offboarding an agent with a read and an Evict retried and another
+                             agent's retry queued behind them. The offboarding stays in step 1
+                             until both are resent, the read's resend and a read sent during
+                             the offboarding get the error flag and never RetryAck, the Evict
+                             is served, and afterwards every class's reserved tracker is free.
+``retry_qos``                Slice 0 filled with reads of one class that wait on memory.
+                             Exactly the trackers that the class may use are taken and the
+                             rest are retried, each other class's reserved tracker takes one
+                             read, and the released shared trackers are granted to the
+                             highest waiting class first. Then every class keeps requesting
+                             into both slices for 8,000 cycles. Every class is granted within
+                             that window, and each RetryAck is followed by exactly one
+                             CreditGrant and one resend.
+``backpressure_links``       Outbound SNP, RSP and DAT credits withheld, inbound senders
+                             paused with home credits delivered late, AXI AR, AW and W ready
+                             low and R and B held back, each in long random stretches, with
+                             reads, writes and atomics running. AR, AW and W stay stable until
+                             their ready.
 ``case:<name>``              A case file of ``dv/tests/cases/``, described below.
 ============================ ================================================================
 
@@ -235,16 +253,6 @@ in E for a line that no agent holds, owned by agent ``set mod 8``, and the
 reference model records the same entries. Every streaming read therefore
 allocates into a full set, and its eviction sends SnpCleanInv to an agent
 that answers SnpResp I.
-
-Tests of features that this release does not build are planned as follows.
-Each will be added when its feature lands.
-
-============================ ================================================================
-Test                         What it will show
-============================ ================================================================
-``offboard_retry``           Offboarding an agent with a retried request waiting. Its
-                             resend gets the error flag and no reserved tracker is lost.
-============================ ================================================================
 
 Case files
 ----------
