@@ -289,6 +289,10 @@ task automatic test_offboard_inflight();
   request(2, ReqReadShared, held[2]);
   offb_traffic(a, held[5:5]);
 
+  // Keep agents 2, 3 and 4 out of the random traffic, because its evictions would give up
+  // the lines this test scripts for them.
+  for (int i = 2; i <= 4; i++) env.ag[i].enabled = 0;
+
   // two reads of the agent accepted and waiting on memory
   env.cfg.mem_fixed = 1;
   env.cfg.mem_lat = 300;
