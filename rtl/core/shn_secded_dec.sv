@@ -7,6 +7,7 @@ module shn_secded_dec #(
     input  logic [DataW-1:0] data_i,
     input  logic [ EccW-1:0] ecc_i,
     output logic [DataW-1:0] data_o,
+    output logic [ EccW-1:0] ecc_o,
     output logic             sec_o,
     output logic             ded_o
 );
@@ -53,6 +54,14 @@ module shn_secded_dec #(
     localparam logic [ChkW-1:0] Pos = ChkW'(data_pos(d));
     assign data_o[d] = data_i[d] ^ (parity && syndrome == Pos);
   end
+
+  // Flip the check bit named by the syndrome, or the parity bit
+  for (genvar i = 0; i < ChkW; i++) begin : g_fix_check
+    localparam logic [ChkW-1:0] Pos = ChkW'(1 << i);
+    assign ecc_o[i] = ecc_i[i] ^ (parity && syndrome == Pos);
+  end
+
+  assign ecc_o[ChkW] = ecc_i[ChkW] ^ (parity && syndrome == '0);
 
   assign sec_o = parity;
   assign ded_o = !parity && syndrome != '0;

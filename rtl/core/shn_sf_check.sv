@@ -17,14 +17,17 @@ module shn_sf_check
   // Name the LRU field as way SfWays in the error log
   localparam logic [7:0] LruWay = 8'hff;
 
-  logic [SfWays-1:0] sec;
-  logic              lru_sec;
-  logic              lru_ded;
-  logic [  LruW-1:0] lru_fixed;
+  logic [ SfWays-1:0] sec;
+  logic               lru_sec;
+  logic               lru_ded;
+  logic [   LruW-1:0] lru_fixed;
+  logic [LruEccW-1:0] lru_fixed_ecc;
 
-  // Check every way, keeping the stored check bits for a bad way
+  // Correct every way as a whole codeword, so that it can be written back
+  // without a new encode. An uncorrectable way comes out as stored.
   for (genvar w = 0; w < SfWays; w++) begin : g_way
-    logic [EntryW-1:0] fixed;
+    logic [   EntryW-1:0] fixed;
+    logic [EntryEccW-1:0] fixed_ecc;
 
     shn_secded_dec #(
         .DataW(EntryW)
@@ -32,12 +35,13 @@ module shn_sf_check
         .data_i(word_i.ways[w].entry),
         .ecc_i (word_i.ways[w].ecc),
         .data_o(fixed),
+        .ecc_o (fixed_ecc),
         .sec_o (sec[w]),
         .ded_o (ded_o[w])
     );
 
     assign ways_o[w].entry = sf_entry_t'(fixed);
-    assign ways_o[w].ecc   = word_i.ways[w].ecc;
+    assign ways_o[w].ecc   = fixed_ecc;
   end
 
   // Check the LRU state
@@ -47,9 +51,15 @@ module shn_sf_check
       .data_i(word_i.lru),
       .ecc_i (word_i.lru_ecc),
       .data_o(lru_fixed),
+      .ecc_o (lru_fixed_ecc),
       .sec_o (lru_sec),
       .ded_o (lru_ded)
   );
+
+  // The LRU field is encoded again at S5 whether or not it changes.
+  logic unused_lru_ecc;
+
+  assign unused_lru_ecc = ^lru_fixed_ecc;
 
   // A lost LRU state restarts from the all-zero order, which is a valid one.
   assign lru_o = lru_ded ? '0 : lru_fixed;

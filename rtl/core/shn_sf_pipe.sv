@@ -103,7 +103,6 @@ module shn_sf_pipe
   sf_op_t                  s4_op_q;
   sf_way_t    [SfWays-1:0] s4_ways_q;
   logic       [  LruW-1:0] s4_lru_q;
-  logic       [SfWays-1:0] s4_ded_q;
   logic                    s4_hit_q;
   logic       [  WayW-1:0] s4_hit_way_q;
   sf_state_e               s4_state_q;
@@ -116,7 +115,6 @@ module shn_sf_pipe
   logic       [  SetW-1:0] s5_set_q;
   sf_way_t    [SfWays-1:0] s5_ways_q;
   logic       [  LruW-1:0] s5_lru_q;
-  logic       [SfWays-1:0] s5_ded_q;
   logic                    s5_place_q;
   logic                    s5_touch_q;
   logic       [  WayW-1:0] s4_maint_way_q;
@@ -503,26 +501,26 @@ module shn_sf_pipe
   assign job_valid_o = dec_valid_o && !s4_retry && s4_dec.snp_wait && job_ready_i;
   assign job_o       = s4_dec.job;
 
-  // S5: place, encode and queue
+  // S5: place, encode and queue. Every other way is written back as the
+  // corrected codeword from S2, and an uncorrectable way as it was stored, so
+  // that its error stays visible.
   sf_set_t                 s5_placed;
   logic    [     LruW-1:0] s5_lru;
-  logic    [EntryEccW-1:0] s5_ecc    [SfWays];
+  logic    [EntryEccW-1:0] s5_entry_ecc;
+
+  shn_secded_enc #(
+      .DataW(EntryW)
+  ) u_enc (
+      .data_i(s5_entry_q),
+      .ecc_o (s5_entry_ecc)
+  );
 
   for (genvar w = 0; w < SfWays; w++) begin : g_place
     logic placed;
 
     assign placed = s5_place_q && int'(s5_way_q) == w;
     assign s5_placed.ways[w].entry = placed ? s5_entry_q : s5_ways_q[w].entry;
-
-    shn_secded_enc #(
-        .DataW(EntryW)
-    ) u_enc (
-        .data_i(s5_placed.ways[w].entry),
-        .ecc_o (s5_ecc[w])
-    );
-
-    // An uncorrectable way keeps its stored check bits, so the error stays visible.
-    assign s5_placed.ways[w].ecc = (s5_ded_q[w] && !placed) ? s5_ways_q[w].ecc : s5_ecc[w];
+    assign s5_placed.ways[w].ecc = placed ? s5_entry_ecc : s5_ways_q[w].ecc;
   end
 
   shn_sf_lru u_lru (
@@ -574,7 +572,6 @@ module shn_sf_pipe
     s4_op_q <= s3_op_q;
     s4_ways_q <= s3_ways_q;
     s4_lru_q <= s3_lru_q;
-    s4_ded_q <= s3_ded_q;
     s4_hit_q <= |s3_match;
     s4_hit_way_q <= s3_hit_way;
     s4_state_q <= s3_ways_q[s3_hit_way].entry.state;
@@ -586,7 +583,6 @@ module shn_sf_pipe
     s5_set_q <= s4_set;
     s5_ways_q <= s4_ways_q;
     s5_lru_q <= s4_lru_q;
-    s5_ded_q <= s4_ded_q;
     s4_maint_way_q <= s3_maint_way;
     s4_maint_found_q <= s3_maint_found;
     s4_maint_more_q <= s3_maint_more;
