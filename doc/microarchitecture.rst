@@ -471,17 +471,19 @@ S0       arbitration between replay, new request, maintenance and the
          holds its bank.
 S1       bank access. The bank's request registers hold the read.
 S2       set word from the bank, SECDED check and correction of the 16
-         entries and the LRU field. The writeback buffer compare is
+         entries, check bits included, and of the LRU field. The writeback buffer compare is
          requested.
 S3       tag match, sharer decode, LRU victim, writeback buffer match.
 S4       decision. Cancel if the hazard unit chained the request, if a
          replay went stale, or if a victim is needed and no eviction entry
          is free. First AR and first snoop job pushed, victim to the
          eviction buffer, decision to the tracker.
-S5       new entry placed in the set image (in the victim's way after an
-         eviction), SECDED encode, write queue load. A maintenance eviction
-         writes its way with what stays of the entry (free after a flush)
-         and leaves the LRU order alone.
+S5       new entry encoded and placed in the set image (in the victim's
+         way after an eviction), LRU field encoded, write queue load. The
+         other ways keep their corrected codewords from S2, and an
+         uncorrectable way is written back as it was read. A maintenance
+         eviction writes its way with what stays of the entry (free after
+         a flush) and leaves the LRU order alone.
 ======== ====================================================================
 
 Every bank is a ``shn_ram_1p`` with its request registered at each macro
