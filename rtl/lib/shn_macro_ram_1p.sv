@@ -3,6 +3,7 @@ module shn_macro_ram_1p #(
     parameter  int Width      = 32,
     parameter  int Depth      = 256,
     parameter  bit RequestReg = 1'b0,
+    parameter  bit LateWdata  = 1'b0,
     localparam int AddrW      = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,
@@ -68,9 +69,16 @@ module shn_macro_ram_1p #(
       (* keep *)
       always_ff @(posedge clk_i) begin
         if (req_i) begin
-          col_we[c] <= we_i;
+          col_we[c]   <= we_i;
           col_addr[c] <= macro_addr;
-          col_wdata[c] <= wdata_pad[c*MacroWidth+:MacroWidth];
+        end
+      end
+
+      if (LateWdata) begin : g_late_wdata
+        assign col_wdata[c] = wdata_pad[c*MacroWidth+:MacroWidth];
+      end else begin : g_wdata_reg
+        always_ff @(posedge clk_i) begin
+          if (req_i) col_wdata[c] <= wdata_pad[c*MacroWidth+:MacroWidth];
         end
       end
     end

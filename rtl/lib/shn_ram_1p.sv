@@ -3,6 +3,7 @@ module shn_ram_1p #(
     parameter  int Width      = 32,
     parameter  int Depth      = 256,
     parameter  bit RequestReg = 1'b0,
+    parameter  bit LateWdata  = 1'b0,
     localparam int AddrW      = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,
@@ -16,6 +17,10 @@ module shn_ram_1p #(
 
   logic [Width-1:0] mem[Depth];
 
+  if (LateWdata && !RequestReg) begin : g_late_check
+    $error("shn_ram_1p: LateWdata needs RequestReg");
+  end
+
   // Tile larger arrays from macros in the ASAP7 build, because the flow
   // refuses a flop memory over 4,096 bits.
 `ifdef SHN_ASAP7
@@ -26,7 +31,8 @@ module shn_ram_1p #(
     shn_macro_ram_1p #(
         .Width     (Width),
         .Depth     (Depth),
-        .RequestReg(RequestReg)
+        .RequestReg(RequestReg),
+        .LateWdata (LateWdata)
     ) u_macro (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
@@ -57,9 +63,17 @@ module shn_ram_1p #(
 
       always_ff @(posedge clk_i) begin
         if (req_i) begin
-          we    <= we_i;
-          addr  <= addr_i;
-          wdata <= wdata_i;
+          we   <= we_i;
+          addr <= addr_i;
+        end
+      end
+
+      // With LateWdata the write data comes a cycle after the request
+      if (LateWdata) begin : g_late_wdata
+        assign wdata = wdata_i;
+      end else begin : g_wdata_reg
+        always_ff @(posedge clk_i) begin
+          if (req_i) wdata <= wdata_i;
         end
       end
     end else begin : g_request_direct

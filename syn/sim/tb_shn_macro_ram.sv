@@ -3,7 +3,7 @@ module tb_shn_macro_ram;
 
   localparam int Cycles = 20000;
 
-  localparam int Configs = 11;
+  localparam int Configs = 13;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -143,6 +143,33 @@ module tb_shn_macro_ram;
       .reads_o (reads[10])
   );
 
+  // Take write data a cycle after the request
+  tb_ram_1p_check #(
+      .Width     (960),
+      .Depth     (256),
+      .RequestReg(1'b1),
+      .LateWdata (1'b1)
+  ) u_sf_bank_late (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .done_i  (done),
+      .errors_o(errors[11]),
+      .reads_o (reads[11])
+  );
+
+  // Keep the head in the RAM read data
+  tb_fifo_check #(
+      .Width  (577),
+      .Depth  (4),
+      .HeadReg(1'b0)
+  ) u_fifo_no_head (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .done_i  (done),
+      .errors_o(errors[12]),
+      .reads_o (reads[12])
+  );
+
   initial begin
     int total;
 
@@ -181,6 +208,7 @@ module tb_ram_1p_check #(
     parameter  int Width      = 32,
     parameter  int Depth      = 256,
     parameter  bit RequestReg = 1'b0,
+    parameter  bit LateWdata  = 1'b0,
     localparam int AddrW      = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic clk_i,
@@ -200,11 +228,14 @@ module tb_ram_1p_check #(
   logic expected_valid = 1'b0;
   logic [Width-1:0] pending;
   logic pending_valid = 1'b0;
+  logic [Width-1:0] word;
+  logic [Width-1:0] late_word = '0;
 
   shn_macro_ram_1p #(
       .Width     (Width),
       .Depth     (Depth),
-      .RequestReg(RequestReg)
+      .RequestReg(RequestReg),
+      .LateWdata (LateWdata)
   ) u_dut (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -226,11 +257,12 @@ module tb_ram_1p_check #(
     // Fill every word once so that reads are always defined
     for (int a = 0; a < Depth; a++) begin
       @(negedge clk_i);
-      req = 1'b1;
-      we = 1'b1;
+      req  = 1'b1;
+      we   = 1'b1;
       addr = AddrW'(a);
-      wdata = random_word();
-      model[a] = wdata;
+      word = random_word();
+      drive_wdata(word);
+      model[a] = word;
     end
 
     // Drive random reads, writes and idle cycles
@@ -248,10 +280,11 @@ module tb_ram_1p_check #(
         pending_valid = 1'b0;
       end
 
-      req   = ($urandom % 4) != 0;
-      we    = ($urandom % 2) != 0;
-      addr  = AddrW'($urandom % Depth);
-      wdata = random_word();
+      req  = ($urandom % 4) != 0;
+      we   = ($urandom % 2) != 0;
+      addr = AddrW'($urandom % Depth);
+      word = random_word();
+      drive_wdata(word);
       if (req && !we && RequestReg) begin
         pending = model[addr];
         pending_valid = 1'b1;
@@ -261,9 +294,19 @@ module tb_ram_1p_check #(
         expected_valid = 1'b1;
         reads_o++;
       end
-      if (req && we) model[addr] = wdata;
+      if (req && we) model[addr] = word;
     end
   end
+
+  // With LateWdata the data of a request goes out in the next cycle
+  task automatic drive_wdata(input logic [Width-1:0] next);
+    if (LateWdata) begin
+      wdata = late_word;
+      late_word = next;
+    end else begin
+      wdata = next;
+    end
+  endtask
 
   function automatic logic [Width-1:0] random_word();
     logic [Width-1:0] word;
@@ -363,8 +406,9 @@ endmodule
 
 // RAM-backed FIFO against a queue
 module tb_fifo_check #(
-    parameter int Width = 600,
-    parameter int Depth = 4
+    parameter int Width   = 600,
+    parameter int Depth   = 4,
+    parameter bit HeadReg = 1'b1
 ) (
     input  logic clk_i,
     input  logic rst_ni,
@@ -384,10 +428,12 @@ module tb_fifo_check #(
   logic full;
   logic [CountW-1:0] count;
   word_t model[$];
+  int hidden = 0;
 
   shn_fifo #(
-      .T    (word_t),
-      .Depth(Depth)
+      .T      (word_t),
+      .Depth  (Depth),
+      .HeadReg(HeadReg)
   ) u_dut (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -410,15 +456,23 @@ module tb_fifo_check #(
     // Push and pop at random rates, often both in one cycle
     while (!done_i) begin
       @(negedge clk_i);
-      if (int'(count) != model.size() || empty != (model.size() == 0)) begin
+      if (int'(count) != model.size() || (HeadReg && empty != (model.size() == 0))) begin
         errors_o++;
         if (errors_o < 5) $display("%m: count %0d, expected %0d", count, model.size());
       end
-      if (model.size() > 0 && rdata !== model[0]) begin
+      if (!empty && (model.size() == 0 || rdata !== model[0])) begin
         errors_o++;
         if (errors_o < 5) $display("%m: head %h, expected %h", rdata, model[0]);
       end
-      pop  = model.size() > 0 && ($urandom % 3) != 0;
+
+      // Without a head register a pushed entry must show within two cycles
+      hidden = (empty && model.size() > 0) ? hidden + 1 : 0;
+      if (hidden > 2) begin
+        errors_o++;
+        if (errors_o < 5) $display("%m: head hidden for %0d cycles", hidden);
+      end
+
+      pop  = !empty && ($urandom % 3) != 0;
       push = (!full || pop) && ($urandom % 3) != 0;
       for (int b = 0; b < Width; b += 32) wdata = (wdata << 32) | Width'($urandom);
       if (pop) begin
