@@ -53,6 +53,7 @@ module shn_sf_pipe
   localparam int RowW = (BankSetW > 0) ? BankSetW : 1;
   localparam int HoldStages = 5;
   localparam int WqDepth = 4;
+  localparam int WqSlots = WqDepth + 1;
 
   // Lookup carried down the pipeline
   typedef struct packed {
@@ -140,8 +141,8 @@ module shn_sf_pipe
   // S0: arbitrate between the input registers
   logic                    wq_full;
   logic   [   SfBanks-1:0] wq_bank_held;
-  logic   [   WqDepth-1:0] wq_valid;
-  logic   [      SetW-1:0] wq_set         [   WqDepth];
+  logic   [   WqSlots-1:0] wq_valid;
+  logic   [      SetW-1:0] wq_set         [   WqSlots];
   logic   [HoldStages-1:0] hold_valid;
   logic   [      SetW-1:0] hold_set       [HoldStages];
   logic                    replay_valid_q;
@@ -184,7 +185,7 @@ module shn_sf_pipe
       if (hold_valid[i] && hold_set[i] == alloc_set) alloc_held = 1'b1;
       if (hold_valid[i] && hold_set[i] == maint_i.set) maint_held = 1'b1;
     end
-    for (int i = 0; i < WqDepth; i++) begin
+    for (int i = 0; i < WqSlots; i++) begin
       if (wq_valid[i] && wq_set[i] == replay_set) replay_held = 1'b1;
       if (wq_valid[i] && wq_set[i] == alloc_set) alloc_held = 1'b1;
       if (wq_valid[i] && wq_set[i] == maint_i.set) maint_held = 1'b1;
@@ -268,7 +269,8 @@ module shn_sf_pipe
   logic    [SfBanks-1:0] ram_req;
   logic    [SfBanks-1:0] ram_we;
   logic    [   RowW-1:0] ram_addr     [SfBanks];
-  sf_set_t               ram_wdata    [SfBanks];
+  sf_set_t               ram_wdata;
+  logic                  sweep_data_q;
   sf_set_t               ram_rdata    [SfBanks];
 
   shn_sf_wq #(
@@ -293,15 +295,13 @@ module shn_sf_pipe
   // Drive each bank: sweep, else the S0 read, else a queued write
   always_comb begin
     for (int b = 0; b < SfBanks; b++) begin
-      ram_req[b]   = 1'b0;
-      ram_we[b]    = 1'b0;
-      ram_addr[b]  = row_of(s0_set);
-      ram_wdata[b] = wq_wr_word;
+      ram_req[b]  = 1'b0;
+      ram_we[b]   = 1'b0;
+      ram_addr[b] = row_of(s0_set);
       if (init_busy_q) begin
-        ram_req[b]   = 1'b1;
-        ram_we[b]    = 1'b1;
-        ram_addr[b]  = init_row_q;
-        ram_wdata[b] = '0;
+        ram_req[b]  = 1'b1;
+        ram_we[b]   = 1'b1;
+        ram_addr[b] = init_row_q;
       end else if (s0_valid && int'(s0_set[BankW-1:0]) == b) begin
         ram_req[b] = 1'b1;
       end else if (wq_wr_valid && int'(wq_wr_set[BankW-1:0]) == b) begin
@@ -312,18 +312,27 @@ module shn_sf_pipe
     end
   end
 
+  // Send the write data a cycle after the request, shared by every bank
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) sweep_data_q <= 1'b1;
+    else sweep_data_q <= init_busy_q;
+  end
+
+  assign ram_wdata = sweep_data_q ? '0 : wq_wr_word;
+
   for (genvar b = 0; b < SfBanks; b++) begin : g_bank
     shn_ram_1p #(
         .Width     (SetWordW),
         .Depth     (BankSets),
-        .RequestReg(1'b1)
+        .RequestReg(1'b1),
+        .LateWdata (1'b1)
     ) u_ram (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .req_i  (ram_req[b]),
         .we_i   (ram_we[b]),
         .addr_i (ram_addr[b]),
-        .wdata_i(ram_wdata[b]),
+        .wdata_i(ram_wdata),
         .rdata_o(ram_rdata[b])
     );
   end
@@ -609,9 +618,9 @@ module shn_sf_pipe
   logic set_twice;
 
   // Flag a read of a set waiting in the write queue
-  logic [WqDepth-1:0] queued_match;
+  logic [WqSlots-1:0] queued_match;
 
-  for (genvar i = 0; i < WqDepth; i++) begin : g_queued_match
+  for (genvar i = 0; i < WqSlots; i++) begin : g_queued_match
     assign queued_match[i] = wq_set[i] == s0_set;
   end
 
