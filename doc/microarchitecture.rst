@@ -492,7 +492,9 @@ enables of a row of macros. A read taken by S0 reaches the macros in S1 and
 its set word leaves them in S2, where it goes straight into the SECDED
 check. The check has room for this because the macro output is valid about
 220 ps after the clock at the slow corner, so the registered request costs
-no cycle.
+no cycle. The write data is not registered in the bank (``LateWdata``).
+The write queue drives it in the cycle after the request, and the four banks
+share it.
 
 The write queue holds 4 sets. The oldest write whose bank is not read in
 that cycle goes to its bank, and a full queue stalls reads of the banks it
@@ -511,7 +513,10 @@ between four ways, so a write of one way and the LRU field would need a
 macro per way (68 instead of 16 in the small build) or a read before each
 write. The write queue therefore holds set images. Its entries stay in
 their slot from push to drain, with an age matrix for the drain order, and
-because of the hold it never holds two images of one set.
+because of the hold it never holds two images of one set. A drained slot
+drives the write data in the next cycle and takes no push in its drain
+cycle, so the queue has a fifth slot for that push and still counts as full
+with 4 sets waiting.
 
 The latency of an unloaded request counts the cycles after the one in which
 ``req_valid_i`` is high, up to the cycle in which the output is valid. The
@@ -527,9 +532,9 @@ request to ``snp_valid_o``  as above to S4, snoop job queue, SNP     8
                             register
 =========================== ======================================== ======
 
-The S0 input register cuts the path from the tracker request field RAM and
-from ingress through the S0 choice to the enables of a bank, which drive
-every macro of a bank row. It costs one cycle on both paths. The interface
+The S0 input register keeps the tracker request field RAM and ingress out
+of the path through the S0 choice to the bank request registers. It costs
+one cycle on both paths. The interface
 allows 8 and 9 cycles, so one cycle of margin is left on each
 (``make test``, top tests ``lat_ar`` and ``lat_snp``).
 
