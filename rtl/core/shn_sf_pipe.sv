@@ -337,9 +337,8 @@ module shn_sf_pipe
     );
   end
 
-  // S1: access the bank through its request registers
-
-  // S2: check and correct the set as it leaves the bank
+  // S2: check and correct the set as it leaves the bank. S1 is the cycle in
+  // which the bank request registers present the read to the macros.
   sf_set_t s2_word;
 
   assign s2_word = ram_rdata[s2_set[BankW-1:0]];
