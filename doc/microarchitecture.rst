@@ -481,17 +481,19 @@ S0       arbitration between replay, new request, maintenance and the
          holds its bank.
 S1       bank access. The bank's request registers hold the read.
 S2       set word from the bank, SECDED check and correction of the 16
-         entries and the LRU field. The writeback buffer compare is
+         entries, check bits included, and of the LRU field. The writeback buffer compare is
          requested.
 S3       tag match, sharer decode, LRU victim, writeback buffer match.
 S4       decision. Cancel if the hazard unit chained the request, if a
          replay went stale, or if a victim is needed and no eviction entry
          is free. First AR and first snoop job pushed, victim to the
          eviction buffer, decision to the tracker.
-S5       new entry placed in the set image (in the victim's way after an
-         eviction), SECDED encode, write queue load. A maintenance eviction
-         writes its way with what stays of the entry (free after a flush)
-         and leaves the LRU order alone.
+S5       new entry encoded and placed in the set image (in the victim's
+         way after an eviction), LRU field encoded, write queue load. The
+         other ways keep their corrected codewords from S2, and an
+         uncorrectable way is written back as it was read. A maintenance
+         eviction writes its way with what stays of the entry (free after
+         a flush) and leaves the LRU order alone.
 ======== ====================================================================
 
 Every bank is a ``shn_ram_1p`` with its request registered at each macro
@@ -500,7 +502,9 @@ enables of a row of macros. A read taken by S0 reaches the macros in S1 and
 its set word leaves them in S2, where it goes straight into the SECDED
 check. The check has room for this because the macro output is valid about
 220 ps after the clock at the slow corner, so the registered request costs
-no cycle.
+no cycle. The write data is not registered in the bank (``LateWdata``).
+The write queue drives it in the cycle after the request, and the four banks
+share it.
 
 The write queue holds 4 sets. The oldest write whose bank is not read in
 that cycle goes to its bank, and a full queue stalls reads of the banks it
@@ -519,7 +523,10 @@ between four ways, so a write of one way and the LRU field would need a
 macro per way (68 instead of 16 in the small build) or a read before each
 write. The write queue therefore holds set images. Its entries stay in
 their slot from push to drain, with an age matrix for the drain order, and
-because of the hold it never holds two images of one set.
+because of the hold it never holds two images of one set. A drained slot
+drives the write data in the next cycle and takes no push in its drain
+cycle, so the queue has a fifth slot for that push and still counts as full
+with 4 sets waiting.
 
 The latency of an unloaded request counts the cycles after the one in which
 ``req_valid_i`` is high, up to the cycle in which the output is valid. The
@@ -535,9 +542,9 @@ request to ``snp_valid_o``  as above to S4, snoop job queue, SNP     8
                             register
 =========================== ======================================== ======
 
-The S0 input register cuts the path from the tracker request field RAM and
-from ingress through the S0 choice to the enables of a bank, which drive
-every macro of a bank row. It costs one cycle on both paths. The interface
+The S0 input register keeps the tracker request field RAM and ingress out
+of the path through the S0 choice to the bank request registers. It costs
+one cycle on both paths. The interface
 allows 8 and 9 cycles, so one cycle of margin is left on each
 (``make test``, top tests ``lat_ar`` and ``lat_snp``).
 

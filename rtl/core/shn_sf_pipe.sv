@@ -53,6 +53,7 @@ module shn_sf_pipe
   localparam int RowW = (BankSetW > 0) ? BankSetW : 1;
   localparam int HoldStages = 5;
   localparam int WqDepth = 4;
+  localparam int WqSlots = WqDepth + 1;
 
   // Lookup carried down the pipeline
   typedef struct packed {
@@ -103,7 +104,6 @@ module shn_sf_pipe
   sf_op_t                  s4_op_q;
   sf_way_t    [SfWays-1:0] s4_ways_q;
   logic       [  LruW-1:0] s4_lru_q;
-  logic       [SfWays-1:0] s4_ded_q;
   logic                    s4_hit_q;
   logic       [  WayW-1:0] s4_hit_way_q;
   sf_state_e               s4_state_q;
@@ -116,7 +116,6 @@ module shn_sf_pipe
   logic       [  SetW-1:0] s5_set_q;
   sf_way_t    [SfWays-1:0] s5_ways_q;
   logic       [  LruW-1:0] s5_lru_q;
-  logic       [SfWays-1:0] s5_ded_q;
   logic                    s5_place_q;
   logic                    s5_touch_q;
   logic       [  WayW-1:0] s4_maint_way_q;
@@ -142,8 +141,8 @@ module shn_sf_pipe
   // S0: arbitrate between the input registers
   logic                    wq_full;
   logic   [   SfBanks-1:0] wq_bank_held;
-  logic   [   WqDepth-1:0] wq_valid;
-  logic   [      SetW-1:0] wq_set         [   WqDepth];
+  logic   [   WqSlots-1:0] wq_valid;
+  logic   [      SetW-1:0] wq_set         [   WqSlots];
   logic   [HoldStages-1:0] hold_valid;
   logic   [      SetW-1:0] hold_set       [HoldStages];
   logic                    replay_valid_q;
@@ -186,7 +185,7 @@ module shn_sf_pipe
       if (hold_valid[i] && hold_set[i] == alloc_set) alloc_held = 1'b1;
       if (hold_valid[i] && hold_set[i] == maint_i.set) maint_held = 1'b1;
     end
-    for (int i = 0; i < WqDepth; i++) begin
+    for (int i = 0; i < WqSlots; i++) begin
       if (wq_valid[i] && wq_set[i] == replay_set) replay_held = 1'b1;
       if (wq_valid[i] && wq_set[i] == alloc_set) alloc_held = 1'b1;
       if (wq_valid[i] && wq_set[i] == maint_i.set) maint_held = 1'b1;
@@ -270,7 +269,8 @@ module shn_sf_pipe
   logic    [SfBanks-1:0] ram_req;
   logic    [SfBanks-1:0] ram_we;
   logic    [   RowW-1:0] ram_addr     [SfBanks];
-  sf_set_t               ram_wdata    [SfBanks];
+  sf_set_t               ram_wdata;
+  logic                  sweep_data_q;
   sf_set_t               ram_rdata    [SfBanks];
 
   shn_sf_wq #(
@@ -295,15 +295,13 @@ module shn_sf_pipe
   // Drive each bank: sweep, else the S0 read, else a queued write
   always_comb begin
     for (int b = 0; b < SfBanks; b++) begin
-      ram_req[b]   = 1'b0;
-      ram_we[b]    = 1'b0;
-      ram_addr[b]  = row_of(s0_set);
-      ram_wdata[b] = wq_wr_word;
+      ram_req[b]  = 1'b0;
+      ram_we[b]   = 1'b0;
+      ram_addr[b] = row_of(s0_set);
       if (init_busy_q) begin
-        ram_req[b]   = 1'b1;
-        ram_we[b]    = 1'b1;
-        ram_addr[b]  = init_row_q;
-        ram_wdata[b] = '0;
+        ram_req[b]  = 1'b1;
+        ram_we[b]   = 1'b1;
+        ram_addr[b] = init_row_q;
       end else if (s0_valid && int'(s0_set[BankW-1:0]) == b) begin
         ram_req[b] = 1'b1;
       end else if (wq_wr_valid && int'(wq_wr_set[BankW-1:0]) == b) begin
@@ -314,25 +312,33 @@ module shn_sf_pipe
     end
   end
 
+  // Send the write data a cycle after the request, shared by every bank
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) sweep_data_q <= 1'b1;
+    else sweep_data_q <= init_busy_q;
+  end
+
+  assign ram_wdata = sweep_data_q ? '0 : wq_wr_word;
+
   for (genvar b = 0; b < SfBanks; b++) begin : g_bank
     shn_ram_1p #(
         .Width     (SetWordW),
         .Depth     (BankSets),
-        .RequestReg(1'b1)
+        .RequestReg(1'b1),
+        .LateWdata (1'b1)
     ) u_ram (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .req_i  (ram_req[b]),
         .we_i   (ram_we[b]),
         .addr_i (ram_addr[b]),
-        .wdata_i(ram_wdata[b]),
+        .wdata_i(ram_wdata),
         .rdata_o(ram_rdata[b])
     );
   end
 
-  // S1: access the bank through its request registers
-
-  // S2: check and correct the set as it leaves the bank
+  // S2: check and correct the set as it leaves the bank. S1 is the cycle in
+  // which the bank request registers present the read to the macros.
   sf_set_t s2_word;
 
   assign s2_word = ram_rdata[s2_set[BankW-1:0]];
@@ -503,26 +509,26 @@ module shn_sf_pipe
   assign job_valid_o = dec_valid_o && !s4_retry && s4_dec.snp_wait && job_ready_i;
   assign job_o       = s4_dec.job;
 
-  // S5: place, encode and queue
+  // S5: place, encode and queue. Every other way is written back as the
+  // corrected codeword from S2, and an uncorrectable way as it was stored, so
+  // that its error stays visible.
   sf_set_t                 s5_placed;
   logic    [     LruW-1:0] s5_lru;
-  logic    [EntryEccW-1:0] s5_ecc    [SfWays];
+  logic    [EntryEccW-1:0] s5_entry_ecc;
+
+  shn_secded_enc #(
+      .DataW(EntryW)
+  ) u_enc (
+      .data_i(s5_entry_q),
+      .ecc_o (s5_entry_ecc)
+  );
 
   for (genvar w = 0; w < SfWays; w++) begin : g_place
     logic placed;
 
     assign placed = s5_place_q && int'(s5_way_q) == w;
     assign s5_placed.ways[w].entry = placed ? s5_entry_q : s5_ways_q[w].entry;
-
-    shn_secded_enc #(
-        .DataW(EntryW)
-    ) u_enc (
-        .data_i(s5_placed.ways[w].entry),
-        .ecc_o (s5_ecc[w])
-    );
-
-    // An uncorrectable way keeps its stored check bits, so the error stays visible.
-    assign s5_placed.ways[w].ecc = (s5_ded_q[w] && !placed) ? s5_ways_q[w].ecc : s5_ecc[w];
+    assign s5_placed.ways[w].ecc = placed ? s5_entry_ecc : s5_ways_q[w].ecc;
   end
 
   shn_sf_lru u_lru (
@@ -574,7 +580,6 @@ module shn_sf_pipe
     s4_op_q <= s3_op_q;
     s4_ways_q <= s3_ways_q;
     s4_lru_q <= s3_lru_q;
-    s4_ded_q <= s3_ded_q;
     s4_hit_q <= |s3_match;
     s4_hit_way_q <= s3_hit_way;
     s4_state_q <= s3_ways_q[s3_hit_way].entry.state;
@@ -586,7 +591,6 @@ module shn_sf_pipe
     s5_set_q <= s4_set;
     s5_ways_q <= s4_ways_q;
     s5_lru_q <= s4_lru_q;
-    s5_ded_q <= s4_ded_q;
     s4_maint_way_q <= s3_maint_way;
     s4_maint_found_q <= s3_maint_found;
     s4_maint_more_q <= s3_maint_more;
@@ -613,9 +617,9 @@ module shn_sf_pipe
   logic set_twice;
 
   // Flag a read of a set waiting in the write queue
-  logic [WqDepth-1:0] queued_match;
+  logic [WqSlots-1:0] queued_match;
 
-  for (genvar i = 0; i < WqDepth; i++) begin : g_queued_match
+  for (genvar i = 0; i < WqSlots; i++) begin : g_queued_match
     assign queued_match[i] = wq_set[i] == s0_set;
   end
 
