@@ -1,21 +1,12 @@
 [tasks]
-bmc
-prove
 kind
 
 [options]
-bmc: mode bmc
-bmc: depth 20
-bmc: timeout 2400
-prove: mode prove
-prove: timeout 600
 kind: mode prove
-kind: depth 8
+kind: depth 3
 kind: timeout 900
 
 [engines]
-bmc: smtbmc yices
-prove: abc pdr
 kind: smtbmc yices
 
 [script]

@@ -19,11 +19,13 @@ module shn_formal_sva
     input logic [NumTrk-1:0] trk_active_q,
     input logic [NumTrk-1:0] trk_looked_q,
     input line_t trk_addr_q[NumTrk],
+    input logic [NumEvict-1:0] evict_head_q,
+    input line_t evict_addr_q[NumEvict],
 
     input logic [2:0] out_valid,
     input logic [2:0] out_credit,
     input logic [2:0][4:0] home_held_q,
-    input logic [2:0][4:0] sender_credit,
+    input logic [2:0][7:0] sender_credit,
     input logic [2:0][1:0] pipe_flits,
     input logic [2:0][3:0] out_owed,
     input logic [2:0][3:0] out_init,
@@ -36,6 +38,9 @@ module shn_formal_sva
     input dat_flit_t dat_out_flit,
     input logic viol_retry,
     input logic viol_grant,
+    input logic req_in_sum_bad,
+    input logic rsp_in_sum_bad,
+    input logic dat_in_sum_bad,
 
     input logic snp_valid,
     input snp_flit_t snp_flit,
@@ -44,10 +49,13 @@ module shn_formal_sva
     input logic [NumAgents-1:0][NumLines-1:0] ack_owed,
     input logic release_valid,
     input trk_t release_trk,
+    input logic evict_release_valid,
+    input evict_t evict_release_idx,
     input logic [5:0] err_valid,
     input err_evt_t [5:0] err,
 
     input logic [NumLines-1:0] line_busy,
+    input logic [NumLines-1:0] line_evicting,
     input cstate_e [NumAgents-1:0][NumLines-1:0] cache,
     input logic [NumAgents-1:0][NumLines-1:0] wb_held,
     input cstate_e [NumAgents-1:0][NumLines-1:0] wb_state,
@@ -71,15 +79,28 @@ module shn_formal_sva
       if (trk_t'(u) != t && trk_active_q[u] && trk_looked_q[u] && trk_addr_q[u] == trk_addr_q[t])
         taken = 1'b1;
     end
+    for (int e = 0; e < NumEvict; e++) begin
+      if (evict_head_q[e] && evict_addr_q[e] == trk_addr_q[t]) taken = 1'b1;
+    end
     return taken;
   endfunction
 
-  function automatic logic snoop_owed_for(input trk_t t);
+  // a tracker past its lookup on the line of eviction entry e
+  function automatic logic evict_line_taken(input evict_t e);
+    logic taken;
+    taken = 1'b0;
+    for (int u = 0; u < NumTrk; u++) begin
+      if (trk_active_q[u] && trk_looked_q[u] && trk_addr_q[u] == evict_addr_q[e]) taken = 1'b1;
+    end
+    return taken;
+  endfunction
+
+  function automatic logic snoop_owed_for(input htxn_t htxn);
     logic owed;
     owed = 1'b0;
     for (int a = 0; a < NumCaching; a++) begin
       for (int l = 0; l < NumLines; l++) begin
-        if (snp_owed[a][l] && snp_txn[a][l] == txn_t'(trk_htxn(t))) owed = 1'b1;
+        if (snp_owed[a][l] && snp_txn[a][l] == txn_t'(htxn)) owed = 1'b1;
       end
     end
     return owed;
@@ -93,13 +114,23 @@ module shn_formal_sva
   `SHN_ASSERT(lookup_of_active_a, dec_valid && !dec.retry |-> trk_active_q[dec.trk])
   `SHN_ASSERT(one_tracker_per_line_a, dec_valid && !dec.retry |-> !line_taken(dec.trk))
 
+  for (genvar e = 0; e < NumEvict; e++) begin : g_evict
+    `SHN_ASSERT(evict_alone_a, evict_head_q[e] |-> !evict_line_taken(evict_t'(e)))
+  end
+
   // Link and protocol credits
   for (genvar c = 0; c < 3; c++) begin : g_credit
     `SHN_ASSERT(send_with_credit_a, out_valid[c] |-> home_held_q[c] != '0)
     `SHN_ASSERT(credit_conserved_a,
-                6'(sender_credit[c]) + 6'(pipe_flits[c]) + 6'(out_valid[c]) + 6'(out_owed[c])
-                + 6'(out_init[c]) == 6'(OutDepth))
+                8'(sender_credit[c]) + 8'(pipe_flits[c]) + 8'(out_valid[c]) + 8'(out_owed[c])
+                + 8'(out_init[c]) == 8'(OutDepth))
+    `SHN_ASSERT(held_matches_sender_a,
+                8'(home_held_q[c]) == 8'(sender_credit[c]) + 8'(pipe_flits[c]) + 8'(out_valid[c]))
   end
+
+  `SHN_ASSERT(req_in_conserved_a, !req_in_sum_bad)
+  `SHN_ASSERT(rsp_in_conserved_a, !rsp_in_sum_bad)
+  `SHN_ASSERT(dat_in_conserved_a, !dat_in_sum_bad)
 
   `SHN_ASSERT(req_credit_bound_a, in_credit_req <= 5'(ReqBufDepth))
   `SHN_ASSERT(rsp_credit_bound_a, in_credit_rsp <= 5'(RspInDepth))
@@ -113,7 +144,9 @@ module shn_formal_sva
   `SHN_ASSERT(snoop_line_known_a, snp_valid |-> snp_flit.addr == Line0 || snp_flit.addr == Line1)
   `SHN_ASSERT(snoop_not_twice_a, snp_valid |-> !snp_owed[snp_flit.tgt[AgentW-1:0]][snp_line])
   `SHN_ASSERT(snoop_not_before_ack_a, snp_valid |-> !ack_owed[snp_flit.tgt[AgentW-1:0]][snp_line])
-  `SHN_ASSERT(release_after_responses_a, release_valid |-> !snoop_owed_for(release_trk))
+  `SHN_ASSERT(release_after_responses_a, release_valid |-> !snoop_owed_for(trk_htxn(release_trk)))
+  `SHN_ASSERT(evict_release_after_responses_a, evict_release_valid |-> !snoop_owed_for(
+                                               evict_htxn(evict_release_idx)))
 
   for (genvar k = 0; k < 6; k++) begin : g_err
     `SHN_ASSERT(response_expected_a, err_valid[k] |-> err[k].code != ErrRspUnexpected)
@@ -123,10 +156,10 @@ module shn_formal_sva
   for (genvar a = 0; a < NumCaching; a++) begin : g_agent
     for (genvar l = 0; l < NumLines; l++) begin : g_line
       `SHN_ASSERT(holder_recorded_a,
-                  !line_busy[l] && (cache[a][l] != CsI || (wb_held[a][l] && wb_state[a][l] != CsI))
+                  !line_busy[l] && !line_evicting[l] && (cache[a][l] != CsI || (wb_held[a][l] && wb_state[a][l] != CsI))
                   |-> recorded[a][l])
       `SHN_ASSERT(owner_recorded_a,
-                  !line_busy[l] && (owned(
+                  !line_busy[l] && !line_evicting[l] && (owned(
                       cache[a][l]
                   ) || (wb_held[a][l] && owned(
                       wb_state[a][l]

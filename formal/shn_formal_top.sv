@@ -250,11 +250,18 @@ module shn_formal_top
   sf_dec_t dec;
   logic release_valid;
   trk_t release_trk;
+  logic evict_ins_valid;
+  evict_t evict_ins_idx;
+  line_t evict_ins_addr;
+  logic evict_wake_valid;
+  evict_t evict_wake_idx;
+  logic evict_release_valid;
+  evict_t evict_release_idx;
   logic [5:0] err_valid;
   err_evt_t [5:0] err;
-  logic [4:0] snp_sender_credit;
-  logic [4:0] rsp_sender_credit;
-  logic [4:0] dat_sender_credit;
+  logic [7:0] snp_sender_credit;
+  logic [7:0] rsp_sender_credit;
+  logic [7:0] dat_sender_credit;
   logic [3:0] wq_valid;
   logic [SetW-1:0] wq_set[4];
   sf_set_t wq_word[4];
@@ -266,11 +273,18 @@ module shn_formal_top
   assign dec = u_slice.dec;
   assign release_valid = u_slice.release_valid;
   assign release_trk = u_slice.release_trk;
+  assign evict_ins_valid = u_slice.evict_ins_valid;
+  assign evict_ins_idx = u_slice.evict_ins_idx;
+  assign evict_ins_addr = u_slice.evict_ins_addr;
+  assign evict_wake_valid = u_slice.evict_wake_valid;
+  assign evict_wake_idx = u_slice.evict_wake_idx;
+  assign evict_release_valid = u_slice.evict_release_valid;
+  assign evict_release_idx = u_slice.evict_release_idx;
   assign err_valid = u_slice.err_valid;
   assign err = u_slice.err;
-  assign snp_sender_credit = 5'(u_slice.u_snoop.credit_q);
-  assign rsp_sender_credit = 5'(u_slice.u_egress.rsp_credit_q);
-  assign dat_sender_credit = 5'(u_slice.u_egress.dat_credit_q);
+  assign snp_sender_credit = 8'(u_slice.u_snoop.credit_q);
+  assign rsp_sender_credit = 8'(u_slice.u_egress.rsp_credit_q);
+  assign dat_sender_credit = 8'(u_slice.u_egress.dat_credit_q);
   assign wq_valid = u_slice.u_sf_pipe.u_wq.valid_q;
   assign ram_word = u_slice.u_sf_pipe.g_bank[0].u_ram.mem[0];
 
@@ -309,19 +323,62 @@ module shn_formal_top
     end
   end
 
-  // Lines held by a tracker past its lookup
+  // ------------------------------------------------------------------
+  // Shadow eviction entries: insertion, head of chain and release
+  // ------------------------------------------------------------------
+
+  logic [NumEvict-1:0] evict_valid_q;
+  logic [NumEvict-1:0] evict_head_q;
+  line_t evict_addr_q[NumEvict];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evict_valid_q <= '0;
+      evict_head_q  <= '0;
+      for (int e = 0; e < NumEvict; e++) evict_addr_q[e] <= '0;
+    end else begin
+      if (evict_wake_valid) evict_head_q[evict_wake_idx] <= 1'b1;
+      if (evict_release_valid) begin
+        evict_valid_q[evict_release_idx] <= 1'b0;
+        evict_head_q[evict_release_idx]  <= 1'b0;
+      end
+      if (evict_ins_valid) begin
+        evict_valid_q[evict_ins_idx] <= 1'b1;
+        evict_head_q[evict_ins_idx]  <= 1'b0;
+        evict_addr_q[evict_ins_idx]  <= evict_ins_addr;
+      end
+    end
+  end
+
+  // Lines held by a tracker past its lookup or by an eviction at the head
+  // of its chain, and lines with any eviction entry
   logic [NumLines-1:0] line_busy;
+  logic [NumLines-1:0] line_evicting;
   logic trk_overlap;
 
   always_comb begin
-    line_busy   = '0;
-    trk_overlap = 1'b0;
+    line_busy     = '0;
+    line_evicting = '0;
+    trk_overlap   = 1'b0;
     for (int t = 0; t < NumTrk; t++) begin
       if (trk_active_q[t] && trk_looked_q[t]) begin
         if (trk_addr_q[t] == Line0) line_busy[0] = 1'b1;
         if (trk_addr_q[t] == Line1) line_busy[1] = 1'b1;
         for (int u = t + 1; u < NumTrk; u++) begin
           if (trk_active_q[u] && trk_looked_q[u] && trk_addr_q[u] == trk_addr_q[t])
+            trk_overlap = 1'b1;
+        end
+        for (int e = 0; e < NumEvict; e++) begin
+          if (evict_head_q[e] && evict_addr_q[e] == trk_addr_q[t]) trk_overlap = 1'b1;
+        end
+      end
+    end
+    for (int e = 0; e < NumEvict; e++) begin
+      if (evict_valid_q[e]) begin
+        if (evict_addr_q[e] == Line0) line_evicting[0] = 1'b1;
+        if (evict_addr_q[e] == Line1) line_evicting[1] = 1'b1;
+        for (int f = e + 1; f < NumEvict; f++) begin
+          if (evict_head_q[e] && evict_head_q[f] && evict_addr_q[f] == evict_addr_q[e])
             trk_overlap = 1'b1;
         end
       end
@@ -335,7 +392,7 @@ module shn_formal_top
   logic [2:0] out_valid;
   logic [2:0] out_credit;
   logic [2:0][4:0] home_held_q;
-  logic [2:0][4:0] sender_credit;
+  logic [2:0][7:0] sender_credit;
   logic [2:0][1:0] pipe_flits;
   logic [2:0] send_no_credit_q;
   logic [2:0] credit_sum_bad;
@@ -360,9 +417,30 @@ module shn_formal_top
       end
     end
 
-    assign credit_sum_bad[c] = 6'(sender_credit[c]) + 6'(pipe_flits[c]) + 6'(out_valid[c]) +
-                               6'(out_owed[c]) + 6'(out_init[c]) != 6'(OutDepth);
+    assign credit_sum_bad[c] = 8'(sender_credit[c]) + 8'(pipe_flits[c]) + 8'(out_valid[c]) +
+                               8'(out_owed[c]) + 8'(out_init[c]) != 8'(OutDepth) ||
+                               8'(home_held_q[c]) != 8'(sender_credit[c]) + 8'(pipe_flits[c]) +
+                               8'(out_valid[c]);
   end
+
+  // Inbound credits: the agent counter, the credit on the wire, the
+  // buffered flits and the credits the home still owes add up to the depth
+  logic req_in_sum_bad;
+  logic rsp_in_sum_bad;
+  logic dat_in_sum_bad;
+  logic rsp_rx_started;
+
+  assign rsp_rx_started = u_slice.u_rsp_rx.started_q;
+
+  assign req_in_sum_bad = 8'(in_credit_req) + 8'(u_slice.u_ingress.credit_q) +
+                          8'(u_slice.u_ingress.buf_count_q) + 8'(u_slice.u_ingress.owed_q) !=
+                          8'(ReqBufDepth);
+  assign rsp_in_sum_bad = 8'(in_credit_rsp) + 8'(u_slice.u_rsp_rx.rsp_credit_q) +
+                          8'(u_slice.u_rsp_rx.rsp_count) + 8'(u_slice.u_rsp_rx.rsp_owed_q) !=
+                          (rsp_rx_started ? 8'(RspInDepth) : 8'd0);
+  assign dat_in_sum_bad = 8'(in_credit_dat) + 8'(u_slice.u_rsp_rx.dat_credit_q) +
+                          8'(u_slice.u_rsp_rx.dat_count) + 8'(u_slice.u_rsp_rx.dat_owed_q) !=
+                          (rsp_rx_started ? 8'(DatInDepth) : 8'd0);
 
   // ------------------------------------------------------------------
   // Snoops owed at release, and unexpected responses
@@ -376,6 +454,10 @@ module shn_formal_top
     for (int a = 0; a < NumCaching; a++) begin
       for (int l = 0; l < NumLines; l++) begin
         if (release_valid && snp_owed[a][l] && snp_txn[a][l] == txn_t'(trk_htxn(release_trk)))
+          release_snp_owed = 1'b1;
+        if (evict_release_valid && snp_owed[a][l] && snp_txn[a][l] == txn_t'(evict_htxn(
+                evict_release_idx
+            )))
           release_snp_owed = 1'b1;
       end
     end
@@ -450,8 +532,9 @@ module shn_formal_top
       for (int a = 0; a < NumCaching; a++) begin
         holds = cache[a][l] != CsI || (wb_held[a][l] && wb_state[a][l] != CsI);
         owns  = owned(cache[a][l]) || (wb_held[a][l] && owned(wb_state[a][l]));
-        if (!line_busy[l] && holds && !recorded[a][l]) filter_miss = 1'b1;
-        if (!line_busy[l] && owns && !recorded_owner[a][l]) filter_owner = 1'b1;
+        if (!line_busy[l] && !line_evicting[l] && holds && !recorded[a][l]) filter_miss = 1'b1;
+        if (!line_busy[l] && !line_evicting[l] && owns && !recorded_owner[a][l])
+          filter_owner = 1'b1;
         for (int other = 0; other < NumCaching; other++) begin
           if (a != other && (cache[a][l] == CsE || cache[a][l] == CsM) && cache[other][l] != CsI)
             swmr_bad = 1'b1;
@@ -497,15 +580,16 @@ module shn_formal_top
 
   logic ok_tracker;
   logic ok_credit;
+  logic ok_grant;
   logic ok_snoop;
   logic ok_filter;
   logic ok_complete;
   logic ok_conform;
 
   assign ok_tracker = !trk_overlap && !dec_idle_q;
-  assign ok_credit = send_no_credit_q == '0 && credit_sum_bad == '0 &&
-                     in_credit_req <= 5'(ReqBufDepth) && in_credit_rsp <= 5'(RspInDepth) &&
-                     in_credit_dat <= 5'(DatInDepth) && !viol_retry && !viol_grant;
+  assign ok_credit = send_no_credit_q == '0 && credit_sum_bad == '0 && !req_in_sum_bad &&
+                     !rsp_in_sum_bad && !dat_in_sum_bad;
+  assign ok_grant = !viol_retry && !viol_grant;
   assign ok_snoop = !viol_snp_dup && !viol_snp_ack && !viol_snp_bad && !release_snp_owed &&
                     !rsp_unexpected_q;
   assign ok_filter = !filter_miss && !filter_owner && !swmr_bad;
@@ -533,6 +617,9 @@ module shn_formal_top
 `endif
 `ifdef SHN_FP_CREDIT
       p_credit : assert (ok_credit);
+`endif
+`ifdef SHN_FP_GRANT
+      p_grant : assert (ok_grant);
 `endif
 `ifdef SHN_FP_SNOOP
       p_snoop : assert (ok_snoop);

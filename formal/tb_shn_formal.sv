@@ -130,6 +130,7 @@ module tb_shn_formal
   int snoops;
   int retries;
   int grants;
+  int evictions;
   int longest;
   int quiet_holders;
   int first_snoop;
@@ -143,6 +144,10 @@ module tb_shn_formal
       end
       if (!dut.ok_credit) begin
         $display("FAIL cycle %0d: credit conservation", cycle);
+        failures <= failures + 1;
+      end
+      if (!dut.ok_grant) begin
+        $display("FAIL cycle %0d: retry and grant credits", cycle);
         failures <= failures + 1;
       end
       if (!dut.ok_snoop) begin
@@ -173,14 +178,16 @@ module tb_shn_formal
       end
       answers <= answers + $countones(dut.answer);
       if (dut.snp_valid) snoops <= snoops + 1;
+      if (dut.evict_ins_valid) evictions <= evictions + 1;
       if (dut.snp_valid && first_snoop == 0) first_snoop <= cycle + 1;
       if (dut.rsp_out_valid && dut.rsp_out_flit.op == RspRetryAck) retries <= retries + 1;
       if (dut.rsp_out_valid && dut.rsp_out_flit.op == RspCreditGrant) grants <= grants + 1;
       if (fast && cycle < 60) begin
-        $display({"cycle %0d: req %0b alloc %0b dec %0b rel %0b wake %0b replay %0b",
-                  " rspin %0b snp %0b rsp %0b dat %0b ar %0b r %0b"}, cycle + 1, dut.req_valid, dut.alloc_valid, dut.dec_valid, dut.release_valid,
-                 dut.u_slice.wake_valid, dut.u_slice.replay_valid, dut.rsp_in_valid,
-                 dut.snp_valid, dut.rsp_out_valid, dut.dat_out_valid, dut.ar_valid, dut.r_valid);
+        $display(
+            "cycle %0d: req %0b alloc %0b dec %0b rel %0b wake %0b replay %0b rspin %0b snp %0b rsp %0b dat %0b ar %0b r %0b",
+            cycle + 1, dut.req_valid, dut.alloc_valid, dut.dec_valid, dut.release_valid,
+            dut.u_slice.wake_valid, dut.u_slice.replay_valid, dut.rsp_in_valid, dut.snp_valid,
+            dut.rsp_out_valid, dut.dat_out_valid, dut.ar_valid, dut.r_valid);
       end
       if (cycle % 5000 == 0) begin
         $display("cycle %0d: %0d answers, %0d snoops, %0d retries, %0d grants", cycle, answers,
@@ -196,6 +203,7 @@ module tb_shn_formal
     snoops = 0;
     retries = 0;
     grants = 0;
+    evictions = 0;
     longest = 0;
     quiet_holders = 0;
     first_snoop = 0;
@@ -206,10 +214,11 @@ module tb_shn_formal
     wait (cycle == Cycles);
     $display("done: %0d answers, %0d snoops, %0d retries, %0d grants, longest wait %0d cycles",
              answers, snoops, retries, grants, longest);
-    $display("done: %0d holder checks on lines not busy", quiet_holders);
+    $display("done: %0d holder checks on lines not busy, %0d filter evictions", quiet_holders,
+             evictions);
     $display("done: first snoop in cycle %0d after reset", first_snoop);
     if (failures == 0 && answers > 100 && snoops > 10 && retries > 0 && grants > 0 &&
-        quiet_holders > 100) begin
+        quiet_holders > 100 && evictions > 10) begin
       $display("TEST PASSED");
       $finish;
     end else begin

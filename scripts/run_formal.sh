@@ -7,15 +7,17 @@ export TMPDIR=/tmp
 
 OUT=${OUT:-build}/formal
 JOBS=${JOBS:-3}
-PROPS=${PROPS:-"conform snoop filter credit tracker complete"}
+PROPS=${PROPS:-"conform snoop filter credit grant tracker complete"}
 TASKS=${TASKS:-"bmc prove kind cover"}
 SEEDS=${SEEDS:-"1 2 3"}
+KNOWN=${KNOWN:-formal/known_failures.list}
 mkdir -p "$OUT"
-rm -f "$OUT"/*.result
+rm -f "$OUT"/*.result "$OUT"/*.pass
 
 declare -A title=(
   [tracker]="one active tracker per line"
-  [credit]="credit conservation"
+  [credit]="link credit conservation"
+  [grant]="retry and grant credits"
   [snoop]="exact-once snoop responses"
   [filter]="filter and agent agreement"
   [complete]="answer within the completion bound"
@@ -31,25 +33,32 @@ task_opt() {
 
 # Run one sby task and write its outcome to a result file
 run_task() {
-  local prop=$1 task=$2 dir=$OUT/${1}_$2 start elapsed status depth limit line reached
+  local prop=$1 task=$2 dir=$OUT/${1}_$2 start elapsed status depth limit line reached pass=0
   start=$(date +%s)
-  sby -f -d "$dir" "formal/shn_$prop.sby" "$task" >"$dir.log" 2>&1
+  nice sby -f -d "$dir" "formal/shn_$prop.sby" "$task" >"$dir.log" 2>&1
   elapsed=$(($(date +%s) - start))
   status=$(awk '{print $1}' "$dir/status" 2>/dev/null || echo ERROR)
   depth=$(task_opt "$prop" "$task" depth)
   limit=$(task_opt "$prop" "$task" timeout)
   reached=$(grep -o 'Checking assertions in step [0-9]*' "$dir.log" | tail -1 | awk '{print $NF}')
   case "$task/$status" in
-    bmc/PASS)
+    bmc/PASS | deep/PASS)
       line="passed BMC to depth $depth"
+      pass=1
       if [ "$prop" = complete ] && [ "$depth" -le "$bound" ]; then
         line="undecided, passed BMC to depth $depth, below the bound of $bound cycles"
+        pass=0
       fi
       ;;
-    bmc/TIMEOUT) line="undecided, no failure in steps 0 to $((${reached:-1} - 1)), stopped by the ${limit} s limit" ;;
-    prove/PASS | kind/PASS) line="proved" ;;
-    prove/TIMEOUT) line="undecided, stopped by the ${limit} s limit" ;;
-    kind/TIMEOUT) line="undecided, stopped by the ${limit} s limit" ;;
+    bmc/TIMEOUT | deep/TIMEOUT)
+      line="undecided, stopped by the ${limit} s limit"
+      [ -n "$reached" ] && line="undecided, no failure in steps 0 to $((reached - 1)), stopped by the ${limit} s limit"
+      ;;
+    prove/PASS | kind/PASS)
+      line="proved"
+      pass=1
+      ;;
+    prove/TIMEOUT | kind/TIMEOUT) line="undecided, stopped by the ${limit} s limit" ;;
     kind/FAIL | kind/UNKNOWN | kind/ERROR)
       if grep -q "trace_induct\|induction" "$dir.log" && grep -q "pass for basecase" "$dir.log"; then
         line="undecided, the induction step fails at depth $depth"
@@ -57,13 +66,17 @@ run_task() {
         line="failed, trace in $dir/engine_0"
       fi
       ;;
-    cover/PASS) line="snoop reached, trace in $dir/engine_0" ;;
+    cover/PASS)
+      line="snoop reached, trace in $dir/engine_0"
+      pass=1
+      ;;
     cover/FAIL) line="no snoop can reach a port within depth $depth" ;;
     cover/TIMEOUT) line="undecided, stopped by the ${limit} s limit" ;;
     */FAIL) line="failed, trace in $dir/engine_0" ;;
     *) line="undecided ($status)" ;;
   esac
   printf '%-36s %-6s %s (%s s)\n' "${title[$prop]}" "$task" "$line" "$elapsed" >"$dir.result"
+  [ "$pass" = 1 ] && touch "$dir.pass"
   echo "formal: $prop $task: $line (${elapsed} s)"
 }
 
@@ -78,45 +91,75 @@ for prop in $PROPS; do
 done
 wait
 
-# Run the concurrent forms in Verilator
-echo "formal: building the harness in Verilator"
-start=$(date +%s)
-sim_line="failed to build"
-if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique -j "$JOBS" -CFLAGS -O1 -Irtl/include \
-  -f rtl/shn_formal.f formal/shn_formal_agents.sv formal/shn_formal_mem.sv \
-  formal/shn_formal_top.sv formal/shn_formal_sva.sv formal/tb_shn_formal.sv \
-  --top-module tb_shn_formal -Mdir "$OUT/sim" -o Vtb >"$OUT/sim.build.log" 2>&1; then
-  sim_line="passed on seeds $SEEDS"
-  for seed in $SEEDS; do
-    echo "formal: SVA run, seed $seed"
-    if ! "$OUT/sim/Vtb" +verilator+seed+"$seed" >"$OUT/sim_$seed.log" 2>&1 ||
-      ! grep -qx "TEST PASSED" "$OUT/sim_$seed.log"; then
-      sim_line="failed on seed $seed, see $OUT/sim_$seed.log"
-      break
-    fi
-    grep "^done:" "$OUT/sim_$seed.log"
-  done
-  echo "formal: earliest snoop with every choice at its fastest"
-  "$OUT/sim/Vtb" +fast >"$OUT/sim_fast.log" 2>&1
-  grep "first snoop" "$OUT/sim_fast.log" || sim_line="$sim_line; fast run gave no snoop"
-fi
-elapsed=$(($(date +%s) - start))
-printf '%-36s %-6s %s (%s s)\n' "concurrent SVA in Verilator" "sim" "$sim_line" "$elapsed" \
-  >"$OUT/sim.result"
-
 # A snoop property that no snoop reaches within the depth is undecided
-if grep -q "no snoop can reach" "$OUT/snoop_cover.result" 2>/dev/null &&
-  grep -q " passed BMC to depth " "$OUT/snoop_bmc.result" 2>/dev/null; then
-  sed -i 's/ passed BMC to depth \([0-9]*\)/ undecided, passed BMC to depth \1, which no snoop reaches/' \
-    "$OUT/snoop_bmc.result"
+for task in bmc deep; do
+  if [ -f "$OUT/snoop_$task.pass" ] && grep -q "no snoop can reach" "$OUT/snoop_cover.result" 2>/dev/null; then
+    sed -i 's/ passed BMC to depth \([0-9]*\)/ undecided, passed BMC to depth \1, which no snoop reaches/' \
+      "$OUT/snoop_$task.result"
+    rm -f "$OUT/snoop_$task.pass"
+  fi
+done
+
+# Run the concurrent forms in Verilator
+if [ "${SIM:-1}" = 1 ]; then
+  echo "formal: building the harness in Verilator"
+  start=$(date +%s)
+  sim_line="failed to build"
+  sim_pass=0
+  if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    --x-assign unique --x-initial unique -j "$JOBS" -CFLAGS -O1 -Irtl/include \
+    -f rtl/shn_formal.f formal/shn_formal_agents.sv formal/shn_formal_mem.sv \
+    formal/shn_formal_top.sv formal/shn_formal_sva.sv formal/tb_shn_formal.sv \
+    --top-module tb_shn_formal -Mdir "$OUT/sim" -o Vtb >"$OUT/sim.build.log" 2>&1; then
+    sim_line="passed on seeds $SEEDS"
+    sim_pass=1
+    for seed in $SEEDS; do
+      echo "formal: SVA run, seed $seed"
+      if ! "$OUT/sim/Vtb" +verilator+seed+"$seed" >"$OUT/sim_$seed.log" 2>&1 ||
+        ! grep -qx "TEST PASSED" "$OUT/sim_$seed.log"; then
+        sim_line="failed on seed $seed, see $OUT/sim_$seed.log"
+        sim_pass=0
+        break
+      fi
+      grep "^done:" "$OUT/sim_$seed.log"
+    done
+    echo "formal: earliest snoop with every choice at its fastest"
+    "$OUT/sim/Vtb" +fast >"$OUT/sim_fast.log" 2>&1
+    if ! grep "first snoop" "$OUT/sim_fast.log"; then
+      sim_line="$sim_line; fast run gave no snoop"
+      sim_pass=0
+    fi
+  fi
+  elapsed=$(($(date +%s) - start))
+  printf '%-36s %-6s %s (%s s)\n' "concurrent SVA in Verilator" "sim" "$sim_line" "$elapsed" \
+    >"$OUT/sva_sim.result"
+  [ "$sim_pass" = 1 ] && touch "$OUT/sva_sim.pass"
 fi
 
-# Summarize; anything but a pass fails the run
+# Summarize; anything but a pass fails the run unless it is a listed
+# known failure
 echo
 echo "formal results"
-cat "$OUT"/*.result
-if grep -qv -e ' passed BMC to depth ' -e ' proved ' -e ' passed on seeds ' "$OUT"/*.result; then
+failed=0
+for result in "$OUT"/*.result; do
+  name=$(basename "$result" .result)
+  prop=${name%_*}
+  task=${name##*_}
+  cat "$result"
+  [ -f "$OUT/$name.pass" ] && continue
+  reason=$(awk -v p="$prop" -v t="$task" '$1 == p && $2 == t { $1 = ""; $2 = ""; sub(/^ *#? */, ""); print; exit }' \
+    "$KNOWN" 2>/dev/null)
+  # Only an undecided task can be a known failure; a counterexample always fails
+  if [ -n "$reason" ] && grep -q " undecided" "$result"; then
+    echo "    known failure: $reason"
+  else
+    echo "    not in $KNOWN"
+    failed=1
+  fi
+done
+
+if [ "$failed" = 1 ]; then
   echo "formal: not every check passed"
   exit 1
 fi
+echo "formal: every check passed or is a listed known failure"

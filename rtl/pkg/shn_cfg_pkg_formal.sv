@@ -16,7 +16,7 @@ package shn_cfg_pkg;
 
   // snoop filter
   localparam int SfSets = 4;
-  localparam int SfWays = 2;
+  localparam int SfWays = 1;
   localparam bit SfPrecise = 1'b1;
 
 endpackage
