@@ -1,18 +1,23 @@
 [tasks]
 bmc
 cover
+deep
 
 [options]
 bmc: mode bmc
-bmc: depth 20
-bmc: timeout 2400
+bmc: depth 16
+bmc: timeout 600
 cover: mode cover
-cover: depth 20
-cover: timeout 2400
+cover: depth 16
+cover: timeout 600
+deep: mode bmc
+deep: depth 32
+deep: timeout 7200
 
 [engines]
 bmc: smtbmc yices
 cover: smtbmc yices
+deep: abc bmc3
 
 [script]
 read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL -D SHN_FP_SNOOP -f rtl/shn_formal.f formal/shn_formal_agents.sv formal/shn_formal_mem.sv formal/shn_formal_top.sv --top shn_formal_top

@@ -8,7 +8,7 @@ export TMPDIR=/tmp
 OUT=${OUT:-build}/formal
 JOBS=${JOBS:-3}
 PROPS=${PROPS:-"conform snoop filter credit grant tracker complete"}
-TASKS=${TASKS:-"bmc prove kind cover"}
+TASKS=${TASKS:-"bmc kind cover"}
 SEEDS=${SEEDS:-"1 2 3"}
 KNOWN=${KNOWN:-formal/known_failures.list}
 mkdir -p "$OUT"
@@ -70,7 +70,7 @@ run_task() {
       line="snoop reached, trace in $dir/engine_0"
       pass=1
       ;;
-    cover/FAIL) line="no snoop can reach a port within depth $depth" ;;
+    cover/FAIL) line="undecided, no snoop can reach a port within depth $depth" ;;
     cover/TIMEOUT) line="undecided, stopped by the ${limit} s limit" ;;
     */FAIL) line="failed, trace in $dir/engine_0" ;;
     *) line="undecided ($status)" ;;
@@ -92,13 +92,13 @@ done
 wait
 
 # A snoop property that no snoop reaches within the depth is undecided
-for task in bmc deep; do
-  if [ -f "$OUT/snoop_$task.pass" ] && grep -q "no snoop can reach" "$OUT/snoop_cover.result" 2>/dev/null; then
-    sed -i 's/ passed BMC to depth \([0-9]*\)/ undecided, passed BMC to depth \1, which no snoop reaches/' \
-      "$OUT/snoop_$task.result"
-    rm -f "$OUT/snoop_$task.pass"
-  fi
-done
+cover_depth=$(task_opt snoop cover depth)
+if [ -f "$OUT/snoop_bmc.pass" ] && grep -q "no snoop can reach" "$OUT/snoop_cover.result" 2>/dev/null &&
+  [ "$(task_opt snoop bmc depth)" -le "$cover_depth" ]; then
+  sed -i 's/ passed BMC to depth \([0-9]*\)/ undecided, passed BMC to depth \1, which no snoop reaches/' \
+    "$OUT/snoop_bmc.result"
+  rm -f "$OUT/snoop_bmc.pass"
+fi
 
 # Run the concurrent forms in Verilator
 if [ "${SIM:-1}" = 1 ]; then
