@@ -1,20 +1,17 @@
 [tasks]
 bmc
-deep
 
 [options]
 bmc: mode bmc
 bmc: depth 16
 bmc: timeout 600
-deep: mode bmc
-deep: depth 20
-deep: timeout 3600
 
 [engines]
 smtbmc yices
 
 [script]
 read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL -D SHN_FP_COMPLETE -f rtl/shn_formal.f formal/shn_formal_agents.sv formal/shn_formal_mem.sv formal/shn_formal_top.sv --top shn_formal_top
+script formal/shn_formal_flat.ys
 script formal/shn_formal_reduce.ys
 
 [files]

@@ -26,7 +26,7 @@ module shn_formal_agents
     input logic        rsp_hold_i,
     input logic  [2:0] rsp_start_i,
     input logic        dat_hold_i,
-    input logic  [2:0] dat_start_i,
+    input logic  [3:0] dat_start_i,
     input logic  [2:0] credit_hold_i,
     input data_t       data_i,
 
@@ -121,6 +121,15 @@ module shn_formal_agents
     return state == CsE || state == CsM || state == CsO;
   endfunction
 
+  function automatic logic is_write(input req_op_e op);
+    return op == ReqWriteFull || op == ReqWritePartial;
+  endfunction
+
+  // requests that take no line and expect DataReq
+  function automatic logic sends_data(input req_op_e op);
+    return op == ReqWriteBack || is_write(op);
+  endfunction
+
   // ------------------------------------------------------------------
   // State
   // ------------------------------------------------------------------
@@ -189,7 +198,11 @@ module shn_formal_agents
       state = cache_q[req_agent_i][req_line_i];
       if (rq_q[req_agent_i][req_line_i].phase == RqIdle) begin
         if (int'(req_agent_i) == IoNode) begin
-          new_op = ReqReadOnce;
+          case (req_kind_i)
+            3'd1: new_op = ReqWriteFull;
+            3'd2: new_op = ReqWritePartial;
+            default: new_op = ReqReadOnce;
+          endcase
           new_legal = 1'b1;
         end else begin
           case (req_kind_i)
@@ -217,6 +230,14 @@ module shn_formal_agents
               new_op = ReqReadOnce;
               new_legal = state == CsI;
             end
+            3'd6: begin
+              new_op = ReqWriteFull;
+              new_legal = state == CsI;
+            end
+            3'd7: begin
+              new_op = ReqWritePartial;
+              new_legal = state == CsI;
+            end
             default: new_legal = 1'b0;
           endcase
         end
@@ -240,6 +261,9 @@ module shn_formal_agents
     req_flit_o.addr        = line_addr(send_line);
     req_flit_o.qos         = qos_t'(send_qos);
     req_flit_o.allow_retry = !send_resend;
+
+    // Give each line its own I/O stream, so a stream never has two writes
+    if (int'(send_agent) == IoNode && is_write(send_op)) req_flit_o.stream = stream_t'(send_line);
   end
 
   assign req_valid_o = req_send;
@@ -249,21 +273,26 @@ module shn_formal_agents
   // WriteData on DAT, each from a rotating start under a bounded hold
   // ------------------------------------------------------------------
 
+  // A DAT item is indexed {WriteData, agent, line}, so the I/O agent's
+  // WriteData has slots of its own.
   logic [2*NumHolders-1:0] rsp_pend;
-  logic [2*NumHolders-1:0] dat_pend;
+  logic [15:0] dat_pend;
   logic rsp_send;
   logic dat_send;
   logic [2:0] rsp_pick;
-  logic [2:0] dat_pick;
+  logic [3:0] dat_pick;
 
   always_comb begin
+    dat_pend = '0;
     for (int a = 0; a < NumCaching; a++) begin
       for (int l = 0; l < NumLines; l++) begin
         rsp_pend[a*NumLines+l] = snp_q[a][l].valid && !snp_q[a][l].data;
         rsp_pend[NumHolders+a*NumLines+l] = rq_q[a][l].phase == RqAck;
-        dat_pend[a*NumLines+l] = snp_q[a][l].valid && snp_q[a][l].data;
-        dat_pend[NumHolders+a*NumLines+l] = rq_q[a][l].wdata_owed;
+        dat_pend[{1'b0, 2'(a), l[0]}] = snp_q[a][l].valid && snp_q[a][l].data;
       end
+    end
+    for (int a = 0; a < NumAgents; a++) begin
+      for (int l = 0; l < NumLines; l++) dat_pend[{1'b1, 2'(a), l[0]}] = rq_q[a][l].wdata_owed;
     end
   end
 
@@ -275,8 +304,9 @@ module shn_formal_agents
     for (int i = 2 * NumHolders - 1; i >= 0; i--) begin
       k = (int'(rsp_start_i) + i) % (2 * NumHolders);
       if (rsp_pend[k]) rsp_pick = 3'(k);
-      k = (int'(dat_start_i) + i) % (2 * NumHolders);
-      if (dat_pend[k]) dat_pick = 3'(k);
+    end
+    for (int i = 15; i >= 0; i--) begin
+      if (dat_pend[4'(int'(dat_start_i)+i)]) dat_pick = 4'(int'(dat_start_i) + i);
     end
   end
 
@@ -307,14 +337,14 @@ module shn_formal_agents
   always_comb begin
     logic [1:0] agent;
     logic line;
-    agent = 2'(dat_pick[1]);
+    agent = dat_pick[2:1];
     line = dat_pick[0];
     dat_flit_o = '0;
     dat_flit_o.hdr.src = node_t'(agent);
     dat_flit_o.hdr.tgt = home_node(0);
     dat_flit_o.be = '1;
     dat_flit_o.data = data_i;
-    if (dat_pick[2] == 1'b0) begin
+    if (dat_pick[3] == 1'b0) begin
       dat_flit_o.hdr.op = DatSnpRespData;
       dat_flit_o.hdr.txn = snp_q[agent][line].txn;
       dat_flit_o.hdr.state = snp_q[agent][line].state;
@@ -322,6 +352,7 @@ module shn_formal_agents
     end else begin
       dat_flit_o.hdr.op  = DatWriteData;
       dat_flit_o.hdr.txn = rq_q[agent][line].dbid;
+      if (rq_q[agent][line].op == ReqWritePartial) dat_flit_o.be = be_t'(data_i);
     end
   end
 
@@ -373,9 +404,9 @@ module shn_formal_agents
       else rq_d[agent][line] = '0;
     end
     if (dat_send) begin
-      agent = 2'(dat_pick[1]);
+      agent = dat_pick[2:1];
       line  = dat_pick[0];
-      if (dat_pick[2] == 1'b0) snp_d[agent[0]][line].valid = 1'b0;
+      if (dat_pick[3] == 1'b0) snp_d[agent[0]][line].valid = 1'b0;
       else rq_d[agent][line].wdata_owed = 1'b0;
     end
 
@@ -421,8 +452,9 @@ module shn_formal_agents
             if (!found) viol_grant = 1'b1;
           end
           RspDataReq: begin
-            if (rq_d[agent][line].phase != RqSent || rq_d[agent][line].op != ReqWriteBack ||
-                rq_d[agent][line].data_req) begin
+            if (rq_d[agent][line].phase != RqSent || !sends_data(
+                    rq_d[agent][line].op
+                ) || rq_d[agent][line].data_req) begin
               viol_unexpected = 1'b1;
             end else begin
               rq_d[agent][line].data_req = 1'b1;
@@ -434,7 +466,7 @@ module shn_formal_agents
             if (rsp_flit_i.err) viol_err = 1'b1;
             if (rq_d[agent][line].phase != RqSent) begin
               viol_unexpected = 1'b1;
-            end else if (rq_d[agent][line].op == ReqWriteBack) begin
+            end else if (sends_data(rq_d[agent][line].op)) begin
               if (!rq_d[agent][line].data_req || rq_d[agent][line].wdata_owed)
                 viol_unexpected = 1'b1;
               rq_d[agent][line] = '0;
@@ -461,8 +493,9 @@ module shn_formal_agents
       if (int'(dat_flit_i.hdr.tgt) >= NumAgents || dat_flit_i.hdr.txn[TxnW-1:1] != '0 ||
           dat_flit_i.hdr.op != DatCompData) begin
         viol_unexpected = 1'b1;
-      end else if (rq_d[agent][line].phase != RqSent ||
-                   rq_d[agent][line].op == ReqWriteBack || rq_d[agent][line].op == ReqEvict) begin
+      end else if (rq_d[agent][line].phase != RqSent || sends_data(
+              rq_d[agent][line].op
+          ) || rq_d[agent][line].op == ReqEvict) begin
         viol_unexpected = 1'b1;
       end else if (int'(agent) == IoNode || rq_d[agent][line].op == ReqReadOnce) begin
         rq_d[agent][line] = '0;
@@ -532,8 +565,9 @@ module shn_formal_agents
           requester = snp_flit_i.fwd_node;
           if (int'(requester) >= NumAgents || snp_flit_i.fwd_txn != txn_t'(line) ||
               rq_d[requester[1:0]][line].phase != RqSent ||
-              rq_d[requester[1:0]][line].op == ReqWriteBack ||
-              rq_d[requester[1:0]][line].op == ReqEvict) begin
+              sends_data(
+                  rq_d[requester[1:0]][line].op
+              ) || rq_d[requester[1:0]][line].op == ReqEvict) begin
             viol_snp_bad = 1'b1;
           end else if (int'(requester) == IoNode ||
                        rq_d[requester[1:0]][line].op == ReqReadOnce) begin

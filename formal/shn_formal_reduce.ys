@@ -1,12 +1,4 @@
-# Flatten the harness and keep only the cone of the checks
-prep -top shn_formal_top
-flatten
-bmuxmap
-demuxmap
-splitcells
-splitnets -driver
-simplemap
-opt_clean -purge
+# Keep only the cone of the checks
 select -set coi t:$check t:$assert t:$assume t:$cover %u %u %u %ci*
 delete t:* @coi %d
 opt_clean -purge

@@ -21,7 +21,7 @@ module shn_formal_top
     input logic       rsp_hold_i,
     input logic [2:0] rsp_start_i,
     input logic       dat_hold_i,
-    input logic [2:0] dat_start_i,
+    input logic [3:0] dat_start_i,
     input logic [2:0] credit_hold_i,
 
     // memory choices

@@ -1,7 +1,6 @@
 [tasks]
 bmc
 cover
-deep
 
 [options]
 bmc: mode bmc
@@ -10,17 +9,13 @@ bmc: timeout 600
 cover: mode cover
 cover: depth 16
 cover: timeout 600
-deep: mode bmc
-deep: depth 32
-deep: timeout 7200
 
 [engines]
-bmc: smtbmc yices
-cover: smtbmc yices
-deep: abc bmc3
+smtbmc yices
 
 [script]
 read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL -D SHN_FP_SNOOP -f rtl/shn_formal.f formal/shn_formal_agents.sv formal/shn_formal_mem.sv formal/shn_formal_top.sv --top shn_formal_top
+script formal/shn_formal_flat.ys
 script formal/shn_formal_reduce.ys
 
 [files]

@@ -23,7 +23,7 @@ module tb_shn_formal
   logic rsp_hold;
   logic [2:0] rsp_start;
   logic dat_hold;
-  logic [2:0] dat_start;
+  logic [3:0] dat_start;
   logic [2:0] credit_hold;
   logic ar_go;
   logic r_go;
@@ -89,7 +89,7 @@ module tb_shn_formal
       rsp_hold    <= 1'b0;
       rsp_start   <= 3'(cycle);
       dat_hold    <= 1'b0;
-      dat_start   <= 3'(cycle);
+      dat_start   <= 4'(cycle);
       credit_hold <= 3'd0;
       ar_go       <= 1'b1;
       r_go        <= 1'b1;
@@ -102,7 +102,7 @@ module tb_shn_formal
       req_try     <= $urandom_range(3) != 0;
       req_agent   <= 2'($urandom_range(2));
       req_line    <= 1'($urandom);
-      req_kind    <= 3'($urandom_range(5));
+      req_kind    <= 3'($urandom);
       req_qos     <= 1'($urandom);
       drop_try    <= $urandom_range(15) == 0;
       drop_agent  <= 1'($urandom);
@@ -111,7 +111,7 @@ module tb_shn_formal
       rsp_hold    <= 1'($urandom);
       rsp_start   <= 3'($urandom);
       dat_hold    <= 1'($urandom);
-      dat_start   <= 3'($urandom);
+      dat_start   <= 4'($urandom);
       credit_hold <= 3'($urandom);
       ar_go       <= 1'($urandom);
       r_go        <= 1'($urandom);
@@ -131,6 +131,7 @@ module tb_shn_formal
   int retries;
   int grants;
   int evictions;
+  int writes;
   int longest;
   int quiet_holders;
   int first_snoop;
@@ -179,6 +180,9 @@ module tb_shn_formal
       answers <= answers + $countones(dut.answer);
       if (dut.snp_valid) snoops <= snoops + 1;
       if (dut.evict_ins_valid) evictions <= evictions + 1;
+      if (dut.rsp_out_valid && dut.rsp_out_flit.op == RspDataReq &&
+          dut.rsp_out_flit.tgt == node_t'(IoNode))
+        writes <= writes + 1;
       if (dut.snp_valid && first_snoop == 0) first_snoop <= cycle + 1;
       if (dut.rsp_out_valid && dut.rsp_out_flit.op == RspRetryAck) retries <= retries + 1;
       if (dut.rsp_out_valid && dut.rsp_out_flit.op == RspCreditGrant) grants <= grants + 1;
@@ -204,6 +208,7 @@ module tb_shn_formal
     retries = 0;
     grants = 0;
     evictions = 0;
+    writes = 0;
     longest = 0;
     quiet_holders = 0;
     first_snoop = 0;
@@ -214,11 +219,12 @@ module tb_shn_formal
     wait (cycle == Cycles);
     $display("done: %0d answers, %0d snoops, %0d retries, %0d grants, longest wait %0d cycles",
              answers, snoops, retries, grants, longest);
-    $display("done: %0d holder checks on lines not busy, %0d filter evictions", quiet_holders,
-             evictions);
+    $display(
+        "done: %0d holder checks on lines not busy, %0d filter evictions, %0d I/O writes given DataReq",
+        quiet_holders, evictions, writes);
     $display("done: first snoop in cycle %0d after reset", first_snoop);
     if (failures == 0 && answers > 100 && snoops > 10 && retries > 0 && grants > 0 &&
-        quiet_holders > 100 && evictions > 10) begin
+        quiet_holders > 100 && evictions > 10 && writes > 10) begin
       $display("TEST PASSED");
       $finish;
     end else begin

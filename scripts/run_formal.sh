@@ -12,6 +12,7 @@ TASKS=${TASKS:-"bmc kind cover"}
 SEEDS=${SEEDS:-"1 2 3"}
 KNOWN=${KNOWN:-formal/known_failures.list}
 mkdir -p "$OUT"
+OUT=$(cd "$OUT" && pwd)
 rm -f "$OUT"/*.result "$OUT"/*.pass
 
 declare -A title=(
@@ -24,6 +25,7 @@ declare -A title=(
   [conform]="message conformance"
 )
 
+sources="formal/shn_formal_agents.sv formal/shn_formal_mem.sv formal/shn_formal_top.sv"
 bound=$(sed -n 's/.*parameter int CompleteBound = \([0-9]*\).*/\1/p' formal/shn_formal_top.sv)
 
 # Read an option of one task from its sby file
@@ -35,7 +37,7 @@ task_opt() {
 run_task() {
   local prop=$1 task=$2 dir=$OUT/${1}_$2 start elapsed status depth limit line reached pass=0
   start=$(date +%s)
-  nice sby -f -d "$dir" "formal/shn_$prop.sby" "$task" >"$dir.log" 2>&1
+  nice sby -f -d "$dir" "$OUT/shn_$prop.sby" "$task" >"$dir.log" 2>&1
   elapsed=$(($(date +%s) - start))
   status=$(awk '{print $1}' "$dir/status" 2>/dev/null || echo ERROR)
   depth=$(task_opt "$prop" "$task" depth)
@@ -79,6 +81,33 @@ run_task() {
   [ "$pass" = 1 ] && touch "$dir.pass"
   echo "formal: $prop $task: $line (${elapsed} s)"
 }
+
+# Read and flatten the harness once with the checks of every property
+echo "formal: reading and flattening the harness"
+defines=""
+for prop in $PROPS; do defines="$defines -D SHN_FP_${prop^^}"; done
+if ! nice yosys -q -l "$OUT/flat.log" -p "read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL \
+  $defines -f rtl/shn_formal.f $sources --top shn_formal_top; script formal/shn_formal_flat.ys; \
+  write_rtlil $OUT/shn_formal_flat.il" >/dev/null 2>&1; then
+  echo "formal: the harness did not read, see $OUT/flat.log"
+  exit 1
+fi
+
+# Give each property a copy of its sby file that starts from the flat
+# design and drops the checks of the other properties
+for prop in $PROPS; do
+  sed -e '/^\[script\]/,$d' "formal/shn_$prop.sby" >"$OUT/shn_$prop.sby"
+  cat >>"$OUT/shn_$prop.sby" <<EOF
+[script]
+read_rtlil shn_formal_flat.il
+delete t:\$assert t:\$cover t:\$check %u %u */*_$prop %d
+script shn_formal_reduce.ys
+
+[files]
+$OUT/shn_formal_flat.il
+$PWD/formal/shn_formal_reduce.ys
+EOF
+done
 
 # Start every task that its sby file defines, at most JOBS at a time
 for prop in $PROPS; do
