@@ -306,7 +306,8 @@ module shn_formal_agents
       if (rsp_pend[k]) rsp_pick = 3'(k);
     end
     for (int i = 15; i >= 0; i--) begin
-      if (dat_pend[4'(int'(dat_start_i)+i)]) dat_pick = 4'(int'(dat_start_i) + i);
+      k = (int'(dat_start_i) + i) % 16;
+      if (dat_pend[k]) dat_pick = 4'(k);
     end
   end
 

@@ -100,7 +100,8 @@ for prop in $PROPS; do
   cat >>"$OUT/shn_$prop.sby" <<EOF
 [script]
 read_rtlil shn_formal_flat.il
-delete t:\$assert t:\$cover t:\$check %u %u */*_$prop %d
+chformal -lower
+delete t:\$assert t:\$cover %u */*_$prop %d
 script shn_formal_reduce.ys
 
 [files]
