@@ -252,19 +252,25 @@ undecided and counts as failed.
      - one run each
      - each found (stale memory read, unexpected CompAck, WriteBack data
        read before it arrived, deadlock)
-   * - Slice proofs of tracker, credit and filter agreement
-     - depth 20
-     - passed BMC, 568 s to 1,565 s
-   * - Slice proof of message conformance
-     - depth 20
-     - passed BMC in 2,315 s with a 3,600 s limit, after a run stopped
-       by the 2,400 s limit in step 19
-   * - Slice proof of the snoop property
-     - depth 20
-     - undecided, no snoop can leave the slice within 20 steps
-   * - Slice proof of completion within 128 cycles
-     - depth 20
-     - undecided, the bound lies beyond the depth
-   * - PDR and k-induction of tracker and credit
+   * - Slice proof of link credit conservation (SNP, RSP and DAT out,
+       REQ, RSP and DAT in), with the two lines colliding in a one-way
+       filter and writes from the abstract agents, as in every slice proof
      - unbounded
-     - undecided, stopped at 600 s or failing the induction step
+     - proved by k-induction at depth 3, 187 s
+   * - Slice proofs of one active tracker per line (eviction entries
+       included), retry and grant credits, and filter agreement
+     - depth 16
+     - passed BMC, 244 s to 470 s
+   * - Slice proof of message conformance
+     - depth 16
+     - passed BMC in 707 s with a 1,200 s limit, after a run stopped by
+       the 600 s limit in step 15
+   * - Slice proof of the snoop property
+     - depth 16
+     - undecided, no snoop can leave the slice within 16 steps
+   * - Slice proof of completion within 128 cycles
+     - depth 16
+     - undecided, the bound lies beyond the depth
+   * - PDR and k-induction of the tracker property
+     - unbounded
+     - not run on the current harness, and undecided on the earlier one
