@@ -20,7 +20,7 @@ RTL_DEPS := $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/*.f)
 
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test unit top clean model formal synth pnr mutants mutants-all
+.PHONY: all lint elab test unit top clean model formal synth pnr mutants mutants-all coverage
 
 all: lint elab test
 
@@ -59,6 +59,15 @@ $(OUT)/top_$(BUILD)/Vtb: $(RTL_DEPS) $(wildcard dv/top/*.sv dv/top/*.svh dv/incl
 	  --top-module tb_shn_top -Mdir $(OUT)/top_$(BUILD) -o Vtb > $(OUT)/top_$(BUILD).build.log 2>&1 \
 	  || { tail -40 $(OUT)/top_$(BUILD).build.log; exit 1; }
 
+# top-level testbench with line and toggle coverage of the design
+$(OUT)/cov_$(BUILD)/Vtb: $(RTL_DEPS) $(wildcard dv/top/*.sv dv/top/*.svh dv/include/*.svh) dv/coverage/coverage.vlt
+	@echo "build: top with coverage ($(BUILD))"
+	@mkdir -p $(OUT)/cov_$(BUILD)
+	@$(VERILATOR) $(SIM_FLAGS) --coverage-line --coverage-toggle dv/coverage/coverage.vlt \
+	  -f rtl/shn_$(BUILD).f -f dv/top/tb.f \
+	  --top-module tb_shn_top -Mdir $(OUT)/cov_$(BUILD) -o Vtb > $(OUT)/cov_$(BUILD).build.log 2>&1 \
+	  || { tail -40 $(OUT)/cov_$(BUILD).build.log; exit 1; }
+
 unit-%:
 	@mkdir -p $(OUT)
 	@$(MAKE) --no-print-directory $(OUT)/unit_$*_$(BUILD)/Vtb
@@ -77,8 +86,13 @@ mutants:
 	@python3 scripts/mutants.py run --units $(MUTANT_UNITS) --jobs 8
 
 # ---------------------------------------------------------------- outside CI
+MUTANT_JOBS ?= 2
 mutants-all:
-	@python3 scripts/mutants.py run --jobs 2
+	@python3 scripts/mutants.py run --smoke dv/mutants/smoke.list --jobs $(MUTANT_JOBS) \
+	  --vjobs $(VJOBS)
+
+coverage:
+	@bash scripts/run_coverage.sh
 
 model:
 	@bash scripts/run_model.sh

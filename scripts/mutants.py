@@ -3,10 +3,12 @@
 import argparse
 import csv
 import os
+import queue
 import re
 import shutil
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 
 TABLE = "dv/mutants/mutants.tsv"
@@ -133,8 +135,24 @@ def write_table(rows):
             writer.writerow(row)
 
 
-def run_one(row, out):
-    work = os.path.join(out, row["id"])
+def split_tests(field):
+    return [test.strip() for test in field.split(";") if test.strip()]
+
+
+def read_list(path):
+    if not path:
+        return []
+    with open(path) as handle:
+        return [" ".join(line.split("#")[0].split()) for line in handle
+                if len(line.split("#")[0].split()) == 4]
+
+
+def binary_for(test):
+    build, kind, name, _ = test.split()
+    return f"unit_{name}_{build}/Vtb" if kind == "unit" else f"top_{build}/Vtb"
+
+
+def copy_tree(work):
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
     for item in ["rtl", "dv", "scripts", "Makefile"]:
@@ -142,39 +160,112 @@ def run_one(row, out):
             shutil.copytree(item, os.path.join(work, item))
         else:
             shutil.copy(item, work)
+
+
+def apply(row, work):
     path = os.path.join(work, row["file"])
     with open(path) as handle:
         lines = handle.readlines()
+
     # Follow the drawn line when edits above it have moved it
     number = int(row["line"])
     places = [i + 1 for i, text in enumerate(lines) if text.strip() == row["old"]]
     if not places:
-        return row, "line gone"
+        return False
     number = min(places, key=lambda place: abs(place - number))
     indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
         handle.writelines(lines)
-    with open(os.path.join(work, "list"), "w") as handle:
-        handle.write(row["test"] + "\n")
-    env = dict(os.environ, OUT="build", JOBS="1",
-               VJOBS=str(max(1, (os.cpu_count() or 2) // JOBS_SHARE[0])))
-    result = subprocess.run(["bash", "scripts/run_tests.sh", "list"], cwd=work, env=env,
-                            capture_output=True, text=True)
-    build, kind, name, _ = row["test"].split()
-    binary = f"unit_{name}_{build}/Vtb" if kind == "unit" else f"top_{build}/Vtb"
-    if "test: PASS" in result.stdout:
-        verdict = "survived"
-    elif not os.path.exists(os.path.join(work, "build", binary)):
-        verdict = "not built"
-    else:
-        verdict = "killed"
-    shutil.rmtree(work, ignore_errors=True)
-    return row, verdict
+    return True
+
+
+def build(work, binary, env):
+    """Build one testbench of a copy; False on a compile error or time-out."""
+    build_name = binary.split("/")[0].rsplit("_", 1)[1]
+    os.makedirs(os.path.join(work, "build"), exist_ok=True)
+    try:
+        result = subprocess.run(["make", "--no-print-directory", f"BUILD={build_name}", "OUT=build",
+                                 f"VJOBS={SETTINGS['vjobs']}", f"build/{binary}"], cwd=work, env=env,
+                                capture_output=True, text=True, timeout=SETTINGS["build_timeout"])
+    except subprocess.TimeoutExpired:
+        return False
+    if result.returncode != 0:
+        with open(work + ".build.log", "w") as handle:
+            handle.write(result.stdout + result.stderr)
+    return result.returncode == 0 and os.path.exists(os.path.join(work, "build", binary))
+
+
+def run_test(work, test, env):
+    """Run one test of a copy: pass, fail or timeout."""
+    build_name, kind, name, seed = test.split()
+    args = [f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
+    if kind == "top":
+        args = [f"+TEST={name}", f"+SEED={seed}"] + args
+    try:
+        result = subprocess.run([os.path.join("build", binary_for(test))] + args, cwd=work,
+                                env=env, capture_output=True, text=True,
+                                timeout=SETTINGS["test_timeout"])
+    except subprocess.TimeoutExpired:
+        return "timeout"
+    text = result.stdout + result.stderr
+    failed = re.search(r"^%Error|Assertion failed|assertion .* failed", text, re.M)
+    if "TEST PASSED" in text and not failed and result.returncode == 0:
+        return "pass"
+    return "fail"
+
+
+def run_tests(work, tests, env):
+    """Run tests in order until one fails; return the verdict and the deciding test."""
+    built = {}
+    timed_out = None
+    for test in tests:
+        binary = binary_for(test)
+        if binary not in built:
+            built[binary] = build(work, binary, env)
+        if not built[binary]:
+            return "not built", test
+        outcome = run_test(work, test, env)
+        if outcome == "fail":
+            return "killed", test
+        if outcome == "timeout" and timed_out is None:
+            timed_out = test
+    if timed_out:
+        return "timed out", timed_out
+    return "survived", ""
+
+
+def compile_env(work_root):
+    env = dict(os.environ, OUT="build", TMPDIR="/tmp")
+    if shutil.which("ccache"):
+        # Cache objects across copies; the copies differ in one source line only
+        env.update(OBJCACHE="ccache", CCACHE_DIR=os.path.join(work_root, "ccache"),
+                   CCACHE_BASEDIR=work_root, CCACHE_NOHASHDIR="true", CCACHE_MAXSIZE="20G")
+    return env
+
+
+def run_one(row, out, slots):
+    slot = slots.get()
+    work = os.path.join(out, slot)
+    start = time.time()
+    try:
+        copy_tree(work)
+        if row is None:
+            verdict, test = run_tests(work, SETTINGS["smoke"], compile_env(out))
+        elif not apply(row, work):
+            verdict, test = "line gone", ""
+        else:
+            tests = split_tests(row["test"])
+            tests += [test for test in SETTINGS["smoke"] if test not in tests]
+            verdict, test = run_tests(work, tests, compile_env(out))
+    finally:
+        shutil.rmtree(work, ignore_errors=True)
+        slots.put(slot)
+    return row, verdict, test, time.time() - start
 
 
 KNOWN = "dv/mutants/known_survivors.list"
-JOBS_SHARE = [1]
+SETTINGS = {"vjobs": 1, "smoke": [], "build_timeout": 3600, "test_timeout": 900}
 
 
 def known_survivors():
@@ -185,24 +276,58 @@ def known_survivors():
         return {line.split("#")[0].strip() for line in handle if line.split("#")[0].strip()}
 
 
-def run(units, jobs, out):
-    rows = [row for row in read_table()
-            if not units or any(os.path.basename(row["file"]).startswith(u) for u in units)]
+def run(args):
+    table = read_table()
+    rows = [row for row in table
+            if (not args.units or any(os.path.basename(row["file"]).startswith(u) for u in args.units))
+            and (not args.only or row["id"] in args.only)]
     known = known_survivors()
-    JOBS_SHARE[0] = jobs
-    print(f"mutants: running {len(rows)} of {len(read_table())}")
+    cores = os.cpu_count() or 2
+    SETTINGS["vjobs"] = args.vjobs or max(1, cores // args.jobs)
+    SETTINGS["smoke"] = read_list(args.smoke)
+    SETTINGS["test_timeout"] = args.test_timeout
+    out = os.path.abspath(args.out)
+    os.makedirs(out, exist_ok=True)
+    slots = queue.Queue()
+    for number in range(args.jobs):
+        slots.put(f"slot{number}")
+    start = time.time()
+    print(f"mutants: running {len(rows)} of {len(table)}, {args.jobs} at a time, "
+          f"{SETTINGS['vjobs']} compile jobs each, {cores} cores", flush=True)
+
+    # Check the unmutated design against the smoke list first
+    if SETTINGS["smoke"]:
+        _, verdict, test, seconds = run_one(None, out, slots)
+        outcome = "passed" if verdict == "survived" else f"{verdict} {test}"
+        print(f"mutants: smoke list on the unmutated design {outcome} ({seconds:.0f} s)", flush=True)
+        if verdict != "survived":
+            print("mutants: the smoke list must pass on the unmutated design")
+            return 1
+
     killed = survived = listed = 0
-    with ThreadPoolExecutor(max_workers=jobs) as pool:
-        for row, verdict in pool.map(lambda r: run_one(r, out), rows):
+    records = []
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, verdict, test, seconds in pool.map(lambda r: run_one(r, out, slots), rows):
             if verdict == "survived" and row["id"] in known:
                 verdict = "survived (known issue, see README)"
                 listed += 1
-            elif verdict == "survived":
+            elif verdict != "killed":
                 survived += 1
             killed += verdict == "killed"
-            print(f"mutants: {row['id']} {row['file']}:{row['line']} {row['operator']} -> {verdict}",
-                  flush=True)
-    print(f"mutants: {killed} killed, {survived} survived, {listed} known survivors")
+            records.append((row["id"], verdict, test, f"{seconds:.0f}"))
+            by = f" by {test}" if test else ""
+            print(f"mutants: {row['id']} {row['file']}:{row['line']} {row['operator']} -> "
+                  f"{verdict}{by} ({seconds:.0f} s)", flush=True)
+
+    # Record the verdicts
+    with open(os.path.join(out, "results.tsv"), "w") as handle:
+        handle.write("id\tverdict\ttest\tseconds\n")
+        for record in records:
+            handle.write("\t".join(record) + "\n")
+    minutes = (time.time() - start) / 60
+    print(f"mutants: {len(rows)} mutants in {minutes:.1f} minutes with {args.jobs} at a time "
+          f"on {cores} cores")
+    print(f"mutants: {killed} killed, {survived} not killed, {listed} known survivors")
     return 0 if survived == 0 else 1
 
 
@@ -215,13 +340,17 @@ def main():
     d.add_argument("--units", nargs="*", default=[])
     r = sub.add_parser("run")
     r.add_argument("--units", nargs="*", default=[])
+    r.add_argument("--only", nargs="*", default=[])
+    r.add_argument("--smoke", default="")
     r.add_argument("--jobs", type=int, default=4)
+    r.add_argument("--vjobs", type=int, default=0)
+    r.add_argument("--test-timeout", type=int, default=900)
     r.add_argument("--out", default="build/mutants")
     args = parser.parse_args()
     if args.cmd == "draw":
         draw(args.count, args.seed, args.units)
         return 0
-    return run(args.units, args.jobs, os.path.abspath(args.out))
+    return run(args)
 
 
 if __name__ == "__main__":

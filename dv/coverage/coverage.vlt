@@ -1,0 +1,3 @@
+`verilator_config
+// Measure the design only
+coverage_off -file "*dv/*"
