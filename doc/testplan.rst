@@ -452,6 +452,42 @@ Unit             What its model checks
                  model, with its stalls and bypasses.
 ================ ==============================================================
 
+Mutants
+-------
+
+A mutant is a one-line fault planted in a copy of the repository, never in
+the product. The table ``dv/mutants/mutants.tsv`` gives each mutant's file,
+line, old and new text, and the tests that must catch it, separated by
+semicolons. ``make mutants`` runs the mutants of the units that have their
+own unit tests and is part of CI. ``make mutants-all`` runs every row.
+
+For each mutant the script copies the sources, changes the line, and builds
+only the testbench that the next test needs. It runs the tests named in the
+row and then the smoke list ``dv/mutants/smoke.list``, and stops at the
+first test that fails. A mutant counts as killed only when a test fails. A
+build error, a test still running at its wall-clock limit, or a line that can
+no longer be found is not a kill. The smoke list must first pass on the
+unchanged design. The verdicts are written to ``build/mutants/results.tsv``.
+
+Builds go through ccache when it is installed, because the copies differ in
+one line and most objects are reused. ``MUTANT_JOBS`` sets how many mutants
+run at a time, and ``VJOBS`` the compile jobs of each.
+
+A surviving mutant gets a test written from the specification. A mutant
+that no such test can catch is listed in ``dv/mutants/known_survivors.list``
+with its reason.
+
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench of one build (``BUILD``,
+small by default) with Verilator line and toggle coverage, runs every
+top-level test of that build in ``dv/tests/tests.list``, and merges the
+results. The testbench is excluded from the count. The report
+``build/cov_small/report.txt`` gives line, branch and toggle coverage by
+module, and ``holes.txt`` beside it lists every point that was never hit.
+The run fails when line or branch coverage of the design is below 90%.
+
 Results
 -------
 

@@ -152,14 +152,14 @@ def binary_for(test):
     return f"unit_{name}_{build}/Vtb" if kind == "unit" else f"top_{build}/Vtb"
 
 
-def copy_tree(work):
+def copy_tree(work, source="."):
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
     for item in ["rtl", "dv", "scripts", "Makefile"]:
-        if os.path.isdir(item):
-            shutil.copytree(item, os.path.join(work, item))
+        if os.path.isdir(os.path.join(source, item)):
+            shutil.copytree(os.path.join(source, item), os.path.join(work, item))
         else:
-            shutil.copy(item, work)
+            shutil.copy(os.path.join(source, item), work)
 
 
 def apply(row, work):
@@ -239,7 +239,7 @@ def compile_env(work_root):
     env = dict(os.environ, OUT="build", TMPDIR="/tmp")
     if shutil.which("ccache"):
         # Cache objects across copies; the copies differ in one source line only
-        env.update(OBJCACHE="ccache", CCACHE_DIR=os.path.join(work_root, "ccache"),
+        env.update(OBJCACHE="ccache", CCACHE_DIR=os.environ.get("CCACHE_DIR", os.path.join(work_root, "ccache")),
                    CCACHE_BASEDIR=work_root, CCACHE_NOHASHDIR="true", CCACHE_MAXSIZE="20G")
     return env
 
@@ -249,7 +249,7 @@ def run_one(row, out, slots):
     work = os.path.join(out, slot)
     start = time.time()
     try:
-        copy_tree(work)
+        copy_tree(work, os.path.join(out, "source"))
         if row is None:
             verdict, test = run_tests(work, SETTINGS["smoke"], compile_env(out))
         elif not apply(row, work):
@@ -288,6 +288,9 @@ def run(args):
     SETTINGS["test_timeout"] = args.test_timeout
     out = os.path.abspath(args.out)
     os.makedirs(out, exist_ok=True)
+    # Take every copy from one snapshot, so that edits during the run do not leak in
+    copy_tree(os.path.join(out, "source"))
+
     slots = queue.Queue()
     for number in range(args.jobs):
         slots.put(f"slot{number}")

@@ -793,6 +793,7 @@ initial begin
     default: begin
       bit found;
       run_evict_tests(test_name, found);
+      if (!found) run_kill_tests(test_name, found);
       if (!found) run_io_test(test_name);
     end
   endcase

@@ -256,5 +256,6 @@ module tb_shn_top;
   `include "tb_shn_case.svh"
   `include "tb_shn_tests_evict.svh"
   `include "tb_shn_tests_maint.svh"
+  `include "tb_shn_tests_kill.svh"
 
 endmodule
