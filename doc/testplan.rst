@@ -226,6 +226,10 @@ Test                         What it shows
 ``offboard_reset``           Reset during the offboarding sweep, then an APB access in the
                              first cycle after reset and commands refused during the
                              initialization sweep.
+``rsp_round_robin``          More Evicts than trackers while the outbound RSP credits of a
+                             slice are held. Once one credit is returned every eight
+                             cycles, RetryAck and CreditGrant from ingress take every
+                             other flit with the trackers' Comp, and every Evict completes.
 ``case:<name>``              A case file of ``dv/tests/cases/``, described below.
 ============================ ================================================================
 

@@ -25,6 +25,7 @@ task automatic test_rsp_round_robin();
   int per_agent;
   int release_at;
   int first_ingress;
+  int ingress;
   int comps;
 
   // Fill the caches with clean lines of slice 0
@@ -47,18 +48,27 @@ task automatic test_rsp_round_robin();
     for (int i = 0; i < per_agent; i++) void'(env.ag[a].issue(ReqEvict, lines[a*per_agent+i]));
   wait_cycles(1000);
 
-  // Reopen the channel and check that ingress gets every other flit
+  // Return one credit every eight cycles, so that both sides wait at every credit
   release_at = rsp_order.size();
+  for (int i = 0; i < 16; i++) begin
+    hold_credits(0, ChRsp, 0);
+    wait_cycles(1);
+    hold_credits(0, ChRsp, 1);
+    wait_cycles(7);
+  end
   hold_credits(0, ChRsp, 0);
   wait_quiet(40000);
   rsp_watch = 1'b0;
+
+  // Check that ingress got every other flit while credits were scarce
   first_ingress = -1;
+  ingress = 0;
   comps = 0;
   foreach (rsp_order[i]) begin
-    if (i >= release_at && first_ingress < 0 &&
-        (rsp_order[i] == RspRetryAck || rsp_order[i] == RspCreditGrant))
-      first_ingress = i - release_at;
     if (rsp_order[i] == RspComp) comps++;
+    if (i < release_at || !(rsp_order[i] inside {RspRetryAck, RspCreditGrant})) continue;
+    if (first_ingress < 0) first_ingress = i - release_at;
+    if (i < release_at + 12) ingress++;
   end
   note($sformatf(
        "rsp_round_robin: %0d RSP flits before the release and %0d after, first from ingress at %0d",
@@ -67,9 +77,9 @@ task automatic test_rsp_round_robin();
     note($sformatf("rsp_round_robin: flit %0d after the release is %s", i - release_at,
                    rsp_order[i].name()));
   if (env.retry_seen == 0) fail("no request was retried");
-  else if (first_ingress < 0 || first_ingress > 2)
-    fail($sformatf("ingress waited behind %0d tracker responses, expected round-robin order",
-                   first_ingress));
+  else if (first_ingress < 0 || first_ingress > 1 || ingress < 5)
+    fail($sformatf("ingress sent %0d of the first 12 flits after the release, expected round-robin",
+                   ingress));
   if (comps != agents * per_agent)
     fail($sformatf("%0d Evicts got %0d Comp", agents * per_agent, comps));
   env.cfg.credit_bp = 0;
