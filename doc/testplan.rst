@@ -230,6 +230,13 @@ Test                         What it shows
                              slice are held. Once one credit is returned every eight
                              cycles, RetryAck and CreditGrant from ingress take every
                              other flit with the trackers' Comp, and every Evict completes.
+``apb_regs``                 Every register of each slice after reset against the register
+                             tables, writes to read-only, reserved and absent bits ignored,
+                             unlisted offsets reading zero, and PSLVERR with zero data from
+                             slices that are not built.
+``err_events``               WriteData naming an idle tracker is dropped and logged as
+                             ``ErrRspUnexpected`` with the DAT bit, and a double-bit error in
+                             the LRU field is logged as ``ErrSfDed`` with way 0xFF.
 ``case:<name>``              A case file of ``dv/tests/cases/``, described below.
 ============================ ================================================================
 

@@ -6,6 +6,31 @@ import sys
 
 TARGET = 90.0
 KINDS = ["line", "branch", "toggle"]
+EXCLUSIONS = "dv/coverage/exclusions.list"
+
+
+def read_exclusions():
+    rules = []
+    if not os.path.exists(EXCLUSIONS):
+        return rules
+    with open(EXCLUSIONS) as handle:
+        for text in handle:
+            body, _, reason = text.partition("#")
+            if not body.strip():
+                continue
+            kinds, place = body.split()
+            path, _, lines = place.partition(":")
+            first, _, last = lines.partition("-")
+            rules.append((kinds.split(","), path, int(first or 0), int(last or first or 1 << 30),
+                          reason.strip()))
+    return rules
+
+
+def excluded(rules, kind, path, line):
+    for kinds, rule_path, first, last, reason in rules:
+        if kind in kinds and os.path.relpath(path).endswith(rule_path) and first <= line <= last:
+            return reason
+    return None
 
 
 def points(path):
@@ -28,16 +53,23 @@ def main():
         kind = page.split("/")[0].replace("v_", "")
         if kind not in KINDS:
             continue
-        module = page.split("/", 1)[1] if "/" in page else "?"
+        # Fold parameterized copies of a module together
+        module = page.split("/", 1)[1].split("__")[0] if "/" in page else "?"
         key = (module, kind, fields.get("f", ""), int(fields.get("l", 0)), fields.get("n", ""),
                fields.get("o", ""))
         hits[key] = hits.get(key, 0) + count
 
     # Count by module and kind
+    rules = read_exclusions()
     total = collections.Counter()
     hit = collections.Counter()
     holes = collections.defaultdict(list)
+    dropped = collections.Counter()
     for (module, kind, path, line, _, comment), count in sorted(hits.items()):
+        reason = excluded(rules, kind, path, line)
+        if reason:
+            dropped[f"{kind} {os.path.relpath(path)}: {reason}"] += 1
+            continue
         total[module, kind] += 1
         total["all", kind] += 1
         if count:
@@ -59,6 +91,10 @@ def main():
     lines = [f"{'module':24} {'line':>22} {'branch':>22} {'toggle':>22}"]
     for module in modules + ["all"]:
         lines.append(f"{module:24} " + " ".join(cell(module, kind) for kind in KINDS))
+    lines.append("")
+    lines.append("excluded points:")
+    for text, count in sorted(dropped.items()):
+        lines.append(f"  {count:4} {text}")
     with open(report, "w") as handle:
         handle.write("\n".join(lines) + "\n")
     with open(os.path.join(os.path.dirname(report), "holes.txt"), "w") as handle:

@@ -85,10 +85,151 @@ task automatic test_rsp_round_robin();
   env.cfg.credit_bp = 0;
 endtask
 
+localparam int RegId = 'h000;
+localparam int RegConfig = 'h004;
+localparam int RegErrLogCode = 'h030;
+localparam int RegErrCount = 'h040;
+
+// APB read that reports PSLVERR instead of failing on it
+task automatic apb_read_err(int slice, int offset, output logic [31:0] data, output logic err);
+  @(posedge clk);
+  psel <= 1'b1;
+  penable <= 1'b0;
+  pwrite <= 1'b0;
+  paddr <= 15'((slice << 12) | offset);
+  @(posedge clk);
+  penable <= 1'b1;
+  @(posedge clk);
+  while (!pready) @(posedge clk);
+  data = prdata;
+  err = pslverr;
+  psel <= 1'b0;
+  penable <= 1'b0;
+endtask
+
+task automatic expect_reg(int slice, int offset, logic [31:0] want, string what);
+  logic [31:0] data;
+  apb_read(slice, offset, data);
+  if (data !== want)
+    fail($sformatf("slice %0d %s reads 0x%08h, expected 0x%08h", slice, what, data, want));
+endtask
+
+task automatic test_apb_regs();
+  logic [31:0] config_word;
+  logic [63:0] active;
+  logic [31:0] data;
+  logic err;
+  bit large_build;
+
+  // Expected values from the register tables of the two product builds
+  large_build = (BuildName == "large");
+  config_word = large_build ? 32'h000d_8040 : 32'h100a_3008;
+  config_word[27:24] = 4'(Slices);
+  active = large_build ? '1 : 64'hff;
+
+  // Check every register after reset
+  for (int s = 0; s < Slices; s++) begin
+    note($sformatf("apb_regs: reset values of slice %0d", s));
+    expect_reg(s, RegId, {16'h5348, 8'h01, 8'(s)}, "SHN_ID");
+    expect_reg(s, RegConfig, config_word, "SHN_CONFIG");
+    expect_reg(s, RegStatus, '0, "SHN_STATUS");
+    expect_reg(s, RegActiveLo, active[31:0], "SHN_ACTIVE_LO");
+    expect_reg(s, RegActiveHi, active[63:32], "SHN_ACTIVE_HI");
+    expect_reg(s, RegIrqStatus, '0, "SHN_IRQ_STATUS");
+    expect_reg(s, RegIrqEnable, 32'h3fc, "SHN_IRQ_ENABLE");
+    expect_reg(s, RegErrLogCode, '0, "SHN_ERR_LOG_CODE");
+    for (int code = 1; code <= 9; code++)
+      expect_reg(s, RegErrCount + 4 * code, '0, $sformatf("SHN_ERR_COUNT(%0d)", code));
+    expect_reg(s, 'h00c, '0, "unlisted offset 0x00c");
+    expect_reg(s, 'hffc, '0, "unlisted offset 0xffc");
+  end
+
+  // Write read-only, reserved and absent bits
+  for (int s = 0; s < Slices; s++) begin
+    note($sformatf("apb_regs: writes to fixed bits of slice %0d", s));
+    apb_write(s, RegId, '0);
+    apb_write(s, RegConfig, '0);
+    apb_write(s, 'h00c, '1);
+    expect_reg(s, RegId, {16'h5348, 8'h01, 8'(s)}, "SHN_ID after a write");
+    expect_reg(s, RegConfig, config_word, "SHN_CONFIG after a write");
+    expect_reg(s, 'h00c, '0, "unlisted offset 0x00c after a write");
+    apb_write(s, RegIrqEnable, '1);
+    expect_reg(s, RegIrqEnable, 32'hffe, "SHN_IRQ_ENABLE with every bit written");
+    apb_write(s, RegIrqEnable, 32'h3fc);
+    apb_write(s, RegActiveHi, '1);
+    apb_write(s, RegActiveLo, '1);
+    expect_reg(s, RegActiveLo, active[31:0], "SHN_ACTIVE_LO with every bit written");
+    expect_reg(s, RegActiveHi, active[63:32], "SHN_ACTIVE_HI with every bit written");
+  end
+
+  // Access slices that are not built
+  for (int s = Slices; s < 8; s++) begin
+    apb_read_err(s, RegId, data, err);
+    if (!err || data != '0)
+      fail($sformatf("read of absent slice %0d: PSLVERR %0d, data 0x%08h", s, err, data));
+    apb_write_expect(s, RegActiveLo, '0, 1'b1);
+  end
+  note($sformatf("apb_regs: slices %0d to 7 answer with PSLVERR", Slices));
+
+  // Run traffic to show that the active mask still holds every agent
+  request(0, ReqReadShared, lines0[0]);
+  request(1, ReqReadUnique, lines1[0]);
+endtask
+
+localparam int RegErrLogInfoLo = 'h034;
+
+task automatic test_err_events();
+  line_t a;
+  dat_flit_t d;
+  sf_set_t word;
+  logic [31:0] code;
+  logic [31:0] info;
+  a = lines0[2];
+  apb_write(0, RegErrLogCode, '0);
+
+  // Send WriteData that names an idle tracker
+  note("err_events: WriteData to an idle tracker");
+  d = '0;
+  d.hdr.op = DatWriteData;
+  d.hdr.src = env.ag[1].node();
+  d.hdr.tgt = home_node(0);
+  d.hdr.txn = 8'd7;
+  d.be = '1;
+  env.send_dat(0, d);
+  wait_quiet(3000);
+  expect_err_exact(8, 1);
+  apb_read(0, RegErrLogCode, code);
+  apb_read(0, RegErrLogInfoLo, info);
+  if (!code[31] || code[3:0] != 4'd8 || info[7:0] != 8'd7 ||
+      info[15:8] != 8'(env.ag[1].node()) || !info[19])
+    fail($sformatf("unexpected DAT logged as code 0x%08h info 0x%08h", code, info));
+  expect_irq(8);
+  request(1, ReqReadShared, a);
+
+  // Flip two bits of the LRU field of a set in use
+  note("err_events: double-bit error in the LRU field");
+  apb_write(0, RegErrLogCode, '0);
+  word = sf_read(0, set_of(a));
+  word.lru[7] ^= 1'b1;
+  word.lru[2] ^= 1'b1;
+  sf_write(0, set_of(a), word);
+  request(2, ReqReadShared, a);
+  wait_cycles(20);
+  expect_err_exact(2, 1);
+  apb_read(0, RegErrLogCode, code);
+  apb_read(0, RegErrLogInfoLo, info);
+  if (code[3:0] != 4'd2 || info[7:0] != 8'hff || info[31:8] != 24'(set_of(a)))
+    fail($sformatf("LRU double-bit error logged as code %0d way 0x%0h set %0d", code[3:0],
+                   info[7:0], info[31:8]));
+  expect_irq(2);
+endtask
+
 task automatic run_kill_tests(string name, output bit found);
   found = 1;
   case (name)
     "rsp_round_robin": test_rsp_round_robin();
+    "apb_regs": test_apb_regs();
+    "err_events": test_err_events();
     default: found = 0;
   endcase
 endtask
