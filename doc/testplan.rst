@@ -237,6 +237,10 @@ Test                         What it shows
 ``err_events``               WriteData naming an idle tracker is dropped and logged as
                              ``ErrRspUnexpected`` with the DAT bit, and a double-bit error in
                              the LRU field is logged as ``ErrSfDed`` with way 0xFF.
+``fwd_miss_burst``           24 lines whose E owners dropped them silently, each read by
+                             another agent while AR is held low. Every SnpSharedFwd is
+                             answered without data, and every read is served from memory
+                             once AR runs again.
 ``case:<name>``              A case file of ``dv/tests/cases/``, described below.
 ============================ ================================================================
 

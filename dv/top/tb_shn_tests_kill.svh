@@ -224,12 +224,45 @@ task automatic test_err_events();
   expect_irq(2);
 endtask
 
+task automatic test_fwd_miss_burst();
+  line_t lines[$];
+  int count;
+  int agents;
+  int reader;
+
+  // Give each line an owner in E, which then drops it silently
+  count = 24;
+  agents = (NumCaching > 8) ? 8 : NumCaching;
+  pick_lines(0, count, 8192, lines);
+  note($sformatf("fwd_miss_burst: %0d lines owned in E and dropped", count));
+  foreach (lines[i]) void'(env.ag[i % agents].issue(ReqReadShared, lines[i]));
+  wait_quiet(20000);
+  foreach (lines[i]) drop(i % agents, lines[i]);
+
+  // Read every line from another agent while AR is held low
+  note("fwd_miss_burst: every line read by another agent with AR held low");
+  env.cfg.ar_ready_pct = 0;
+  foreach (lines[i]) void'(env.ag[(i + 1) % agents].issue(ReqReadShared, lines[i]));
+  wait_cycles(600);
+
+  // Let memory run and check that every read completes
+  env.cfg.ar_ready_pct = 100;
+  wait_quiet(20000);
+  foreach (lines[i]) begin
+    reader = (i + 1) % agents;
+    if (!env.ag[reader].cache.exists(lines[i]))
+      fail($sformatf("agent %0d did not get %s", reader, hex_line(lines[i])));
+  end
+  note($sformatf("fwd_miss_burst: %0d reads served from memory after forwarding snoops", count));
+endtask
+
 task automatic run_kill_tests(string name, output bit found);
   found = 1;
   case (name)
     "rsp_round_robin": test_rsp_round_robin();
     "apb_regs": test_apb_regs();
     "err_events": test_err_events();
+    "fwd_miss_burst": test_fwd_miss_burst();
     default: found = 0;
   endcase
 endtask
