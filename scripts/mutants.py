@@ -239,7 +239,8 @@ def compile_env(work_root):
     env = dict(os.environ, OUT="build", TMPDIR="/tmp")
     if shutil.which("ccache"):
         # Cache objects across copies; the copies differ in one source line only
-        env.update(OBJCACHE="ccache", CCACHE_DIR=os.environ.get("CCACHE_DIR", os.path.join(work_root, "ccache")),
+        cache = os.environ.get("CCACHE_DIR", os.path.join(work_root, "ccache"))
+        env.update(OBJCACHE="ccache", CCACHE_DIR=cache,
                    CCACHE_BASEDIR=work_root, CCACHE_NOHASHDIR="true", CCACHE_MAXSIZE="20G")
     return env
 
@@ -308,8 +309,9 @@ def run(args):
             return 1
 
     killed = survived = listed = 0
-    records = []
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+    with open(os.path.join(out, "results.tsv"), "w") as results, \
+            ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results.write("id\tverdict\ttest\tseconds\n")
         for row, verdict, test, seconds in pool.map(lambda r: run_one(r, out, slots), rows):
             if verdict == "survived" and row["id"] in known:
                 verdict = "survived (known issue, see README)"
@@ -317,16 +319,12 @@ def run(args):
             elif verdict != "killed":
                 survived += 1
             killed += verdict == "killed"
-            records.append((row["id"], verdict, test, f"{seconds:.0f}"))
+            results.write(f"{row['id']}\t{verdict}\t{test}\t{seconds:.0f}\n")
+            results.flush()
             by = f" by {test}" if test else ""
             print(f"mutants: {row['id']} {row['file']}:{row['line']} {row['operator']} -> "
                   f"{verdict}{by} ({seconds:.0f} s)", flush=True)
 
-    # Record the verdicts
-    with open(os.path.join(out, "results.tsv"), "w") as handle:
-        handle.write("id\tverdict\ttest\tseconds\n")
-        for record in records:
-            handle.write("\t".join(record) + "\n")
     minutes = (time.time() - start) / 60
     print(f"mutants: {len(rows)} mutants in {minutes:.1f} minutes with {args.jobs} at a time "
           f"on {cores} cores")
