@@ -244,6 +244,21 @@ Test                         What it shows
                              low and R and B held back, each in long random stretches, with
                              reads, writes and atomics running. AR, AW and W stay stable until
                              their ready.
+``rsp_round_robin``          More Evicts than trackers while the outbound RSP credits of a
+                             slice are held. Once one credit is returned every eight
+                             cycles, RetryAck and CreditGrant from ingress take every
+                             other flit with the trackers' Comp, and every Evict completes.
+``apb_regs``                 Every register of each slice after reset against the register
+                             tables, writes to read-only, reserved and absent bits ignored,
+                             unlisted offsets reading zero, and PSLVERR with zero data from
+                             slices that are not built.
+``err_events``               WriteData naming an idle tracker is dropped and logged as
+                             ``ErrRspUnexpected`` with the DAT bit, and a double-bit error in
+                             the LRU field is logged as ``ErrSfDed`` with way 0xFF.
+``fwd_miss_burst``           24 lines whose E owners dropped them silently, each read by
+                             another agent while AR is held low. Every SnpSharedFwd is
+                             answered without data, and every read is served from memory
+                             once AR runs again.
 ``case:<name>``              A case file of ``dv/tests/cases/``, described below.
 ============================ ================================================================
 
@@ -461,6 +476,42 @@ Unit             What its model checks
                  offboarding sequences against a filter model, with tracker,
                  eviction and snoop traffic around them.
 ================ ==============================================================
+
+Mutants
+-------
+
+A mutant is a one-line fault planted in a copy of the repository, never in
+the product. The table ``dv/mutants/mutants.tsv`` gives each mutant's file,
+line, old and new text, and the tests that must catch it, separated by
+semicolons. ``make mutants`` runs the mutants of the units that have their
+own unit tests and is part of CI. ``make mutants-all`` runs every row.
+
+For each mutant the script copies the sources, changes the line, and builds
+only the testbench that the next test needs. It runs the tests named in the
+row and then the smoke list ``dv/mutants/smoke.list``, and stops at the
+first test that fails. A mutant counts as killed only when a test fails. A
+build error, a test still running at its wall-clock limit, or a line that can
+no longer be found is not a kill. The smoke list must first pass on the
+unchanged design. The verdicts are written to ``build/mutants/results.tsv``.
+
+Builds go through ccache when it is installed, because the copies differ in
+one line and most objects are reused. ``MUTANT_JOBS`` sets how many mutants
+run at a time, and ``VJOBS`` the compile jobs of each.
+
+A surviving mutant gets a test written from the specification. A mutant
+that no such test can catch is listed in ``dv/mutants/known_survivors.list``
+with its reason.
+
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench of one build (``BUILD``,
+small by default) with Verilator line and toggle coverage, runs every
+top-level test of that build in ``dv/tests/tests.list``, and merges the
+results. The testbench is excluded from the count. The report
+``build/cov_small/report.txt`` gives line, branch and toggle coverage by
+module, and ``holes.txt`` beside it lists every point that was never hit.
+The run fails when line or branch coverage of the design is below 90%.
 
 Results
 -------

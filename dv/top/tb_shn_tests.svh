@@ -794,6 +794,7 @@ initial begin
       bit found;
       run_evict_tests(test_name, found);
       if (!found) run_qos_tests(test_name, found);
+      if (!found) run_kill_tests(test_name, found);
       if (!found) run_io_test(test_name);
     end
   endcase
