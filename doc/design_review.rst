@@ -123,7 +123,7 @@ amended plan. Tests are top-level tests (``+TEST=<name>``), described in
      - After the sweep, offboarding waits for every tracker and eviction
        entry active at that time, and reports done only when every snoop
        sent to the agent has been answered.
-     - ``offboard_inflight`` (fails, listed in the README known issues)
+     - ``offboard_inflight``
    * - R2-3
      - A sharer dropped its copy silently while its CleanUnique waited. The
        dirty owner was then invalidated and the requester got Comp without

@@ -282,6 +282,7 @@ package shn_tb_pkg;
     int owner = -1;
     snp_op_e exp_snp[int];
     snp_op_e sent_op[int];
+    snp_op_e opt_snp[int];
     bit acked[int];
     int phase2 = -1;
     snp_op_e phase2_op;
@@ -381,6 +382,7 @@ package shn_tb_pkg;
 
     // an offboarding removal snoops only the departing agent
     bit maybe_partial = 1'b0;
+    bit optional[int];
 
     function automatic string name();
       return $sformatf("eviction %0d of slice %0d line %s (%s)", idx, slice, hex_line(line),
@@ -627,8 +629,10 @@ package shn_tb_pkg;
       int r;
       sf_state_e st;
       int owner;
+      bit was_coarse;
       t.started = 1'b1;
       d = get_dir(t.line);
+      was_coarse = d.coarse;
       r = t.src;
       st = d.st;
       owner = d.owner;
@@ -746,6 +750,14 @@ package shn_tb_pkg;
       endcase
       if (d.st == SfS && d.no_sharers()) d.clear();
       if (d.st == SfO && d.no_sharers()) d.st = SfE;
+
+      // Each slice clears the departing agent's active bit at its own step 5, which the ports do
+      // not show, so a coarse group bit may or may not snoop that agent until the end.
+      if (was_coarse && is_departing(owner) && t.exp_snp.exists(offb_agent) &&
+          t.exp_snp[offb_agent] == SnpInv) begin
+        t.opt_snp[offb_agent] = SnpInv;
+        t.exp_snp.delete(offb_agent);
+      end
       if (env.verbose)
         note($sformatf("ref: start %s found %s -> %s", t.name(), t.found.name(), d.show()));
     endfunction
@@ -1018,6 +1030,8 @@ package shn_tb_pkg;
       end
       if (h.exp_snp.exists(a) && h.exp_snp[a] == f.op) begin
         h.exp_snp.delete(a);
+      end else if (h.opt_snp.exists(a) && h.opt_snp[a] == f.op) begin
+        h.opt_snp.delete(a);
       end else if (h.phase2 == a && f.op == h.phase2_op && h.exp_snp.size() == 0) begin
         if (h.inv_acked < h.inv_sent)
           fail($sformatf(
@@ -1585,6 +1599,12 @@ package shn_tb_pkg;
         fail($sformatf("%s never finished:%s", evs[s][i].name(), evict_missing(evs[s][i])));
     endfunction
 
+    // the offboarding agent, still active, and not the recorded owner
+    function automatic bit is_departing(int owner);
+      return offb_agent >= 0 && offb_agent < NumCaching && env.active[offb_agent] &&
+          owner != offb_agent;
+    endfunction
+
     // ---------------- filter evictions ----------------
 
     function automatic bit is_evict_htxn(int txn);
@@ -1632,6 +1652,10 @@ package shn_tb_pkg;
       end
       for (int a = 0; a < NumCaching; a++) if (hold[a]) e.exp_snp[a] = SnpInv;
       if (d.st inside {SfS, SfO}) ev_shared++;
+      if (d.coarse && is_departing(e.owner) && e.exp_snp.exists(offb_agent)) begin
+        e.optional[offb_agent] = 1'b1;
+        e.exp_snp.delete(offb_agent);
+      end
 
       // Offboarding removes the departing agent alone unless a coarse bit covers it. Which of the
       // two it is shows once a snoop goes to another agent or the departing agent answers alone.
@@ -1669,6 +1693,10 @@ package shn_tb_pkg;
       end else begin
         e = evict_begin(slice, idx, f.addr, a);
         evs[slice][idx] = e;
+      end
+      if (e.optional.exists(a) && f.op == SnpInv) begin
+        e.optional.delete(a);
+        e.exp_snp[a] = SnpInv;
       end
       if (e.acked.exists(a) || (!e.exp_snp.exists(a) && e.found != SfI)) begin
         fail($sformatf("%s: unexpected %s to agent %0d", e.name(), f.op.name(), a));
