@@ -242,8 +242,9 @@ Test                         What it shows
 ``backpressure_links``       Outbound SNP, RSP and DAT credits withheld, inbound senders
                              paused with home credits delivered late, AXI AR, AW and W ready
                              low and R and B held back, each in long random stretches, with
-                             reads, writes and atomics running. AR, AW and W stay stable until
-                             their ready.
+                             reads, writes and atomics running, then with every tracker taken
+                             and every class retried and granted. AR, AW and W stay stable
+                             until their ready.
 ``case:<name>``              A case file of ``dv/tests/cases/``, described below.
 ============================ ================================================================
 

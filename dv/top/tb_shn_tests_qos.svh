@@ -146,6 +146,34 @@ task automatic check_retry_drained(string what);
          ));
 endtask
 
+int window_grants[NumQos];
+
+// Every agent keeps a number of reads of its class (agent number mod 4) in flight, alternating
+// between the slices. Grants per class are counted after the warm-up.
+task automatic stream_reads(int agents, int per_agent, int warmup, int cycles, string what);
+  int side[NumCaching];
+  int at_start[NumQos];
+  int s;
+  for (int a = 0; a < agents; a++) begin
+    side[a] = a % 2;
+    env.ag[a].drop_fills = 1;
+  end
+  for (int c = 0; c < warmup + cycles; c++) begin
+    if (c == warmup) foreach (at_start[q]) at_start[q] = env.ref_model.grants[q];
+    for (int a = 0; a < agents; a++) begin
+      if (env.ag[a].outstanding() >= per_agent) continue;
+      s = side[a];
+      side[a] = 1 - side[a];
+      void'(env.ag[a].issue(ReqReadShared, fresh_line(s), qos_t'(a % NumQos), s));
+    end
+    @(posedge clk);
+    if (c % 2000 == 1999)
+      note($sformatf(
+           "%s: %0d transactions completed, %0d retried", what, completed, env.ref_model.retries));
+  end
+  foreach (window_grants[q]) window_grants[q] = env.ref_model.grants[q] - at_start[q];
+endtask
+
 // ------------------------------------------------------------------
 
 task automatic test_retry_qos();
@@ -153,12 +181,9 @@ task automatic test_retry_qos();
   int base;
   int agents;
   int per_agent;
-  int side[NumCaching];
   int window;
-  int at_start[NumQos];
   int in_window[NumQos];
   real mean[NumQos];
-  int s;
   int fills[2] = '{0, NumQos - 1};
   int fill;
   string order;
@@ -209,21 +234,8 @@ task automatic test_retry_qos();
   note($sformatf(
        "retry_qos: %0d agents, %0d reads each in flight, classes by agent number", agents, per_agent
        ));
-  foreach (side[a]) side[a] = a % 2;
-  for (int c = 0; c < 1000 + window; c++) begin
-    if (c == 1000) foreach (at_start[q]) at_start[q] = env.ref_model.grants[q];
-    for (int a = 0; a < agents; a++) begin
-      if (env.ag[a].outstanding() >= per_agent) continue;
-      s = side[a];
-      side[a] = 1 - side[a];
-      void'(env.ag[a].issue(ReqReadShared, fresh_line(s), qos_t'(a % NumQos), s));
-    end
-    @(posedge clk);
-    if (c % 2000 == 1999)
-      note($sformatf(
-           "retry_qos: %0d transactions completed, %0d retried", completed, env.ref_model.retries));
-  end
-  foreach (in_window[q]) in_window[q] = env.ref_model.grants[q] - at_start[q];
+  stream_reads(agents, per_agent, 1000, window, "retry_qos");
+  foreach (in_window[q]) in_window[q] = window_grants[q];
   wait_quiet(40000);
   env.cfg.mem_fixed = 0;
 
@@ -289,6 +301,18 @@ task automatic test_backpressure_links();
          env.io.atomics_done
          ));
   end
+
+  // Drain the random traffic before the agents start dropping their fills, because a dirty
+  // line granted to them then would be lost.
+  env.cfg.traffic = 0;
+  env.io.enabled  = 0;
+  wait_quiet(40000);
+
+  // every tracker taken and retries granted while the stalls go on
+  stream_reads(agents, (3 * NumTrk) / agents + 2, 0, 5000, "backpressure_links");
+  foreach (window_grants[q])
+    if (window_grants[q] == 0)
+      fail($sformatf("backpressure_links: class %0d got no CreditGrant under the stalls", q));
   env.cfg.credit_bp = 0;
   env.cfg.in_bp = 0;
   env.cfg.credit_lag = 0;
