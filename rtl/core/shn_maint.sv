@@ -275,14 +275,19 @@ module shn_maint
   logic evt_log_valid_d;
   err_evt_t evt_log_q;
   err_evt_t evt_log_d;
+  logic evt_log_found;
 
-  // count every source per code and keep the lowest-numbered one for the log
+  // count every source per code and keep the lowest code for the log
   always_comb begin
     for (int c = 0; c < NumCodes; c++) evt_inc_d[c] = '0;
     evt_log_valid_d = |err_valid_i;
     evt_log_d = err_i[0];
-    for (int s = NumErrSrc - 1; s >= 0; s--) begin
-      if (err_valid_i[s]) evt_log_d = err_i[s];
+    evt_log_found = 1'b0;
+    for (int s = 0; s < NumErrSrc; s++) begin
+      if (err_valid_i[s] && (!evt_log_found || err_i[s].code < evt_log_d.code)) begin
+        evt_log_d = err_i[s];
+        evt_log_found = 1'b1;
+      end
     end
     for (int s = 0; s < NumErrSrc; s++) begin
       for (int c = 1; c < NumCodes; c++) begin

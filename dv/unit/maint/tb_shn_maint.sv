@@ -18,6 +18,10 @@ module tb_shn_maint;
   localparam int RegActiveHi = 'h014;
   localparam int RegIrqStatus = 'h020;
   localparam int RegIrqEnable = 'h024;
+  localparam int RegLogCode = 'h030;
+  localparam int RegLogInfoLo = 'h034;
+  localparam int RegLogInfoHi = 'h038;
+  localparam int RegCountBase = 'h040;
   localparam int RegFlush = 'h080;
   localparam int RegOffboard = 'h084;
   localparam int RegUnlisted = 'h0c0;
@@ -569,6 +573,56 @@ module tb_shn_maint;
     wr_expect(RegIrqStatus, 32'(1) << IrqFlushBit, 0);
   endtask
 
+  // Raise events of several sources in one cycle
+  task automatic raise_events(input int source[], input err_code_e code[], input int info[]);
+    @(negedge clk);
+    for (int i = 0; i < source.size(); i++) begin
+      err_valid[source[i]] = 1'b1;
+      err[source[i]].code  = code[i];
+      err[source[i]].info  = PaW'(info[i]);
+    end
+    @(negedge clk);
+    err_valid = '0;
+    repeat (3) @(negedge clk);
+  endtask
+
+  task automatic clear_errors();
+    wr_expect(RegLogCode, 0, 0);
+    wr_expect(RegIrqStatus, 32'h3fe, 0);
+    for (int c = 1; c < 10; c++) wr_expect(RegCountBase + 4 * c, 0, 0);
+  endtask
+
+  task automatic check_error_log();
+    logic [31:0] v;
+
+    // Log the lowest code, not the lowest source
+    clear_errors();
+    raise_events('{0, 3}, '{ErrReqOpcode, ErrSfSec}, '{'h600, 'h103});
+    rd_expect(RegLogCode, 32'h8000_0000 | 32'(ErrSfSec), '1);
+    rd_expect(RegLogInfoLo, 'h103, '1);
+    rd_expect(RegLogInfoHi, 0, '1);
+    rd_expect(RegCountBase + 4 * int'(ErrSfSec), 1, '1);
+    rd_expect(RegCountBase + 4 * int'(ErrReqOpcode), 1, '1);
+    rd(RegIrqStatus, v);
+    expect_eq("status bits of both codes", 64'(v & 32'h3fe),
+              64'((32'(1) << ErrSfSec) | (32'(1) << ErrReqOpcode)));
+
+    // Keep the first logged event until the log is cleared
+    raise_events('{1}, '{ErrSfSec}, '{'h111});
+    rd_expect(RegLogInfoLo, 'h103, '1);
+    rd_expect(RegCountBase + 4 * int'(ErrSfSec), 2, '1);
+
+    // Count one code from three sources in one cycle
+    clear_errors();
+    raise_events('{5, 2, 4}, '{ErrReqAgent, ErrReqAgent, ErrAxiBresp}, '{'h75, 'h72, 'h44});
+    rd_expect(RegLogCode, 32'h8000_0000 | 32'(ErrAxiBresp), '1);
+    rd_expect(RegLogInfoLo, 'h44, '1);
+    rd_expect(RegCountBase + 4 * int'(ErrReqAgent), 2, '1);
+    rd_expect(RegCountBase + 4 * int'(ErrAxiBresp), 1, '1);
+    clear_errors();
+    rd_expect(RegLogCode, 0, '1);
+  endtask
+
   initial begin
     logic [31:0] v;
     cycle = 0;
@@ -604,6 +658,10 @@ module tb_shn_maint;
     wr_expect(RegStatus, '1, 0);
     rd_expect(RegStatus, StInitBusy, '1);
     init_busy = 1'b0;
+
+    // Error log and counters
+    $display("tb_shn_maint: error log");
+    check_error_log();
 
     // Flush of free, valid and erroneous ways
     $display("tb_shn_maint: flush");
