@@ -858,6 +858,12 @@ Where requests meet
      - A request that reaches the REQ port after the ``SHN_OFFBOARD`` write
        is handled by the offboarding rules. For one already in the REQ
        buffer at that time the order is free, and it is handled either way.
+   * - offboarding of an agent and snoops for a coarse group bit that
+       covers it
+     - Free in a slice from its ``SHN_OFFBOARD`` write to its
+       ``OFFB_DONE``. The SnpInv to the departing agent may be sent or
+       left out, and one that is sent is awaited like any other, as given
+       in :doc:`protocol` (Offboarding).
    * - APB and fabric traffic
      - Independent, apart from the effect of the active mask and of a
        running offboarding on later requests and snoops. A change of the

@@ -674,7 +674,21 @@ shows the step that waits.
 
 Between the end of the sweep and step 5, another agent of A's coarse group
 can become a sharer of a line, and a later transaction then still snoops A,
-which answers SnpResp I. Step 6 waits for those answers too. A WriteBack or
+which answers SnpResp I. Step 6 waits for those answers too. From step 5
+on, a group bit that covers A no longer snoops it, and the responses
+awaited are one fewer. A holds no line by then, so no invalidation is
+skipped.
+
+Each slice keeps its own active mask and runs its own steps, so A's bit
+clears in each slice at a different time, and the cycle of step 5 is not
+seen at the fabric ports. A transaction or eviction of a slice that looks up
+between the ``SHN_OFFBOARD`` write to that slice and its ``OFFB_DONE`` may
+therefore send or omit the SnpInv to A for a coarse group bit, and the
+order is free. If the snoop is sent, A must answer it, and it is counted
+like any other response. In either case a grant that needs every
+invalidation ack still waits for each snoop that was sent. A recorded as
+owner or as a precise sharer is always snooped, because the sweep removes
+those records before step 5. A WriteBack or
 Evict that A sent before the sweep removed its line crosses the sweep's
 snoop as it would cross any snoop, and its data is dropped if A is no longer
 the owner at its lookup.
