@@ -421,8 +421,9 @@ to remove, the victim image handed to the eviction engine, the entry left in
 the way, and ``more`` when another way of the set still records the agent.
 A result with ``full`` changed nothing (the eviction buffer was full), and
 the operation is offered again. An eviction entry taken at S4 shows in the
-eviction engine's valid vector from the next cycle on, so a flush waits, from
-that cycle, for every entry then valid.
+eviction engine's valid vector from the next cycle on. A flush therefore
+waits for the one entry that was free in the cycle of its result and is
+valid in the next, because S4 moves at most one victim a cycle.
 
 The sweep offers sets back to back from a register that holds the set until
 S0 takes it. A set whose result asks for more, or was refused as full, goes

@@ -186,6 +186,7 @@ module shn_maint_ctrl
             state_d = MaintFlushIssue;
           end else if (maint_done_i.evicted) begin
             state_d = MaintFlushTaken;
+            evict_wait_d = ~evict_valid_i;
           end else begin
             state_d = MaintIdle;
             flush_end_o = 1'b1;
@@ -193,11 +194,12 @@ module shn_maint_ctrl
         end
       end
 
-      // The new eviction entry shows in the valid vector from here on.
+      // The flush's own entry is the only one that was free at the result
+      // and is valid now, because S4 moves at most one victim a cycle and the
+      // entry shows in the valid vector one cycle after it is taken.
       MaintFlushTaken: begin
         state_d = MaintFlushEvict;
         trk_wait_d = '0;
-        evict_wait_d = evict_valid_i;
       end
       MaintFlushEvict: begin
         if (wait_empty) begin
@@ -303,6 +305,7 @@ module shn_maint_ctrl
   `SHN_ASSERT(sweep_bound_a,
               int'(flight_count) + int'(redo_count) + int'(offer_valid_q) <= SweepDepth)
   `SHN_ASSERT(evicted_shown_a, maint_done_valid_i && maint_done_i.evicted |=> evict_valid_i != '0)
+  `SHN_ASSERT(flush_one_entry_a, state_q == MaintFlushTaken |-> $onehot(evict_wait_d))
   `SHN_ASSERT(alloc_free_a, alloc_valid_i |-> !trk_busy_q[alloc_trk_i])
   `SHN_ASSERT(release_busy_a, release_valid_i |-> trk_busy_q[release_trk_i])
   `SHN_ASSERT_STABLE(maint_op_stable_a, maint_valid_o, maint_ready_i, maint_op_o)

@@ -306,17 +306,20 @@ module tb_shn_maint;
   int set_looks[SfSets];
   int flush_results;
   bit pipe_hold;
+  int flush_idx;
 
   // The pipeline model takes an operation when it likes and answers in order.
   always @(negedge clk) begin
     maint_op_t op;
     outcome_t o;
     int free_idx;
+    int fresh_idx;
     maint_ready <= 1'b0;
     maint_done_valid <= 1'b0;
     maint_done <= '0;
     alloc_valid <= 1'b0;
     release_valid <= 1'b0;
+    fresh_idx = -1;
     if (rst_n) begin
       maint_ready <= !pipe_hold && $urandom_range(99) < 70;
 
@@ -362,6 +365,8 @@ module tb_shn_maint;
             maint_done.evicted <= 1'b1;
             evict_used[free_idx] = 1;
             evict_due[free_idx] = cycle + $urandom_range(40, 3);
+            fresh_idx = free_idx;
+            if (op.op == MaintFlushWay) flush_idx = free_idx;
           end
         end
       end else begin
@@ -373,7 +378,8 @@ module tb_shn_maint;
           end
         end
       end
-      for (int i = 0; i < NumEvict; i++) evict_valid[i] <= evict_used[i];
+      // Show a new entry one cycle after its result, as the eviction engine does
+      for (int i = 0; i < NumEvict; i++) evict_valid[i] <= evict_used[i] && i != fresh_idx;
 
       // tracker traffic
       if (traffic_on && $urandom_range(3) == 0) begin
@@ -554,7 +560,14 @@ module tb_shn_maint;
   task automatic do_flush(input int set, input int way);
     outcome_t o;
     logic [31:0] v;
+    int other;
     o = decide(MaintFlushWay, set, way, '0);
+
+    // Keep another eviction busy far longer than the flush may take
+    other = NumEvict - 1;
+    evict_used[other] = 1;
+    evict_due[other] = cycle + 100_000;
+    flush_idx = -1;
     pipe_hold = 1;
     wr_expect(RegFlush, 32'(set) | (32'(way) << 16), 0);
     rd_expect(RegStatus, StFlushBusy, StFlushBusy | StFlushDone);
@@ -565,8 +578,10 @@ module tb_shn_maint;
     wait_status(StFlushDone, 5000);
     rd_expect(RegStatus, StFlushDone, StFlushBusy | StFlushDone);
     if (o.evict) begin
-      for (int i = 0; i < NumEvict; i++) if (evict_used[i]) fail("flush done before its eviction");
+      if (flush_idx < 0) fail("flush ended without an eviction");
+      else if (evict_used[flush_idx]) fail("flush done before its eviction");
     end
+    evict_due[other] = cycle;
     expect_eq("flushed way", 64'(filter[set][way]), o.evict ? 0 : 64'(o.next | filter[set][way]));
     rd(RegIrqStatus, v);
     expect_eq("flush interrupt", 64'(v[IrqFlushBit]), 1);
