@@ -698,6 +698,9 @@ transaction that looked up before the sweep can still snoop A for its data,
 and would otherwise find A gone. Step 2 waits for every tracker active at
 its start rather than only for A's, which is a superset of the
 architecture's condition and ends as soon as those trackers complete.
+Step 6 is a superset in the same way. Responses are counted per transaction
+and not per agent, so it waits until every transaction and eviction that
+owed any snoop response when A's bit was cleared owes none.
 
 Offboarding and a resend
 ~~~~~~~~~~~~~~~~~~~~~~~~
