@@ -688,10 +688,11 @@ order is free. If the snoop is sent, A must answer it, and it is counted
 like any other response. In either case a grant that needs every
 invalidation ack still waits for each snoop that was sent. A recorded as
 owner or as a precise sharer is always snooped, because the sweep removes
-those records before step 5. A WriteBack or
-Evict that A sent before the sweep removed its line crosses the sweep's
-snoop as it would cross any snoop, and its data is dropped if A is no longer
-the owner at its lookup.
+those records before step 5.
+
+A WriteBack or Evict that A sent before the sweep removed its line crosses
+the sweep's snoop as it would cross any snoop, and its data is dropped if A
+is no longer the owner at its lookup.
 
 Step 4 and the condition of step 6 amend the architecture (Maintenance). A
 transaction that looked up before the sweep can still snoop A for its data,
