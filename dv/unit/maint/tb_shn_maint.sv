@@ -18,6 +18,10 @@ module tb_shn_maint;
   localparam int RegActiveHi = 'h014;
   localparam int RegIrqStatus = 'h020;
   localparam int RegIrqEnable = 'h024;
+  localparam int RegLogCode = 'h030;
+  localparam int RegLogInfoLo = 'h034;
+  localparam int RegLogInfoHi = 'h038;
+  localparam int RegCountBase = 'h040;
   localparam int RegFlush = 'h080;
   localparam int RegOffboard = 'h084;
   localparam int RegUnlisted = 'h0c0;
@@ -302,17 +306,20 @@ module tb_shn_maint;
   int set_looks[SfSets];
   int flush_results;
   bit pipe_hold;
+  int flush_idx;
 
   // The pipeline model takes an operation when it likes and answers in order.
   always @(negedge clk) begin
     maint_op_t op;
     outcome_t o;
     int free_idx;
+    int fresh_idx;
     maint_ready <= 1'b0;
     maint_done_valid <= 1'b0;
     maint_done <= '0;
     alloc_valid <= 1'b0;
     release_valid <= 1'b0;
+    fresh_idx = -1;
     if (rst_n) begin
       maint_ready <= !pipe_hold && $urandom_range(99) < 70;
 
@@ -358,6 +365,8 @@ module tb_shn_maint;
             maint_done.evicted <= 1'b1;
             evict_used[free_idx] = 1;
             evict_due[free_idx] = cycle + $urandom_range(40, 3);
+            fresh_idx = free_idx;
+            if (op.op == MaintFlushWay) flush_idx = free_idx;
           end
         end
       end else begin
@@ -369,7 +378,8 @@ module tb_shn_maint;
           end
         end
       end
-      for (int i = 0; i < NumEvict; i++) evict_valid[i] <= evict_used[i];
+      // Show a new entry one cycle after its result, as the eviction engine does
+      for (int i = 0; i < NumEvict; i++) evict_valid[i] <= evict_used[i] && i != fresh_idx;
 
       // tracker traffic
       if (traffic_on && $urandom_range(3) == 0) begin
@@ -550,7 +560,14 @@ module tb_shn_maint;
   task automatic do_flush(input int set, input int way);
     outcome_t o;
     logic [31:0] v;
+    int other;
     o = decide(MaintFlushWay, set, way, '0);
+
+    // Keep another eviction busy far longer than the flush may take
+    other = NumEvict - 1;
+    evict_used[other] = 1;
+    evict_due[other] = cycle + 100_000;
+    flush_idx = -1;
     pipe_hold = 1;
     wr_expect(RegFlush, 32'(set) | (32'(way) << 16), 0);
     rd_expect(RegStatus, StFlushBusy, StFlushBusy | StFlushDone);
@@ -561,12 +578,64 @@ module tb_shn_maint;
     wait_status(StFlushDone, 5000);
     rd_expect(RegStatus, StFlushDone, StFlushBusy | StFlushDone);
     if (o.evict) begin
-      for (int i = 0; i < NumEvict; i++) if (evict_used[i]) fail("flush done before its eviction");
+      if (flush_idx < 0) fail("flush ended without an eviction");
+      else if (evict_used[flush_idx]) fail("flush done before its eviction");
     end
+    evict_due[other] = cycle;
     expect_eq("flushed way", 64'(filter[set][way]), o.evict ? 0 : 64'(o.next | filter[set][way]));
     rd(RegIrqStatus, v);
     expect_eq("flush interrupt", 64'(v[IrqFlushBit]), 1);
     wr_expect(RegIrqStatus, 32'(1) << IrqFlushBit, 0);
+  endtask
+
+  // Raise events of several sources in one cycle
+  task automatic raise_events(input int source[], input err_code_e code[], input int info[]);
+    @(negedge clk);
+    for (int i = 0; i < source.size(); i++) begin
+      err_valid[source[i]] = 1'b1;
+      err[source[i]].code  = code[i];
+      err[source[i]].info  = PaW'(info[i]);
+    end
+    @(negedge clk);
+    err_valid = '0;
+    repeat (3) @(negedge clk);
+  endtask
+
+  task automatic clear_errors();
+    wr_expect(RegLogCode, 0, 0);
+    wr_expect(RegIrqStatus, 32'h3fe, 0);
+    for (int c = 1; c < 10; c++) wr_expect(RegCountBase + 4 * c, 0, 0);
+  endtask
+
+  task automatic check_error_log();
+    logic [31:0] v;
+
+    // Log the lowest code, not the lowest source
+    clear_errors();
+    raise_events('{0, 3}, '{ErrReqOpcode, ErrSfSec}, '{'h600, 'h103});
+    rd_expect(RegLogCode, 32'h8000_0000 | 32'(ErrSfSec), '1);
+    rd_expect(RegLogInfoLo, 'h103, '1);
+    rd_expect(RegLogInfoHi, 0, '1);
+    rd_expect(RegCountBase + 4 * int'(ErrSfSec), 1, '1);
+    rd_expect(RegCountBase + 4 * int'(ErrReqOpcode), 1, '1);
+    rd(RegIrqStatus, v);
+    expect_eq("status bits of both codes", 64'(v & 32'h3fe),
+              64'((32'(1) << ErrSfSec) | (32'(1) << ErrReqOpcode)));
+
+    // Keep the first logged event until the log is cleared
+    raise_events('{1}, '{ErrSfSec}, '{'h111});
+    rd_expect(RegLogInfoLo, 'h103, '1);
+    rd_expect(RegCountBase + 4 * int'(ErrSfSec), 2, '1);
+
+    // Count one code from three sources in one cycle
+    clear_errors();
+    raise_events('{5, 2, 4}, '{ErrReqAgent, ErrReqAgent, ErrAxiBresp}, '{'h75, 'h72, 'h44});
+    rd_expect(RegLogCode, 32'h8000_0000 | 32'(ErrAxiBresp), '1);
+    rd_expect(RegLogInfoLo, 'h44, '1);
+    rd_expect(RegCountBase + 4 * int'(ErrReqAgent), 2, '1);
+    rd_expect(RegCountBase + 4 * int'(ErrAxiBresp), 1, '1);
+    clear_errors();
+    rd_expect(RegLogCode, 0, '1);
   endtask
 
   initial begin
@@ -604,6 +673,10 @@ module tb_shn_maint;
     wr_expect(RegStatus, '1, 0);
     rd_expect(RegStatus, StInitBusy, '1);
     init_busy = 1'b0;
+
+    // Error log and counters
+    $display("tb_shn_maint: error log");
+    check_error_log();
 
     // Flush of free, valid and erroneous ways
     $display("tb_shn_maint: flush");
