@@ -485,11 +485,12 @@ APB registers
 
 Each slice has a 4 KiB window at ``slice << 12``. The registers are 32 bits
 wide and word aligned, and an offset with bit 1 or bit 0 set matches no
-register. The slice answers each access without wait states. An access to a slice that is not
-built gets ``pslverr_o`` with zero read data. An offset that is not listed
-reads as zero and ignores writes, without an error. A write to a read-only
-register is ignored without an error. The only other accesses that get
-``pslverr_o`` are the refused writes listed in Maintenance operations.
+register. The slice answers each access without wait states. An access to a
+slice that is not built gets ``pslverr_o`` with zero read data. An offset
+that is not listed reads as zero and ignores writes, without an error. A
+write to a read-only register is ignored without an error. The only other
+accesses that get ``pslverr_o`` are the refused writes listed in Maintenance
+operations.
 
 ============================ ====== ====== ==============================================
 Register                     Offset Access Contents
@@ -725,11 +726,11 @@ fatal.
 
 An RRESP error sets ``err`` in the requester's CompData and the line is
 still granted, with the data that R returned. An Atomic whose memory read
-returns an error answers CompData with ``err`` and the data that R
-returned, and writes nothing to memory, so memory keeps the line it held.
-The error is logged as ``ErrAxiRresp`` like any other. A BRESP error is logged and
-raises the interrupt, and no message is sent to an agent, because the write
-was completed to it when it was posted.
+returns an error answers CompData with ``err`` and the data that R returned,
+and writes nothing to memory, so memory keeps the line it held. The error is
+logged as ``ErrAxiRresp`` like any other. A BRESP error is logged and raises
+the interrupt, and no message is sent to an agent, because the write was
+completed to it when it was posted.
 
 A response matches no expectation when it names an idle tracker, a tracker
 that expects no response of its kind, or the wrong type or source. Such a

@@ -4,12 +4,13 @@ Test plan
 The home is verified against a transaction-level reference model written
 from :doc:`interface` and :doc:`protocol`. A top-level testbench places
 ``shn_top`` with two slices, so that the slice hash and the wrong-slice
-check are real, and drives it with behavioral MOESI caching agents, a behavioral I/O agent and an AXI memory that returns reads out of
-ID order. Each top-level test is one ``+TEST=<name>`` run of that testbench
-in a build. It is listed in ``dv/tests/tests.list`` as
-``<build> top <name> <seed>`` and run by ``make test``. Unit testbenches of
-the hardest units sit beside it, and the protocol and its proofs are
-checked by ``make model`` and ``make formal``.
+check are real, and drives it with behavioral MOESI caching agents, a
+behavioral I/O agent and an AXI memory that returns reads out of ID order.
+Each top-level test is one ``+TEST=<name>`` run of that testbench in a
+build. It is listed in ``dv/tests/tests.list`` as ``<build> top <name>
+<seed>`` and run by ``make test``. Unit testbenches of the hardest units sit
+beside it, and the protocol and its proofs are checked by ``make model`` and
+``make formal``.
 
 Each test checks, cycle by cycle and at the end:
 
