@@ -141,8 +141,8 @@ The home receives REQ and RSP with 12 entries each and DAT with 4, so it
 returns 12, 12 and 4 credits on ``req_credit_o``, ``rsp_credit_o`` and
 ``dat_credit_o`` after the initialization sweep. Twelve entries cover the
 credit round trip of two 4-cycle fabric hops, so REQ and RSP can carry one
-flit a cycle. It returns none before, so no flit can
-reach it while its filter is being cleared. When you act as the agents, you
+flit a cycle. It returns none before, which keeps every flit out while its
+filter is being cleared. When you act as the agents, you
 may return from 1 to 15 credits on each of ``snp_credit_i``,
 ``rsp_credit_i`` and ``dat_credit_i``, starting in the cycle after the
 home leaves reset (see Reset).
@@ -422,7 +422,7 @@ and every snoop response and the WriteData have arrived. A write that has
 a request error gets Comp with ``err`` and no DataReq.
 
 The ``stream`` field of a write from the I/O agent names one of 16 streams.
-Stream numbers are local to a slice, so two slices can each have a stream
+Stream numbers are local to a slice, and two slices can each have a stream
 0, and a write from a caching agent belongs to no stream. Within one slice
 and one stream, the writes post to the writeback buffer, send Comp and
 release their lines in the order in which they were accepted, as
@@ -460,8 +460,8 @@ The AXI payloads are ``axi_ax_t`` (``id`` 8, ``addr`` 48, ``len`` 8, ``size``
 ``strb`` 64, ``last`` 1), ``axi_b_t`` (``id`` 8, ``resp`` 2) and ``axi_r_t``
 (``id`` 8, ``data`` 512, ``resp`` 2, ``last`` 1), the same in both builds.
 
-Each tracker has at most one read outstanding, so an ARID is never reused
-before its R beat. R beats are accepted in any ID order. Up to
+Each tracker has at most one read outstanding. An ARID is therefore never
+reused before its R beat. R beats are accepted in any ID order. Up to
 ``NumWbb`` writes (16 large, 8 small) are outstanding. The home may drive
 ``r_ready_o`` and ``b_ready_o`` low, and W may be presented before, with or
 after its AW.

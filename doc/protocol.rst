@@ -347,7 +347,7 @@ and its next transaction wakes up.
 
 An allocation that finds every eviction entry busy is cancelled. Its
 tracker looks up again once an eviction entry is free at the end of a
-cycle. The condition is held as a level rather than sent as an event, so an
+cycle. The condition is held as a level rather than sent as an event, and an
 entry freed in the same cycle as the cancel still wakes the tracker.
 
 Ordering and races
@@ -359,7 +359,7 @@ Ordering and races
    busy line is never answered with RetryAck. RetryAck is used only when no
    tracker is free.
 2. **Unique grant and invalidation acks.** A unique grant waits for all
-   invalidation acks, so no stale copy can be read after the new owner
+   invalidation acks. No stale copy can then be read after the new owner
    writes. For the same reason a ReadUnique on O snoops in two phases.
 3. **Snoop overtaking data.** The line stays busy until CompAck arrives, so
    no later snoop can reach the requester before its data.
@@ -445,8 +445,8 @@ class's reserved tracker if that is free, else it gets RetryAck and its
 class counts one waiting retry for its agent. While any class has a waiting
 retry, a new request takes no shared tracker, and while its own class has
 one it takes no reserved tracker either. Free trackers are kept for the
-grants in this way, so a steady stream of new requests cannot overtake the
-retried ones. The home keeps no copy of a retried request.
+grants in this way. A steady stream of new requests therefore cannot
+overtake the retried ones. The home keeps no copy of a retried request.
 
 A tracker becomes grantable once its transaction has sent its last data and
 waits only for CompAck, or when it is released without reaching that point.
@@ -466,7 +466,7 @@ of its retry.
 On CreditGrant the agent resends one of its retried requests of that class,
 with ``allow_retry`` clear. The resend takes the granted tracker. If it
 arrives before that tracker has been released, it waits at the head of the
-REQ buffer until the release. A resend is never retried, so no request is
+REQ buffer until the release. A resend is never retried, and no request is
 retried twice. A resend without an outstanding grant to its agent and class
 is an error (``ErrReqAgent``).
 
@@ -511,7 +511,7 @@ Decode as follows.
 5. With ``s != 0`` and ``q = 0`` there is a double error, which cannot be
    corrected.
 
-An all-zero data field has an all-zero code, so an all-zero set word is a
+An all-zero data field has an all-zero code, which makes an all-zero set word a
 valid free set. These examples let you check an implementation:
 
 ======= ========================== ======
