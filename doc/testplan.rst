@@ -457,12 +457,28 @@ Unit             What its model checks
 Results
 -------
 
-Results are entered here from actual runs of ``make test`` and the coverage,
-formal and model runs, with the build and the seeds. No test has been run
-against this specification yet.
+The last run of ``make test`` on this release, with the seeds of
+``dv/tests/tests.list`` and two tests at a time on a heavily loaded
+machine, took 1,351 s after the testbenches were built. Of its 133 tests,
+127 passed and the 6 tests listed in ``dv/tests/known_failures.list``
+failed, each for its listed reason. No other test failed.
 
-============================ ========= ========= ==========================
-Test                         Build     Seeds     Result
-============================ ========= ========= ==========================
-(none yet)
-============================ ========= ========= ==========================
+The targets measured in that run are these:
+
+=================================== ============ ============ ============
+Figure                              Target       Small build  Large build
+=================================== ============ ============ ============
+request to AR, filter miss          8 cycles     7 cycles     7 cycles
+request to forwarding snoop         9 cycles     8 cycles     8 cycles
+R-channel use, ``perf_stream``      45% small,   44.5%        100.0%
+                                    85% large    (missed)
+R-channel use, ``perf_stream_full`` 45% small,   44.1%        50.0%
+                                    85% large    (missed)     (missed)
+completions per agent, max minus    1            1            1
+min (``perf_hammer``)
+writes of one I/O stream in flight  8            13           13
+(``io_stream_rate``)
+=================================== ============ ============ ============
+
+Coverage has not been measured, and the formal and model runs are listed in
+:doc:`design_review` (Model and proof runs).
