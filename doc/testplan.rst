@@ -465,20 +465,20 @@ failed, each for its listed reason. No other test failed.
 
 The targets measured in that run are these:
 
-=================================== ============ ============ ============
-Figure                              Target       Small build  Large build
-=================================== ============ ============ ============
-request to AR, filter miss          8 cycles     7 cycles     7 cycles
-request to forwarding snoop         9 cycles     8 cycles     8 cycles
-R-channel use, ``perf_stream``      45% small,   44.5%        100.0%
-                                    85% large    (missed)
-R-channel use, ``perf_stream_full`` 45% small,   44.1%        50.0%
-                                    85% large    (missed)     (missed)
-completions per agent, max minus    1            1            1
+=================================== ================ ============ ============
+Figure                              Target           Small build  Large build
+=================================== ================ ============ ============
+request to AR, filter miss          at most 8 cycles 7 cycles     7 cycles
+request to forwarding snoop         at most 9 cycles 8 cycles     8 cycles
+R-channel use, ``perf_stream``      at least 45%     44.5%        100.0%
+                                    small, 85% large (missed)
+R-channel use, ``perf_stream_full`` at least 45%     44.1%        50.0%
+                                    small, 85% large (missed)     (missed)
+completions per agent, max minus    at most 1        1            1
 min (``perf_hammer``)
-writes of one I/O stream in flight  8            13           13
+writes of one I/O stream in flight  at least 8       13           13
 (``io_stream_rate``)
-=================================== ============ ============ ============
+=================================== ================ ============ ============
 
 Coverage has not been measured, and the formal and model runs are listed in
 :doc:`design_review` (Model and proof runs).
