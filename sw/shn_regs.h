@@ -57,10 +57,10 @@
 #define SHN_ERR_AXI_RRESP      3u /* memory read error */
 #define SHN_ERR_AXI_BRESP      4u /* memory write error */
 #define SHN_ERR_REQ_SLICE      5u /* request reached the wrong slice */
-#define SHN_ERR_REQ_OPCODE     6u /* request with an undefined opcode */
-#define SHN_ERR_REQ_AGENT      7u /* request from an inactive agent */
+#define SHN_ERR_REQ_OPCODE     6u /* opcode or atomic fields not allowed */
+#define SHN_ERR_REQ_AGENT      7u /* source not allowed to send it */
 #define SHN_ERR_RSP_UNEXPECTED 8u /* response matching no expectation */
-#define SHN_ERR_FWD_MISSING    9u /* owner answered a forwarding snoop without data */
+#define SHN_ERR_FWD_MISSING    9u /* owner lost its line or did not forward */
 #define SHN_ERR_CODES          10u
 
 #define SHN_IRQ_ENABLE_RESET 0x000003fcu /* every code but SF_SEC */
