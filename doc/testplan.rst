@@ -457,11 +457,12 @@ Unit             What its model checks
 Results
 -------
 
-The last run of ``make test`` on this release, with the seeds of
-``dv/tests/tests.list`` and two tests at a time on a heavily loaded
-machine, took 1,351 s after the testbenches were built. Of its 133 tests,
-127 passed and the 6 tests listed in ``dv/tests/known_failures.list``
-failed, each for its listed reason. No other test failed.
+The last full run of ``make test`` recorded here covered the 133 tests
+then in ``dv/tests/tests.list``, with their seeds, two tests at a time on a
+heavily loaded machine. It took 1,351 s after the testbenches were built.
+127 tests passed and the 6 tests then listed in
+``dv/tests/known_failures.list`` failed, each for its listed reason. No
+other test failed.
 
 The targets measured in that run are these:
 
