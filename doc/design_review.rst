@@ -85,7 +85,8 @@ specification and its case in the test plan.
      - A tracker is granted to a waiting requester once it waits only for
        CompAck. Budgets count usable trackers per class, and the fabric hop
        latency of the performance tests is fixed.
-     - ``perf_stream``, ``retry_grant``
+     - ``perf_stream`` (the small build misses its target, a known
+       issue), ``retry_grant``
    * - DR-9
      - The first AR and snoop of a decision passed the tracker table's
        arbiter, giving 9 cycles to AR and 10 to a snoop.
