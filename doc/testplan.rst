@@ -4,12 +4,13 @@ Test plan
 The home is verified against a transaction-level reference model written
 from :doc:`interface` and :doc:`protocol`. A top-level testbench places
 ``shn_top`` with two slices, so that the slice hash and the wrong-slice
-check are real, and drives it with behavioral MOESI caching agents, a behavioral I/O agent and an AXI memory that returns reads out of
-ID order. Each top-level test is one ``+TEST=<name>`` run of that testbench
-in a build. It is listed in ``dv/tests/tests.list`` as
-``<build> top <name> <seed>`` and run by ``make test``. Unit testbenches of
-the hardest units sit beside it, and the protocol and its proofs are
-checked by ``make model`` and ``make formal``.
+check are real, and drives it with behavioral MOESI caching agents, a
+behavioral I/O agent and an AXI memory that returns reads out of ID order.
+Each top-level test is one ``+TEST=<name>`` run of that testbench in a
+build. It is listed in ``dv/tests/tests.list`` as ``<build> top <name>
+<seed>`` and run by ``make test``. Unit testbenches of the hardest units sit
+beside it, and the protocol and its proofs are checked by ``make model`` and
+``make formal``.
 
 Each test checks, cycle by cycle and at the end:
 
@@ -517,12 +518,29 @@ The run fails when line or branch coverage of the design is below 90%.
 Results
 -------
 
-Results are entered here from actual runs of ``make test`` and the coverage,
-formal and model runs, with the build and the seeds. No test has been run
-against this specification yet.
+The last full run of ``make test`` recorded here covered the 133 tests
+then in ``dv/tests/tests.list``, with their seeds, two tests at a time on a
+heavily loaded machine. It took 1,351 s after the testbenches were built.
+127 tests passed and the 6 tests then listed in
+``dv/tests/known_failures.list`` failed, each for its listed reason. No
+other test failed.
 
-============================ ========= ========= ==========================
-Test                         Build     Seeds     Result
-============================ ========= ========= ==========================
-(none yet)
-============================ ========= ========= ==========================
+The targets measured in that run are these:
+
+=================================== ================ ============ ============
+Figure                              Target           Small build  Large build
+=================================== ================ ============ ============
+request to AR, filter miss          at most 8 cycles 7 cycles     7 cycles
+request to forwarding snoop         at most 9 cycles 8 cycles     8 cycles
+R-channel use, ``perf_stream``      at least 45%     44.5%        100.0%
+                                    small, 85% large (missed)
+R-channel use, ``perf_stream_full`` at least 45%     44.1%        50.0%
+                                    small, 85% large (missed)     (missed)
+completions per agent, max minus    at most 1        1            1
+min (``perf_hammer``)
+writes of one I/O stream in flight  at least 8       13           13
+(``io_stream_rate``)
+=================================== ================ ============ ============
+
+Coverage has not been measured, and the formal and model runs are listed in
+:doc:`design_review` (Model and proof runs).
