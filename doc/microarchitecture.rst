@@ -128,9 +128,9 @@ woken, never chained and forgotten.
 ``trk_grantable`` tells ingress that a tracker has sent its last data and
 waits only for CompAck, so ingress can grant it to a retried requester ahead
 of its release. A read whose memory data bypasses to DAT is reported in the
-cycle after the data is offered, and a tracker that waits only for CompAck
-is released in the cycle the CompAck leaves the RSP buffer, both ahead of
-the one-a-cycle arbiters. Ingress can grant a tracker in the cycle it is
+cycle the data is offered to egress, and a tracker that waits only for
+CompAck is released in the cycle the CompAck leaves the RSP buffer, both
+ahead of the one-a-cycle arbiters. Ingress can grant a tracker in the cycle it is
 reported grantable.
 
 Writes
@@ -403,10 +403,14 @@ drops its entry together with its tracker.
 Egress
 ~~~~~~
 
-Outbound RSP takes the tracker table and ingress in round-robin order.
-Outbound DAT takes memory data bypassed from the AXI master first, then slot
-reads requested by the tracker table. Egress reserves a link credit before it
-reads a slot, so a read slot never waits for a credit.
+Outbound RSP takes the tracker table and ingress in round-robin order. The
+flit chosen is on the link in the same cycle, because both sources hold it
+in registers. Outbound DAT takes memory data bypassed from the AXI master
+first, then slot reads requested by the tracker table. A bypassed line is
+also on the link in the cycle egress takes it, while a slot read goes
+through the output register. A bypass is therefore refused only in a cycle
+in which that register holds a slot flit. Egress reserves a link credit
+before it reads a slot, so a read slot never waits for a credit.
 
 Maintenance
 ~~~~~~~~~~~
@@ -509,14 +513,35 @@ every macro of a bank row. It costs one cycle on both paths. The interface
 allows 8 and 9 cycles, so one cycle of margin is left on each
 (``make test``, top tests ``lat_ar`` and ``lat_snp``).
 
-A streaming read holds its tracker for about 6 cycles to AR, 80 cycles of
-memory, 1 cycle to DAT and the CompAck round trip, about 100 cycles in all.
-With one QoS class in use, 45 trackers of the small build and 125 of the
-large build can be held at once. The small build therefore sustains about
-45 lines in 100 cycles, which is at its 45% target with no margin, and
-the large build does not run out of trackers on this traffic. Every further
-cycle from request to AR or from CompAck to release costs the small build
-about 0.45% of R-channel use.
+A streaming read holds its tracker from one allocation to the next for the
+cycles below, under the test conditions of the test plan (4-cycle fabric
+hops, 80-cycle memory) and with no other traffic in the way.
+
+=============================================== ======
+Step                                            Cycles
+=============================================== ======
+allocation to the AR handshake                  6
+AR handshake to the R beat taken                81
+R beat to CompData on the DAT link (bypass)     1
+CompData to CompAck at the RSP port             9
+CompAck through the RSP buffer to release       1
+release to the next allocation                  1
+total                                           99
+=============================================== ======
+
+When every tracker is held, the next user of a tracker is a retried
+request. The tracker is grantable in the cycle after the R beat, its
+CreditGrant is on the RSP link one cycle later, and the resend reaches the
+REQ port 9 cycles after that. It is allocated in the next cycle, which is
+also the cycle after the release, so the grant round trip adds nothing to
+the hold. With one QoS class in use, 45 trackers of the small build and 125
+of the large build can be held at once. The small build therefore sustains
+45 lines in 99 cycles, just above its 45% target, and the large build does
+not run out of trackers on this traffic. Every further cycle from request
+to AR or from CompAck to release costs the small build about 0.45% of
+R-channel use. With a full filter, each line also needs the SnpResp of its
+victim on the inbound RSP link, which then carries two flits a line. That
+link limits R-channel use to 50% in either build.
 
 Departures from the architecture
 --------------------------------

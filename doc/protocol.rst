@@ -567,7 +567,8 @@ retried request.
 A tracker becomes grantable once its transaction has sent its last data and
 waits only for CompAck, or when it is released without reaching that point.
 A read whose memory data goes straight to the requester becomes grantable
-when that data is offered, one or two cycles before it is sent.
+in the cycle that data is offered, which is also the cycle it is sent
+unless the DAT link is busy.
 A grantable tracker that is the reserved tracker of a class with a waiting
 retry goes to that class. A shared tracker goes to the highest class with a
 waiting retry (class 3 is the highest). A tracker that no class waits for

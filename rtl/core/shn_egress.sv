@@ -51,8 +51,6 @@ module shn_egress
   logic rsp_have_credit;
   logic rsp_pick_ing;
   logic rsp_send;
-  logic rsp_valid_q;
-  rsp_flit_t rsp_flit_q;
 
   assign rsp_have_credit = rsp_credit_q != '0;
 
@@ -72,21 +70,17 @@ module shn_egress
     if (!rst_ni) begin
       rsp_credit_q    <= '0;
       rsp_ing_first_q <= 1'b1;
-      rsp_valid_q     <= 1'b0;
     end else begin
       rsp_credit_q <= rsp_credit_d;
-      rsp_valid_q  <= rsp_send;
       if (rsp_send) rsp_ing_first_q <= !rsp_pick_ing;
     end
   end
 
-  // register the flit; payload needs no reset
-  always_ff @(posedge clk_i) begin
-    if (rsp_send) rsp_flit_q <= rsp_pick_ing ? ing_rsp_i : trk_rsp_i;
-  end
-
-  assign rsp_valid_o = rsp_valid_q;
-  assign rsp_flit_o  = rsp_flit_q;
+  // Send the chosen flit in the cycle it is taken. Both sources already
+  // hold it in registers or a register file, and the cycle saved shortens
+  // the CreditGrant round trip of a retried request.
+  assign rsp_valid_o = rsp_send;
+  assign rsp_flit_o  = rsp_pick_ing ? ing_rsp_i : trk_rsp_i;
 
   // ------------------------------------------------------------------
   // DAT channel
@@ -108,8 +102,10 @@ module shn_egress
   assign slot_due = slot_valid_q[BufRdLat-1];
 
   // Bypass readiness comes from registers only, because the AXI master
-  // commits the R beat to the slot or to the link in the same cycle.
-  assign byp_ready_o = dat_credit_q != '0 && !slot_due;
+  // commits the R beat to the slot or to the link in the same cycle. A
+  // bypassed flit leaves in the cycle it is taken, so it only has to miss a
+  // slot flit already in the output register.
+  assign byp_ready_o = dat_credit_q != '0 && !dat_valid_q;
   assign byp_take = byp_valid_i && byp_ready_o;
 
   // reserve a credit for a slot send behind any bypass
@@ -133,7 +129,7 @@ module shn_egress
     end else begin
       dat_credit_q <= dat_credit_d;
       slot_valid_q <= {slot_valid_q[BufRdLat-2:0], slot_take};
-      dat_valid_q  <= byp_take || slot_due;
+      dat_valid_q  <= slot_due;
     end
   end
 
@@ -154,19 +150,17 @@ module shn_egress
     end
   end
 
-  // Load the output from the slot read or the bypass
+  // Register a slot read, and send a bypassed line straight out
   always_ff @(posedge clk_i) begin
     if (slot_due) begin
       dat_flit_q.hdr  <= slot_hdr_q[BufRdLat-1];
       dat_flit_q.be   <= '1;
       dat_flit_q.data <= slot_data;
-    end else if (byp_take) begin
-      dat_flit_q <= byp_i;
     end
   end
 
-  assign dat_valid_o = dat_valid_q;
-  assign dat_flit_o  = dat_flit_q;
+  assign dat_valid_o = dat_valid_q || byp_take;
+  assign dat_flit_o  = dat_valid_q ? dat_flit_q : byp_i;
 
   // ------------------------------------------------------------------
   // Assertions
@@ -198,7 +192,7 @@ module shn_egress
   `SHN_ASSERT(dat_credit_no_wrap_a, !(dat_credit_i && dat_spend == 2'd0 && dat_credit_q == '1))
   `SHN_ASSERT(slot_data_on_time_a, buf_rd_data_valid_i == slot_due)
   `SHN_ASSERT(one_rsp_source_a, !(ing_rsp_ready_o && trk_rsp_ready_o))
-  `SHN_ASSERT(bypass_slot_apart_a, !(byp_take && slot_due))
+  `SHN_ASSERT(bypass_slot_apart_a, !(byp_take && dat_valid_q))
   `SHN_ASSERT_KNOWN(rsp_credit_known_a, rsp_credit_i)
   `SHN_ASSERT_KNOWN(dat_credit_known_a, dat_credit_i)
   `SHN_ASSERT_KNOWN(rsp_valid_known_a, {ing_rsp_valid_i, trk_rsp_valid_i})

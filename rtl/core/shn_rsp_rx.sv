@@ -167,11 +167,10 @@ module shn_rsp_rx
   // Classify the buffer heads
   // ------------------------------------------------------------------
 
-  // Drop a second CompAck or WriteData for a tracker whose first one is
-  // still in the output register, because its expectation bit clears only
-  // in the next cycle.
-  logic compack_valid_q;
-  trk_t compack_trk_q;
+  // Drop a second WriteData for a tracker whose first one is still in the
+  // output register, because its expectation bit clears only in the next
+  // cycle. A CompAck leaves straight from the buffer head, and the tracker
+  // clears its expectation in that cycle.
   logic wdata_valid_q;
   trk_t wdata_trk_q;
 
@@ -189,8 +188,7 @@ module shn_rsp_rx
     if (!rsp_empty) begin
       case (rsp_head.op)
         RspCompAck: begin
-          rsp_is_ack = trk_txn_ok(rsp_head.txn) && ack_exp_i[trk_t'(rsp_head.txn)] &&
-              !(compack_valid_q && compack_trk_q == trk_t'(rsp_head.txn));
+          rsp_is_ack = trk_txn_ok(rsp_head.txn) && ack_exp_i[trk_t'(rsp_head.txn)];
         end
         RspSnpResp: begin
           rsp_is_snp = htxn_txn_ok(rsp_head.txn) &&
@@ -285,8 +283,6 @@ module shn_rsp_rx
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dat_first_q     <= 1'b0;
-      compack_valid_q <= 1'b0;
-      compack_trk_q   <= '0;
       wdata_valid_q   <= 1'b0;
       wdata_trk_q     <= '0;
       snp_rsp_valid_q <= 1'b0;
@@ -297,10 +293,6 @@ module shn_rsp_rx
       err_q           <= '0;
     end else begin
       if (clash) dat_first_q <= !dat_first_q;
-
-      // responses without data
-      compack_valid_q <= rsp_go && rsp_is_ack;
-      if (rsp_go && rsp_is_ack) compack_trk_q <= trk_t'(rsp_head.txn);
 
       // requester data
       wdata_valid_q <= dat_go && dat_is_wdata;
@@ -341,8 +333,8 @@ module shn_rsp_rx
   logic unused_rsp_fields;
   assign unused_rsp_fields = ^{rsp_head.tgt, rsp_head.dbid, rsp_head.err, rsp_head.qos};
 
-  assign compack_valid_o   = compack_valid_q;
-  assign compack_trk_o     = compack_trk_q;
+  assign compack_valid_o   = rsp_go && rsp_is_ack;
+  assign compack_trk_o     = trk_t'(rsp_head.txn);
   assign wdata_valid_o     = wdata_valid_q;
   assign wdata_trk_o       = wdata_trk_q;
   assign snp_rsp_valid_o   = snp_rsp_valid_q;
