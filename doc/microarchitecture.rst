@@ -452,7 +452,9 @@ inactive caching agent, is marked ``ReqErrAgent``, and such requests never
 get RetryAck. They take a free shared tracker, or their class's reserved
 one, ahead of the waiting classes, and no grant is made in that cycle.
 Waiting for the classes could deadlock, because their resends may be queued
-behind the request. ``offb_clear`` tells the sequencer that the agent has no
+behind the request. A request sent with ``allow_retry`` clear and no grant
+outstanding to its agent and class takes the same path, because it must not
+be retried either. ``offb_clear`` tells the sequencer that the agent has no
 retry counted in any class and no grant outstanding. It is registered from
 the ingress state and therefore lags by one cycle.
 

@@ -240,7 +240,9 @@ module shn_ingress
   logic head_no_retry;
   logic no_retry_take;
 
-  // Refuse an offboarding agent's reads, and never retry it or an inactive agent
+  // Refuse an offboarding agent's reads. Never retry that agent, an inactive
+  // agent or a request sent with allow_retry clear, which has no grant when
+  // it reaches this path and would otherwise be counted as a waiter.
   always_comb begin
     head_caching = is_caching(buf_q[buf_rd_q].flit.src);
     head_offb = head_caching && offb_valid_i && agent_t'(buf_q[buf_rd_q].flit.src) == offb_agent_i;
@@ -248,7 +250,8 @@ module shn_ingress
         (!active_i[agent_t'(buf_q[buf_rd_q].flit.src)] ||
          (head_offb && buf_q[buf_rd_q].flit.op inside {ReqReadShared, ReqReadUnique,
                                                        ReqCleanUnique, ReqReadOnce, ReqAtomic}));
-    head_no_retry = head_caching && (head_offb || !active_i[agent_t'(buf_q[buf_rd_q].flit.src)]);
+    head_no_retry = (head_caching && (head_offb || !active_i[agent_t'(buf_q[buf_rd_q].flit.src)])) ||
+        !buf_q[buf_rd_q].flit.allow_retry;
   end
 
   always_comb begin

@@ -450,6 +450,10 @@ module tb_shn_ingress;
     if (int'(flit.qos) != cls) fail($sformatf("RetryAck class %0d, expected %0d", flit.qos, cls));
     if (pending[index].granted)
       fail($sformatf("resend of node %0d txn %0d retried", flit.tgt, flit.txn));
+    else if (!pending[index].flit.allow_retry)
+      fail($sformatf(
+           "request of node %0d txn %0d sent with allow_retry clear was retried", flit.tgt, flit.txn
+           ));
     pending[index].done = 1'b1;
     retry_per_class[cls]++;
 
@@ -836,6 +840,27 @@ module tb_shn_ingress;
     drain();
   endtask
 
+  task automatic test_resend_without_grant();
+    req_flit_t flit;
+    $display("[%0d] case: allow_retry clear without a grant waits for a tracker", cycle);
+    set_quiet();
+    fill_trackers();
+    rsp_log.delete();
+    alloc_log.delete();
+    flit = make_req(2, ReqReadUnique, 1);
+    flit.allow_retry = 1'b0;
+    send(flit);
+    step(40);
+    if (rsp_log.size() != 0)
+      fail($sformatf("%0d responses while all trackers were busy", rsp_log.size()));
+    if (alloc_log.size() != 0) fail("allocated while all trackers were busy");
+    free_one(NumQos + 3);
+    wait_allocs(1);
+    if (alloc_log[0].trk != trk_t'(NumQos + 3))
+      fail($sformatf("took tracker %0d, expected the freed %0d", alloc_log[0].trk, NumQos + 3));
+    drain();
+  endtask
+
   task automatic test_grant_order();
     int shared_trk;
     int count_then;
@@ -1139,6 +1164,7 @@ module tb_shn_ingress;
     test_no_overtake();
     test_grantable();
     test_errors();
+    test_resend_without_grant();
     test_backpressure();
 
     set_quiet();
