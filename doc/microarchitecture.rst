@@ -100,6 +100,11 @@ that cycle. A request with ``err`` other than ``ReqOk`` still gets a tracker,
 which answers with the error flag and waits for CompAck where one is due,
 but the hazard unit and the filter pipeline ignore it.
 
+The REQ buffer keeps its flits in a register file, and the few bits that a
+release updates (the granted tracker and whether it is free) in flops. The
+entry behind the head is read ahead and the head is held in a register, so
+a pop never waits for a read.
+
 The filter pipeline registers the request in the allocation cycle and may
 take it into S0 in the next cycle. ``alloc_spec_taken`` with
 ``alloc_spec_trk`` tells the tracker table in that cycle that it did. A

@@ -72,6 +72,22 @@ module shn_ingress
     logic       trk_freed;
   } entry_t;
 
+  // the part of an entry kept in the register file
+  typedef struct packed {
+    req_flit_t  flit;
+    req_err_e   err;
+    class_t     qos_class;
+    agent_idx_t agent;
+    logic       queueable;
+  } payload_t;
+
+  // the part kept in flops, because a release updates it in place
+  typedef struct packed {
+    logic resend;
+    trk_t trk;
+    logic trk_freed;
+  } ctrl_t;
+
   function automatic class_t class_of(input qos_t qos);
     if (int'(qos) >= NumQos) return class_t'(NumQos - 1);
     return class_t'(qos);
@@ -119,7 +135,9 @@ module shn_ingress
   // State
   // ------------------------------------------------------------------
 
-  entry_t [ReqBufDepth-1:0] buf_q;
+  ctrl_t [ReqBufDepth-1:0] ctrl_q;
+  payload_t head_hold_q;
+  logic head_from_ram_q;
   logic [BufPtrW-1:0] buf_wr_q;
   logic [BufPtrW-1:0] buf_rd_q;
   logic [BufCountW-1:0] buf_count_q;
@@ -244,18 +262,17 @@ module shn_ingress
   // agent or a request sent with allow_retry clear, which has no grant when
   // it reaches this path and would otherwise be counted as a waiter.
   always_comb begin
-    head_caching = is_caching(buf_q[buf_rd_q].flit.src);
-    head_offb = head_caching && offb_valid_i && agent_t'(buf_q[buf_rd_q].flit.src) == offb_agent_i;
-    head_refused = head_caching && buf_q[buf_rd_q].err == ReqOk &&
-        (!active_i[agent_t'(buf_q[buf_rd_q].flit.src)] ||
-         (head_offb && buf_q[buf_rd_q].flit.op inside {ReqReadShared, ReqReadUnique,
-                                                       ReqCleanUnique, ReqReadOnce, ReqAtomic}));
-    head_no_retry = (head_caching && (head_offb || !active_i[agent_t'(buf_q[buf_rd_q].flit.src)])) ||
-        !buf_q[buf_rd_q].flit.allow_retry;
+    head_caching = is_caching(head.flit.src);
+    head_offb = head_caching && offb_valid_i && agent_t'(head.flit.src) == offb_agent_i;
+    head_refused = head_caching && head.err == ReqOk &&
+        (!active_i[agent_t'(head.flit.src)] ||
+         (head_offb && head.flit.op inside {ReqReadShared, ReqReadUnique,
+                                            ReqCleanUnique, ReqReadOnce, ReqAtomic}));
+    head_no_retry = (head_caching && (head_offb || !active_i[agent_t'(head.flit.src)])) ||
+        !head.flit.allow_retry;
   end
 
   always_comb begin
-    head = buf_q[buf_rd_q];
     head_valid = buf_count_q != '0;
     for (int k = 0; k < NumQos; k++) waiting[k] = wait_count_q[k] != '0;
     any_waiting = |waiting;
@@ -383,12 +400,76 @@ module shn_ingress
     end
   end
 
-  // store flits and track the freeing of granted trackers
+  // Keep the flits in a register file. The entry behind the head is always
+  // read ahead, so that a pop finds the next head in the read data.
+  payload_t in_payload;
+  payload_t ram_rdata;
+  payload_t head_payload;
+  logic next_in_ram;
+  logic next_is_new;
+
+  assign in_payload = '{
+          flit: in_entry.flit,
+          err: in_entry.err,
+          qos_class: in_entry.qos_class,
+          agent: in_entry.agent,
+          queueable: in_entry.queueable
+      };
+
+  shn_ram_1r1w #(
+      .Width($bits(payload_t)),
+      .Depth(ReqBufDepth)
+  ) u_buf_ram (
+      .clk_i  (clk_i),
+      .we_i   (req_valid_i),
+      .waddr_i(buf_wr_q),
+      .wdata_i(in_payload),
+      .wmask_i('1),
+      .re_i   (int'(buf_count_q) >= 2),
+      .raddr_i(buf_ptr_next(buf_rd_q)),
+      .rdata_o(ram_rdata)
+  );
+
+  // assemble the head
+  always_comb begin
+    head_payload = head_from_ram_q ? ram_rdata : head_hold_q;
+    head.flit = head_payload.flit;
+    head.err = head_payload.err;
+    head.qos_class = head_payload.qos_class;
+    head.agent = head_payload.agent;
+    head.queueable = head_payload.queueable;
+    head.resend = ctrl_q[buf_rd_q].resend;
+    head.trk = ctrl_q[buf_rd_q].trk;
+    head.trk_freed = ctrl_q[buf_rd_q].trk_freed;
+  end
+
+  // The next head comes from the read ahead after a pop, or is the flit
+  // arriving now when the buffer holds nothing behind the head.
+  assign next_in_ram = pop && int'(buf_count_q) >= 2;
+  assign next_is_new = req_valid_i && (buf_count_q == '0 || (pop && int'(buf_count_q) == 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) head_from_ram_q <= 1'b0;
+    else head_from_ram_q <= next_in_ram;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (next_is_new) head_hold_q <= in_payload;
+    else if (!pop) head_hold_q <= head_payload;
+  end
+
+  // track the freeing of granted trackers
   always_ff @(posedge clk_i) begin
     for (int e = 0; e < ReqBufDepth; e++) begin
-      if (trk_free_valid_i && trk_free_i == buf_q[e].trk) buf_q[e].trk_freed <= 1'b1;
+      if (trk_free_valid_i && trk_free_i == ctrl_q[e].trk) ctrl_q[e].trk_freed <= 1'b1;
     end
-    if (req_valid_i) buf_q[buf_wr_q] <= in_entry;
+    if (req_valid_i) begin
+      ctrl_q[buf_wr_q] <= '{
+          resend: in_entry.resend,
+          trk: in_entry.trk,
+          trk_freed: in_entry.trk_freed
+      };
+    end
   end
 
   assign req_credit_o = credit_q;
