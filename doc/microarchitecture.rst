@@ -135,8 +135,8 @@ waits only for CompAck, so ingress can grant it to a retried requester ahead
 of its release. A read whose memory data bypasses to DAT is reported in the
 cycle the data is offered to egress, and a tracker that waits only for
 CompAck is released in the cycle the CompAck leaves the RSP buffer, both
-ahead of the one-a-cycle arbiters. Ingress can grant a tracker in the cycle it is
-reported grantable.
+ahead of the one-a-cycle arbiters. Ingress can grant a tracker in the cycle
+it is reported grantable.
 
 Writes
 ~~~~~~
@@ -546,9 +546,14 @@ of the large build can be held at once. The small build therefore sustains
 45 lines in 99 cycles, just above its 45% target, and the large build does
 not run out of trackers on this traffic. Every further cycle from request
 to AR or from CompAck to release costs the small build about 0.45% of
-R-channel use. With a full filter, each line also needs the SnpResp of its
-victim on the inbound RSP link, which then carries two flits a line. That
-link limits R-channel use to 50% in either build.
+R-channel use.
+
+With a full filter, each line also needs the SnpResp of its victim on the
+inbound RSP link, which then carries two flits a line and limits R-channel
+use to 50%. The small build measures 45.5% with an empty filter and 45.0%
+with a full one, and the large build 100.0% and 50.0% (``make test``, top
+tests ``perf_stream`` and ``perf_stream_full``). The large build's 50.0% is
+this limit of the link and misses its 85% target.
 
 Departures from the architecture
 --------------------------------
