@@ -13,3 +13,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/shn_pkg.sv"
 lint_off -rule PINCONNECTEMPTY -file "*/shn_slice.sv"
 // The synchronizer output is the asynchronous reset of the slice by design.
 lint_off -rule SYNCASYNCNET -file "*/shn_rst_sync.sv"
+// The flop limit of the register-file wrapper applies only to the ASAP7
+// build, because only that build has macros.
+lint_off -rule UNUSEDPARAM -file "*/shn_ram_1r1w.sv" -match "*MaxFlopBits*"

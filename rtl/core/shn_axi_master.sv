@@ -403,9 +403,12 @@ module shn_axi_master
   assign ar_next = ar_fifo_empty ? rd_req_t'{trk: go_rd.trk, addr: go_rd.addr} : ar_fifo_head;
   assign ar_take = ar_valid_q && ar_ready_i;
 
+  // Keep the AR queue in a register file although it is below the usual
+  // size, because its flop array with the read mux takes about 1,900 cells.
   shn_fifo #(
-      .T    (rd_req_t),
-      .Depth(ArDepth)
+      .T          (rd_req_t),
+      .Depth      (ArDepth),
+      .MaxFlopBits(0)
   ) u_ar_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

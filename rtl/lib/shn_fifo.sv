@@ -3,6 +3,7 @@ module shn_fifo #(
     parameter type T = logic,
     parameter int Depth = 4,
     parameter bit HeadReg = 1'b1,
+    parameter int MaxFlopBits = 512,
     localparam int CountW = $clog2(Depth + 1)
 ) (
     input  logic              clk_i,
@@ -22,8 +23,7 @@ module shn_fifo #(
   localparam int Width = $bits(T);
 
   // Keep wide FIFOs in a register file, as the RAM wrapper does for arrays
-  // above this size.
-  localparam int MaxFlopBits = 512;
+  // above 512 bits.
   localparam bit UseRam = Width * Depth > MaxFlopBits && Depth > 1;
 
   logic [  PtrW-1:0] wr_ptr_q;
@@ -103,8 +103,9 @@ module shn_fifo #(
     end
 
     shn_ram_1r1w #(
-        .Width(Width),
-        .Depth(Depth)
+        .Width      (Width),
+        .Depth      (Depth),
+        .MaxFlopBits(MaxFlopBits)
     ) u_ram (
         .clk_i  (clk_i),
         .we_i   (ram_we),
@@ -148,8 +149,9 @@ module shn_fifo #(
     end
 
     shn_ram_1r1w #(
-        .Width(Width),
-        .Depth(Depth)
+        .Width      (Width),
+        .Depth      (Depth),
+        .MaxFlopBits(MaxFlopBits)
     ) u_ram (
         .clk_i  (clk_i),
         .we_i   (push_i),

@@ -1,7 +1,8 @@
 // Register-file wrapper, one read and one write port
 module shn_ram_1r1w #(
-    parameter  int Width = 64,
-    parameter  int Depth = 128,
+    parameter int Width = 64,
+    parameter int Depth = 128,
+    parameter int MaxFlopBits = 512,
     localparam int AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,
@@ -20,7 +21,6 @@ module shn_ram_1r1w #(
   // A flop array of that size with its read mux takes about 1,000 cells,
   // and the smallest register file has the area of about 300 flops.
 `ifdef SHN_ASAP7
-  localparam int MaxFlopBits = 512;
   localparam bit UseMacro = Width * Depth > MaxFlopBits;
 
   if (UseMacro) begin : g_macro
