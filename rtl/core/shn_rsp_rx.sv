@@ -84,9 +84,12 @@ module shn_rsp_rx
   dat_count_t dat_count;
   dat_flit_t dat_head;
 
+  // Keep the RSP buffer in a register file although it is below the usual
+  // size, because its 444 flops took 2,247 cells with the read mux.
   shn_fifo #(
-      .T    (rsp_flit_t),
-      .Depth(RspInDepth)
+      .T          (rsp_flit_t),
+      .Depth      (RspInDepth),
+      .MaxFlopBits(0)
   ) u_rsp_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
