@@ -445,9 +445,10 @@ package shn_tb_pkg;
     int cov_fwd_data = 0;
     tb_evict ev_log[$];
 
-    // offboarding in progress
+    // offboarding in progress, and the slices that have reported its end
     int offb_agent = -1;
     longint offb_since = 0;
+    bit offb_done[TbSlices];
 
     // coverage: request type by directory state found
     int cov_rows[9][4];
@@ -547,14 +548,24 @@ package shn_tb_pkg;
       lineq[t.line].push_back(t);
     endfunction
 
+    // active mask of one slice, which clears the departing agent when it reports the end
+    function automatic bit [NumCaching-1:0] active_in(int slice);
+      bit [NumCaching-1:0] m;
+      m = env.active;
+      if (offb_agent >= 0 && offb_agent < NumCaching && offb_done[slice]) m[offb_agent] = 1'b0;
+      return m;
+    endfunction
+
     function automatic bit is_error_request(int slice, req_flit_t f);
+      bit [NumCaching-1:0] act;
       if (slice != home_slice(f.addr)) return 1'b1;
       if (int'(f.op) > int'(ReqAtomic)) return 1'b1;
       if (io_op_error(f)) return 1'b1;
       if (int'(f.src) == IoNode && !(f.op inside {ReqReadOnce, ReqWriteFull, ReqWritePartial, ReqAtomic}))
         return 1'b1;
       if (int'(f.src) > IoNode) return 1'b1;
-      if (is_caching(f.src) && !env.active[int'(f.src)]) return 1'b1;
+      act = active_in(slice);
+      if (is_caching(f.src) && !act[int'(f.src)]) return 1'b1;
       if (int'(f.src) == offb_agent &&
           f.op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique, ReqReadOnce, ReqAtomic})
         return 1'b1;
@@ -630,6 +641,7 @@ package shn_tb_pkg;
       sf_state_e st;
       int owner;
       bit was_coarse;
+      bit [NumCaching-1:0] act;
       t.started = 1'b1;
       d = get_dir(t.line);
       was_coarse = d.coarse;
@@ -637,7 +649,8 @@ package shn_tb_pkg;
       st = d.st;
       owner = d.owner;
       if (st == SfO && d.no_sharers()) st = SfE;
-      hold = d.holders(env.active);
+      act = active_in(t.slice);
+      hold = d.holders(act);
       t.found = st;
       cov_rows[int'(t.req.op)][int'(st)]++;
       if (d.coarse) cov_coarse++;
@@ -655,7 +668,7 @@ package shn_tb_pkg;
       inv = hold;
       if (r < NumCaching) inv[r] = 1'b0;
       if (owner >= 0) inv[owner] = 1'b0;
-      for (int a = 0; a < NumCaching; a++) if (!env.active[a]) inv[a] = 1'b0;
+      for (int a = 0; a < NumCaching; a++) if (!act[a]) inv[a] = 1'b0;
 
       case (t.req.op)
         ReqReadShared: begin
@@ -753,7 +766,7 @@ package shn_tb_pkg;
 
       // Each slice clears the departing agent's active bit at its own step 5, which the ports do
       // not show, so a coarse group bit may or may not snoop that agent until the end.
-      if (was_coarse && is_departing(owner) && t.exp_snp.exists(offb_agent) &&
+      if (was_coarse && is_departing(t.slice, owner) && t.exp_snp.exists(offb_agent) &&
           t.exp_snp[offb_agent] == SnpInv) begin
         t.opt_snp[offb_agent] = SnpInv;
         t.exp_snp.delete(offb_agent);
@@ -944,13 +957,16 @@ package shn_tb_pkg;
 
     function automatic void on_snp(int slice, snp_flit_t f);
       tb_event_t ev;
+      bit [NumCaching-1:0] act;
+      act = active_in(slice);
       ev.kind  = EvSnp;
       ev.slice = slice;
       ev.snp   = f;
       ev.line  = f.addr;
       snp_line[slice][int'(f.txn)] = f.addr;
       if (int'(f.tgt) >= NumCaching) fail($sformatf("snoop %s to node %0d", f.op.name(), f.tgt));
-      else if (!env.active[int'(f.tgt)]) fail($sformatf("snoop to inactive agent %0d", f.tgt));
+      else if (!act[int'(f.tgt)])
+        fail($sformatf("slice %0d snoop to inactive agent %0d", slice, f.tgt));
 
       if (is_evict_htxn(int'(f.txn))) begin
         evict_snp(slice, f);
@@ -1600,9 +1616,9 @@ package shn_tb_pkg;
     endfunction
 
     // the offboarding agent, still active, and not the recorded owner
-    function automatic bit is_departing(int owner);
+    function automatic bit is_departing(int slice, int owner);
       return offb_agent >= 0 && offb_agent < NumCaching && env.active[offb_agent] &&
-          owner != offb_agent;
+          !offb_done[slice] && owner != offb_agent;
     endfunction
 
     // ---------------- filter evictions ----------------
@@ -1627,6 +1643,7 @@ package shn_tb_pkg;
       tb_dir d;
       tb_txn h;
       bit [NumCaching-1:0] hold;
+      bit [NumCaching-1:0] act;
       e = new();
       e.slice = slice;
       e.idx = idx;
@@ -1644,23 +1661,25 @@ package shn_tb_pkg;
         return e;
       end
       if (d.coarse) ev_coarse++;
-      hold = d.holders(env.active);
+      act = active_in(slice);
+      hold = d.holders(act);
       if (d.st inside {SfE, SfO} && d.owner >= 0) begin
         e.owner = d.owner;
         hold[d.owner] = 1'b0;
-        if (env.active[d.owner]) e.exp_snp[d.owner] = SnpCleanInv;
+        if (act[d.owner]) e.exp_snp[d.owner] = SnpCleanInv;
       end
       for (int a = 0; a < NumCaching; a++) if (hold[a]) e.exp_snp[a] = SnpInv;
       if (d.st inside {SfS, SfO}) ev_shared++;
-      if (d.coarse && is_departing(e.owner) && e.exp_snp.exists(offb_agent)) begin
+      if (d.coarse && is_departing(slice, e.owner) && e.exp_snp.exists(offb_agent)) begin
         e.optional[offb_agent] = 1'b1;
         e.exp_snp.delete(offb_agent);
       end
 
       // Offboarding removes the departing agent alone unless a coarse bit covers it. Which of the
       // two it is shows once a snoop goes to another agent or the departing agent answers alone.
-      if (offb_agent >= 0 && first_tgt == offb_agent && e.exp_snp.size() > 1 && !d.coarse &&
-          ((d.owner == offb_agent && d.st inside {SfE, SfO}) || d.precise(offb_agent))) begin
+      if (offb_agent >= 0 && first_tgt == offb_agent && e.exp_snp.size() > 1 &&
+          ((d.owner == offb_agent && d.st inside {SfE, SfO} &&
+            !(d.coarse && d.groups[offb_agent/GroupSize])) || d.precise(offb_agent))) begin
         e.maybe_partial = 1'b1;
         ev_count++;
         ev_log.push_back(e);

@@ -207,12 +207,31 @@ endtask
 task automatic offboard_all(int agent, string what);
   env.ref_model.offb_agent = agent;
   env.ref_model.offb_since = cycle;
+  foreach (env.ref_model.offb_done[s]) env.ref_model.offb_done[s] = 0;
   for (int s = 0; s < Slices; s++) apb_write(s, RegOffboard, 32'(agent));
 endtask
 
 task automatic offboard_finish(int agent, string what);
   logic [31:0] v;
-  for (int s = 0; s < Slices; s++) wait_status(s, StOffbDone, 40 * SfSets, what);
+  int n;
+  bit all_done;
+
+  // Poll every slice and mark each end as soon as it shows, because that slice must never snoop
+  // the agent again.
+  n = 0;
+  do begin
+    all_done = 1;
+    for (int s = 0; s < Slices; s++) begin
+      if (env.ref_model.offb_done[s]) continue;
+      apb_read(s, RegStatus, v);
+      n += 4;
+      if (v[StOffbDone]) begin
+        env.ref_model.offb_done[s] = 1;
+        note($sformatf("%s: slice %0d done after about %0d cycles", what, s, n));
+      end else all_done = 0;
+    end
+  end while (!all_done && n < 40 * SfSets);
+  if (!all_done) fail($sformatf("%s: offboarding did not end within %0d cycles", what, n));
   env.active[agent] = 0;
   for (int s = 0; s < Slices; s++) begin
     apb_read(s, agent < 32 ? RegActiveLo : RegActiveHi, v);
