@@ -261,6 +261,9 @@ undecided and counts as failed.
        included), retry and grant credits, and filter agreement
      - depth 16
      - passed BMC, 244 s to 470 s
+   * - Slice proofs of one active tracker per line and filter agreement
+     - depth 20
+     - passed BMC, 506 s and 1,826 s
    * - Slice proof of message conformance
      - depth 16
      - passed BMC in 707 s with a 1,200 s limit, after a run stopped by
