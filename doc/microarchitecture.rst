@@ -493,12 +493,15 @@ its set word leaves them in S2, where it goes straight into the SECDED
 check. The check has room for this because the macro output is valid about
 220 ps after the clock at the slow corner, so the registered request costs
 no cycle. The write data is not registered in the bank (``LateWdata``).
-The write queue drives it in the cycle after the request, and the four banks
-share it.
+The write queue reads it from its register file in the cycle of the
+request, so that it arrives in the next cycle, and the four banks share it.
+The register file is read at the oldest entry in every cycle. Both of its
+addresses come from registers, because each drives every macro of the
+register file and must not depend on the S0 choice.
 
-The write queue holds 4 sets. The oldest write whose bank is not read in
-that cycle goes to its bank, and a full queue stalls reads of the banks it
-holds. A write passes the same request registers as a read, so it reaches
+The write queue holds 4 sets. The oldest write goes to its bank in a cycle
+when S0 does not read that bank, and a full queue stalls reads of the banks
+it holds. A write passes the same request registers as a read, so it reaches
 the macros one cycle after it leaves the queue. A set whose image waits in
 the queue is therefore held at S0 like a set in flight, and the queue has no
 bypass. S0 can only take a set once its last write left the queue in an
@@ -511,12 +514,12 @@ The banks are written a whole set at a time. The ASAP7 macros have no
 write mask, and a set word of the small build shares each 256-bit macro
 between four ways, so a write of one way and the LRU field would need a
 macro per way (68 instead of 16 in the small build) or a read before each
-write. The write queue therefore holds set images. Its entries stay in
-their slot from push to drain, with an age matrix for the drain order, and
-because of the hold it never holds two images of one set. A drained slot
-drives the write data in the next cycle and takes no push in its drain
-cycle, so the queue has a fifth slot for that push and still counts as full
-with 4 sets waiting.
+write. The write queue therefore holds set images, in a ``shn_ram_1r1w``
+register file of 5 words. Its entries stay in their slot from push to
+drain, with an age matrix for the drain order, and because of the hold it
+never holds two images of one set. A push goes to the lowest slot that was
+free at the start of the cycle, so a slot drained in a cycle takes no push
+in that cycle. The fifth word keeps room for a push while 4 sets wait.
 
 The latency of an unloaded request counts the cycles after the one in which
 ``req_valid_i`` is high, up to the cycle in which the output is valid. The

@@ -29,46 +29,46 @@ module shn_sf_wq
 
   `include "shn_assert.svh"
 
+  localparam int IdxW = $clog2(Slots);
+  localparam int Words = 1 << IdxW;
   localparam int CountW = $clog2(Slots + 1);
 
   // Entries stay in their slot from push to drain, and the age matrix keeps
-  // the drain order. A slot drives the bank write data in the cycle after its
-  // drain, so it takes no push in the drain cycle, and the slot above the
-  // queue depth takes it instead.
-  logic    [ Slots-1:0] valid_q;
-  logic    [ Slots-1:0] sending_q;
-  logic    [  SetW-1:0] set_q     [Slots];
-  sf_set_t              word_q    [Slots];
-  logic    [ Slots-1:0] older_q   [Slots];
-  logic    [ Slots-1:0] drainable;
-  logic    [ Slots-1:0] drain;
-  logic    [ Slots-1:0] free;
-  logic    [ Slots-1:0] fill;
-  logic    [CountW-1:0] count;
+  // the order. The images sit in a register file whose addresses drive every
+  // one of its macros, so both come from registers: the read address is the
+  // oldest entry, read in every cycle, and the write address is the lowest
+  // free slot. A slot drained now is not free until the next cycle, so the
+  // queue has one slot more than its depth.
+  logic [ Slots-1:0] valid_q;
+  logic [  SetW-1:0] set_q      [Slots];
+  logic [ Slots-1:0] older_q    [Slots];
+  logic [  IdxW-1:0] head_q;
+  logic [  IdxW-1:0] fill_q;
+  logic [  IdxW-1:0] head_ram_q;
+  logic [  IdxW-1:0] fill_ram_q;
+  logic [ Slots-1:0] valid_d;
+  logic [ Slots-1:0] older_d    [Slots];
+  logic [  IdxW-1:0] head_d;
+  logic [  IdxW-1:0] fill_d;
+  logic              head_valid;
+  logic [ Slots-1:0] drain;
+  logic [ Slots-1:0] fill;
+  logic [CountW-1:0] count;
 
   assign entry_valid_o = valid_q;
   assign entry_set_o   = set_q;
 
-  // Drain the oldest entry whose bank is not read
-  always_comb begin
-    for (int i = 0; i < Slots; i++) begin
-      drainable[i] = valid_q[i] && !(rd_valid_i && set_q[i][BankW-1:0] == rd_bank_i);
-    end
-    for (int i = 0; i < Slots; i++) begin
-      drain[i] = drainable[i] && !(|(drainable & older_q[i]));
-    end
-  end
+  // Drain the oldest entry unless S0 reads its bank
+  assign head_valid    = valid_q[head_q];
+  assign wr_set_o      = set_q[head_q];
+  assign wr_valid_o    = head_valid && !(rd_valid_i && wr_set_o[BankW-1:0] == rd_bank_i);
 
   always_comb begin
-    wr_set_o  = '0;
-    wr_word_o = '0;
-    for (int i = 0; i < Slots; i++) begin
-      wr_set_o |= drain[i] ? set_q[i] : '0;
-      wr_word_o |= sending_q[i] ? word_q[i] : '0;
-    end
+    drain = '0;
+    fill  = '0;
+    if (wr_valid_o) drain[head_q] = 1'b1;
+    if (push_i) fill[fill_q] = 1'b1;
   end
-
-  assign wr_valid_o = |drainable;
 
   // Mark the banks held
   always_comb begin
@@ -86,47 +86,73 @@ module shn_sf_wq
 
   assign full_o = int'(count) >= Depth;
 
-  // Push into the lowest free slot
-  assign free   = ~valid_q;
-
+  // Find the oldest entry and the lowest free slot of the next cycle
   always_comb begin
-    fill = '0;
-    for (int i = Slots - 1; i >= 0; i--) begin
-      if (free[i]) fill = Slots'(1) << i;
+    valid_d = (valid_q & ~drain) | fill;
+    head_d  = head_q;
+    fill_d  = fill_q;
+    for (int i = 0; i < Slots; i++) begin
+      older_d[i] = fill[i] ? (valid_q & ~drain) : (older_q[i] & ~fill);
     end
-    if (!push_i) fill = '0;
+    for (int i = 0; i < Slots; i++) begin
+      if (valid_d[i] && !(|(valid_d & older_d[i]))) head_d = IdxW'(i);
+    end
+    for (int i = Slots - 1; i >= 0; i--) begin
+      if (!valid_d[i]) fill_d = IdxW'(i);
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q   <= '0;
-      sending_q <= '0;
+      valid_q <= '0;
+      head_q  <= '0;
+      fill_q  <= '0;
       for (int i = 0; i < Slots; i++) older_q[i] <= '0;
     end else begin
-      valid_q   <= (valid_q & ~drain) | fill;
-      sending_q <= drain;
-
-      // Record the entries pushed before each one
-      for (int i = 0; i < Slots; i++) begin
-        if (fill[i]) older_q[i] <= valid_q & ~drain;
-        else older_q[i] <= older_q[i] & ~fill;
-      end
+      valid_q <= valid_d;
+      head_q  <= head_d;
+      fill_q  <= fill_d;
+      older_q <= older_d;
     end
   end
 
   for (genvar i = 0; i < Slots; i++) begin : g_slot
     always_ff @(posedge clk_i) begin
-      if (fill[i]) begin
-        set_q[i]  <= push_set_i;
-        word_q[i] <= push_word_i;
-      end
+      if (fill[i]) set_q[i] <= push_set_i;
     end
   end
 
-  `SHN_ASSERT(wq_no_overflow_a, !(push_i && free == '0))
+  // Copy both addresses for the register file alone, so that the nets to
+  // its macros carry no logic. The copies need no reset, because the file
+  // has a word for every address value.
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    head_ram_q <= head_d;
+    fill_ram_q <= fill_d;
+  end
+
+  // Write the free slot in every cycle, so that the write enable needs no
+  // net from the pipeline. A cycle without a push writes a slot that is free.
+  shn_ram_1r1w #(
+      .Width(SetWordW),
+      .Depth(Words)
+  ) u_words (
+      .clk_i  (clk_i),
+      .we_i   (1'b1),
+      .waddr_i(fill_ram_q),
+      .wdata_i(push_word_i),
+      .wmask_i('1),
+      .re_i   (1'b1),
+      .raddr_i(head_ram_q),
+      .rdata_o(wr_word_o)
+  );
+
+  `SHN_ASSERT(wq_no_overflow_a, !(push_i && valid_q[fill_q]))
   `SHN_ASSERT(wq_depth_a, int'(count) <= Depth)
+  `SHN_ASSERT(wq_ram_addr_a, head_ram_q == head_q && fill_ram_q == fill_q)
   `SHN_ASSERT(wq_full_drains_a, !(full_o && rd_valid_i && bank_held_o[rd_bank_i]))
-  `SHN_ASSERT_ONEHOT0(wq_one_drain_a, drain)
-  `SHN_ASSERT_KNOWN(wq_valid_known_a, {valid_q, sending_q})
+  `SHN_ASSERT(wq_head_oldest_a, !head_valid || !(|(valid_q & older_q[head_q])))
+  `SHN_ASSERT(wq_head_valid_a, valid_q == '0 || head_valid)
+  `SHN_ASSERT_KNOWN(wq_valid_known_a, valid_q)
 
 endmodule

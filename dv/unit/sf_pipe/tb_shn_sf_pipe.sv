@@ -832,7 +832,7 @@ module tb_shn_sf_pipe;
       fail($sformatf("alloc_spec_taken %0b, expected %0b", alloc_spec_taken, want_alloc));
     if (want_alloc) check_eq("alloc_spec_trk", 128'(alloc_spec_trk), 128'(aq_op.trk));
 
-    // the oldest queued image whose bank is not read this cycle is written
+    // the oldest queued image is written unless its bank is read this cycle
     read_bank = -1;
     if (want_replay) read_bank = set_index(rq_op.req.addr) % SfBanks;
     else if (want_alloc) read_bank = set_index(aq_op.req.addr) % SfBanks;
@@ -842,10 +842,9 @@ module tb_shn_sf_pipe;
     if (count > 4) fail($sformatf("write queue model holds %0d images", count));
     drained = -1;
     foreach (queued[i]) begin
-      if (drained < 0 && queued[i].enter <= cycle && queued[i].set % SfBanks != read_bank)
-        drained = i;
+      if (drained < 0 && queued[i].enter <= cycle) drained = i;
     end
-    if (drained >= 0) queued.delete(drained);
+    if (drained >= 0 && queued[drained].set % SfBanks != read_bank) queued.delete(drained);
 
     if (want_maint) begin
       mop_t mo;
