@@ -241,6 +241,11 @@ Test                         What it shows
                              another agent while AR is held low. Every SnpSharedFwd is
                              answered without data, and every read is served from memory
                              once AR runs again.
+``axi_err_paths``            An RRESP error on the memory read that follows a forwarding
+                             snoop answered without data (CompData with the error flag, line
+                             still granted), and a BRESP error on the write of an I/O
+                             WriteFull, each logged with its address and raising the
+                             interrupt.
 ``case:<name>``              A case file of ``dv/tests/cases/``, described below.
 ============================ ================================================================
 

@@ -256,6 +256,50 @@ task automatic test_fwd_miss_burst();
   note($sformatf("fwd_miss_burst: %0d reads served from memory after forwarding snoops", count));
 endtask
 
+task automatic expect_log(int code, line_t line);
+  logic [31:0] value;
+  logic [31:0] low;
+  logic [31:0] high;
+  apb_read(0, RegErrLogCode, value);
+  apb_read(0, RegErrLogInfoLo, low);
+  apb_read(0, RegErrLogInfoLo + 4, high);
+  if (!value[31] || value[3:0] != 4'(code) || {high[15:0], low} != {line, 6'b0})
+    fail($sformatf("error log holds code %0d valid %0d info 0x%0h, expected code %0d for %s",
+                   value[3:0], value[31], {high[15:0], low}, code, hex_line(line)));
+  apb_write(0, RegErrLogCode, '0);
+endtask
+
+task automatic test_axi_err_paths();
+  line_t a;
+  line_t b;
+  a = lines0[4];
+  b = lines0[5];
+  apb_write(0, RegErrLogCode, '0);
+
+  // Fail the memory read that follows a forwarding snoop answered without data
+  note("axi_err_paths: read error after a forwarding snoop finds the owner without the line");
+  request(0, ReqReadShared, a);
+  drop(0, a);
+  env.mem[0].err_lines[a] = 1;
+  request(1, ReqReadShared, a);
+  env.mem[0].err_lines.delete(a);
+  if (!env.ag[1].cache.exists(a)) fail("line not granted after a read error");
+  expect_err_exact(3, 1);
+  expect_log(3, a);
+  expect_irq(3);
+
+  // Fail the write of an I/O WriteFull
+  note("axi_err_paths: write error on an I/O WriteFull");
+  env.mem[0].berr_lines[b] = 1;
+  void'(env.io.write(ReqWriteFull, b, init_data(b) ^ '1, '1, 0));
+  wait_quiet(5000);
+  env.mem[0].berr_lines.delete(b);
+  expect_err_exact(4, 1);
+  expect_log(4, b);
+  expect_irq(4);
+  request(2, ReqReadShared, b);
+endtask
+
 task automatic run_kill_tests(string name, output bit found);
   found = 1;
   case (name)
@@ -263,6 +307,7 @@ task automatic run_kill_tests(string name, output bit found);
     "apb_regs": test_apb_regs();
     "err_events": test_err_events();
     "fwd_miss_burst": test_fwd_miss_burst();
+    "axi_err_paths": test_axi_err_paths();
     default: found = 0;
   endcase
 endtask
