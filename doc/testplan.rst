@@ -246,6 +246,9 @@ Test                         What it shows
                              still granted), and a BRESP error on the write of an I/O
                              WriteFull, each logged with its address and raising the
                              interrupt.
+``snp_data_unexpected``      SnpRespData naming every tracker of a slice while a read miss
+                             waits for memory. Every flit is dropped and logged as
+                             ``ErrRspUnexpected``, and the read returns the memory line.
 ``case:<name>``              A case file of ``dv/tests/cases/``, described below.
 ============================ ================================================================
 

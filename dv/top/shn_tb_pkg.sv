@@ -398,6 +398,7 @@ package shn_tb_pkg;
     int resends = 0;
     int rerelated = 0;
     bit rresp_err_lines[line_t];
+    int snp_data_unexpected = 0;
 
     // I/O writes and atomics
     tb_txn stream_q[TbSlices][NumStreams][$];
@@ -1303,6 +1304,10 @@ package shn_tb_pkg;
 
     function automatic void on_snp_data(int slice, dat_flit_t f);
       tb_event_t ev;
+      if (!snp_line[slice].exists(int'(f.hdr.txn)) && snp_data_unexpected > 0) begin
+        snp_data_unexpected--;
+        return;
+      end
       if (!snp_line[slice].exists(int'(f.hdr.txn))) begin
         fail($sformatf("SnpRespData from %0d names home txn %0d, never snooped", f.hdr.src,
                        f.hdr.txn));

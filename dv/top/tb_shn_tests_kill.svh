@@ -300,6 +300,44 @@ task automatic test_axi_err_paths();
   request(2, ReqReadShared, b);
 endtask
 
+task automatic test_snp_data_unexpected();
+  line_t a;
+  dat_flit_t d;
+  a = lines0[6];
+  apb_write(0, RegErrLogCode, '0);
+
+  // Start a read miss that waits long for memory
+  note("snp_data_unexpected: SnpRespData to every tracker while a read miss waits for memory");
+  env.cfg.mem_fixed = 1;
+  env.cfg.mem_lat = 400;
+  void'(env.ag[0].issue(ReqReadShared, a));
+  wait_cycles(40);
+
+  // Name every tracker of slice 0 in a SnpRespData that nothing expects
+  for (int t = 0; t < NumTrk; t++) begin
+    d = '0;
+    d.hdr.op = DatSnpRespData;
+    d.hdr.src = env.ag[1].node();
+    d.hdr.tgt = home_node(0);
+    d.hdr.txn = txn_t'(t);
+    d.hdr.state = CsI;
+    d.hdr.dirty = 1'b1;
+    d.be = '1;
+    d.data = ~init_data(a);
+    env.ref_model.snp_data_unexpected++;
+    env.send_dat(0, d);
+  end
+  wait_quiet(5000);
+  env.cfg.mem_fixed = 0;
+
+  // Check that every flit was dropped and the read got memory data
+  expect_err_exact(8, NumTrk);
+  if (!env.ag[0].cache.exists(a)) fail("the read miss did not complete");
+  else if (env.ag[0].cache[a].data != init_data(a))
+    fail("the read miss returned data from a dropped SnpRespData");
+  request(2, ReqReadShared, a);
+endtask
+
 task automatic run_kill_tests(string name, output bit found);
   found = 1;
   case (name)
@@ -308,6 +346,7 @@ task automatic run_kill_tests(string name, output bit found);
     "err_events": test_err_events();
     "fwd_miss_burst": test_fwd_miss_burst();
     "axi_err_paths": test_axi_err_paths();
+    "snp_data_unexpected": test_snp_data_unexpected();
     default: found = 0;
   endcase
 endtask
