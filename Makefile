@@ -20,7 +20,7 @@ RTL_DEPS := $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/*.f)
 
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test unit top clean model formal synth pnr mutants mutants-all coverage
+.PHONY: all lint elab test unit top clean model formal synth pnr mutants mutants-all mutants-equiv coverage
 
 all: lint elab test
 
@@ -93,6 +93,9 @@ mutants-all:
 
 coverage:
 	@bash scripts/run_coverage.sh
+
+mutants-equiv:
+	@python3 scripts/mutant_equiv.py $$(sed 's/#.*//' dv/mutants/equivalent.list)
 
 model:
 	@bash scripts/run_model.sh

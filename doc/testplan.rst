@@ -496,9 +496,12 @@ Builds go through ccache when it is installed, because the copies differ in
 one line and most objects are reused. ``MUTANT_JOBS`` sets how many mutants
 run at a time, and ``VJOBS`` the compile jobs of each.
 
-A surviving mutant gets a test written from the specification. A mutant
-that no such test can catch is listed in ``dv/mutants/known_survivors.list``
-with its reason.
+A surviving mutant gets a test written from the specification, or is
+proved equivalent to the design. ``make mutants-equiv`` runs eqy on the
+mutated module against the original, with the small build's packages, for
+every mutant in ``dv/mutants/equivalent.list``. A mutant that is neither
+caught nor proved is listed in ``dv/mutants/known_survivors.list`` with its
+reason.
 
 Coverage
 --------

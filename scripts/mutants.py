@@ -266,15 +266,20 @@ def run_one(row, out, slots):
 
 
 KNOWN = "dv/mutants/known_survivors.list"
+EQUIVALENT = "dv/mutants/equivalent.list"
 SETTINGS = {"vjobs": 1, "smoke": [], "build_timeout": 3600, "test_timeout": 900}
+
+
+def listed(path):
+    if not os.path.exists(path):
+        return set()
+    with open(path) as handle:
+        return {line.split("#")[0].strip() for line in handle if line.split("#")[0].strip()}
 
 
 def known_survivors():
     """Mutants that survive today, each listed with its reason in the README."""
-    if not os.path.exists(KNOWN):
-        return set()
-    with open(KNOWN) as handle:
-        return {line.split("#")[0].strip() for line in handle if line.split("#")[0].strip()}
+    return listed(KNOWN)
 
 
 def run(args):
@@ -283,6 +288,7 @@ def run(args):
             if (not args.units or any(os.path.basename(row["file"]).startswith(u) for u in args.units))
             and (not args.only or row["id"] in args.only)]
     known = known_survivors()
+    equivalent = listed(EQUIVALENT)
     cores = os.cpu_count() or 2
     SETTINGS["vjobs"] = args.vjobs or max(1, cores // args.jobs)
     SETTINGS["smoke"] = read_list(args.smoke)
@@ -308,14 +314,17 @@ def run(args):
             print("mutants: the smoke list must pass on the unmutated design")
             return 1
 
-    killed = survived = listed = 0
+    killed = survived = waived = proved = 0
     with open(os.path.join(out, "results.tsv"), "w") as results, \
             ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results.write("id\tverdict\ttest\tseconds\n")
         for row, verdict, test, seconds in pool.map(lambda r: run_one(r, out, slots), rows):
-            if verdict == "survived" and row["id"] in known:
+            if verdict == "survived" and row["id"] in equivalent:
+                verdict = "survived, proved equivalent (make mutants-equiv)"
+                proved += 1
+            elif verdict == "survived" and row["id"] in known:
                 verdict = "survived (known issue, see README)"
-                listed += 1
+                waived += 1
             elif verdict != "killed":
                 survived += 1
             killed += verdict == "killed"
@@ -328,7 +337,8 @@ def run(args):
     minutes = (time.time() - start) / 60
     print(f"mutants: {len(rows)} mutants in {minutes:.1f} minutes with {args.jobs} at a time "
           f"on {cores} cores")
-    print(f"mutants: {killed} killed, {survived} not killed, {listed} known survivors")
+    print(f"mutants: {killed} killed, {proved} proved equivalent, {waived} known survivors, "
+          f"{survived} not killed")
     return 0 if survived == 0 else 1
 
 
