@@ -4,12 +4,13 @@ Test plan
 The home is verified against a transaction-level reference model written
 from :doc:`interface` and :doc:`protocol`. A top-level testbench places
 ``shn_top`` with two slices, so that the slice hash and the wrong-slice
-check are real, and drives it with behavioral MOESI caching agents, a behavioral I/O agent and an AXI memory that returns reads out of
-ID order. Each top-level test is one ``+TEST=<name>`` run of that testbench
-in a build. It is listed in ``dv/tests/tests.list`` as
-``<build> top <name> <seed>`` and run by ``make test``. Unit testbenches of
-the hardest units sit beside it, and the protocol and its proofs are
-checked by ``make model`` and ``make formal``.
+check are real, and drives it with behavioral MOESI caching agents, a
+behavioral I/O agent and an AXI memory that returns reads out of ID order.
+Each top-level test is one ``+TEST=<name>`` run of that testbench in a
+build. It is listed in ``dv/tests/tests.list`` as ``<build> top <name>
+<seed>`` and run by ``make test``. Unit testbenches of the hardest units sit
+beside it, and the protocol and its proofs are checked by ``make model`` and
+``make formal``.
 
 Each test checks, cycle by cycle and at the end:
 
@@ -226,6 +227,40 @@ Test                         What it shows
 ``offboard_reset``           Reset during the offboarding sweep, then an APB access in the
                              first cycle after reset and commands refused during the
                              initialization sweep.
+``offboard_retry``           Offboarding an agent with a read and an Evict retried and another
+                             agent's retry queued behind them. The offboarding stays in step 1
+                             until both are resent, the read's resend and a read sent during
+                             the offboarding get the error flag and never RetryAck, the Evict
+                             is served, and afterwards every class's reserved tracker is free.
+``retry_qos``                Slice 0 filled with reads of one class that wait on memory.
+                             Exactly the trackers that the class may use are taken and the
+                             rest are retried, each other class's reserved tracker takes one
+                             read, and the released shared trackers are granted to the
+                             highest waiting class first. Then every class keeps requesting
+                             into both slices for 8,000 cycles. Every class is granted within
+                             that window, and each RetryAck is followed by exactly one
+                             CreditGrant and one resend.
+``backpressure_links``       Outbound SNP, RSP and DAT credits withheld, inbound senders
+                             paused with home credits delivered late, AXI AR, AW and W ready
+                             low and R and B held back, each in long random stretches, with
+                             reads, writes and atomics running, then with every tracker taken
+                             and every class retried and granted. AR, AW and W stay stable
+                             until their ready.
+``rsp_round_robin``          More Evicts than trackers while the outbound RSP credits of a
+                             slice are held. Once one credit is returned every eight
+                             cycles, RetryAck and CreditGrant from ingress take every
+                             other flit with the trackers' Comp, and every Evict completes.
+``apb_regs``                 Every register of each slice after reset against the register
+                             tables, writes to read-only, reserved and absent bits ignored,
+                             unlisted offsets reading zero, and PSLVERR with zero data from
+                             slices that are not built.
+``err_events``               WriteData naming an idle tracker is dropped and logged as
+                             ``ErrRspUnexpected`` with the DAT bit, and a double-bit error in
+                             the LRU field is logged as ``ErrSfDed`` with way 0xFF.
+``fwd_miss_burst``           24 lines whose E owners dropped them silently, each read by
+                             another agent while AR is held low. Every SnpSharedFwd is
+                             answered without data, and every read is served from memory
+                             once AR runs again.
 ``case:<name>``              A case file of ``dv/tests/cases/``, described below.
 ============================ ================================================================
 
@@ -235,16 +270,6 @@ in E for a line that no agent holds, owned by agent ``set mod 8``, and the
 reference model records the same entries. Every streaming read therefore
 allocates into a full set, and its eviction sends SnpCleanInv to an agent
 that answers SnpResp I.
-
-Tests of features that this release does not build are planned as follows.
-Each will be added when its feature lands.
-
-============================ ================================================================
-Test                         What it will show
-============================ ================================================================
-``offboard_retry``           Offboarding an agent with a retried request waiting. Its
-                             resend gets the error flag and no reserved tracker is lost.
-============================ ================================================================
 
 Case files
 ----------
@@ -316,7 +341,7 @@ Directive                                       Action
 ``expect state <agent> <line> <state>``         the agent holds the line in ``I``, ``S``,
                                                 ``E``, ``O`` or ``M``
 ``expect filter <line> <state> [<agent> ...]``  the filter entry of the line is in ``I``,
-                                                ``S``, ``E`` or ``O``; the agents listed
+                                                ``S``, ``E`` or ``O``, and the agents listed
                                                 are the owner first (for ``E`` and ``O``)
                                                 and then the sharers, recorded precisely
 ``expect value <line> <value>``                 the latest value of the line has the
@@ -353,7 +378,8 @@ Cover points
 ------------
 
 The coverage run reads these from the coverage database. Each must be hit
-by the test suite of the build that can reach it.
+by the test suite of the build that can reach it. The coverage target
+(``make coverage``) is not built yet, so no cover point has been measured.
 
 ============================== =============================================================
 Group                          Bins
@@ -383,19 +409,6 @@ errors                         Each error code 1 to 9, each request error cause,
 reset                          Reset during traffic, first APB access, first REQ flit.
 ============================== =============================================================
 
-Unit tests of the filter
-------------------------
-
-The unit testbench ``sf_pipe`` checks every decision, victim and maintenance
-result of the filter pipeline against its own directory and LRU model, with
-random replays, new requests, cancelled lookups, stale replays, repair
-passes, a full eviction buffer and injected SECDED errors. The unit
-testbench ``sf_evict`` stands in for the hazard unit, the snoop unit and the
-writeback buffer around the eviction engine, with random delays and
-back-pressure, and checks the entry taken, the chain insert, the snoop job,
-the write of dirty data and the release of every entry against its own
-model.
-
 Backdoor
 --------
 
@@ -405,7 +418,7 @@ models and the eviction buffer, below the slice instance
 is part of the filter from the lookup that evicted it until it frees, so a
 line is recorded when either the array or a valid eviction entry holds it.
 
-=============================================== ========================================
+=============================================== ===============================================
 Path below the slice                            Content
 =============================================== ===============================================
 ``u_sf_pipe.g_bank[b].u_ram.mem[r]``            set word (``sf_set_t``) of set ``4r + b``, as
@@ -423,17 +436,19 @@ Path below the slice                            Content
                                                 encoding of a filter entry and are meaningful
                                                 only while the entry is valid.
 =============================================== ===============================================
-=======
+
 Unit testbenches
 ----------------
 
 Each unit testbench drives one unit alone from random stimulus and checks
 it against a model of its own, written from :doc:`microarchitecture`. It is
-listed as ``<build> unit <unit> <seed>``.
+listed as ``<build> unit <unit> <seed>`` and runs with assertions on.
 
 ================ ==============================================================
 Unit             What its model checks
 ================ ==============================================================
+``ingress``      Link credits, allocation, RetryAck and CreditGrant order per
+                 class, and the request error checks.
 ``hazard``       Line chains in arrival order with eviction entries inserted
                  at the head or behind a head that has looked up, results,
                  wake-ups and re-reports within their bounds. For I/O write
@@ -442,25 +457,90 @@ Unit             What its model checks
                  is allowed in the cycle after the last of them did, that
                  other requests are never held, and that each of four streams
                  reaches at least 8 writes in flight. Resets in mid-traffic.
+``sf_pipe``      Every decision, victim and maintenance result of the filter
+                 pipeline against its own directory and LRU model, with random
+                 replays, new requests, cancelled lookups, stale replays,
+                 repair passes, a full eviction buffer and injected SECDED
+                 errors.
+``sf_evict``     The eviction engine with stand-ins for the hazard unit, the
+                 snoop unit and the writeback buffer, with random delays and
+                 back-pressure. The entry taken, the chain insert, the snoop
+                 job, the round-robin order of jobs and dirty writes, and the
+                 release of every entry.
 ``databuf``      The byte-valid merge: requester data over any bytes, fill
                  data only over invalid bytes, in any order, on back-to-back
                  writes to one slot, with clears, and the read latency and
                  returned mask on each port.
-``ingress``      Link credits, allocation, RetryAck and CreditGrant order per
-                 class, and the request error checks.
-``sf_pipe``      Lookups and decisions of the filter pipeline against a filter
-                 model, with its stalls and bypasses.
+``atomic``       Every operation and size, at random aligned offsets, against
+                 a byte-level computation of the new line, with boundary and
+                 random operands.
+``maint``        Register reads and writes, refused commands, flush and
+                 offboarding sequences against a filter model, with tracker,
+                 eviction and snoop traffic around them.
 ================ ==============================================================
+
+Mutants
+-------
+
+A mutant is a one-line fault planted in a copy of the repository, never in
+the product. The table ``dv/mutants/mutants.tsv`` gives each mutant's file,
+line, old and new text, and the tests that must catch it, separated by
+semicolons. ``make mutants`` runs the mutants of the units that have their
+own unit tests and is part of CI. ``make mutants-all`` runs every row.
+
+For each mutant the script copies the sources, changes the line, and builds
+only the testbench that the next test needs. It runs the tests named in the
+row and then the smoke list ``dv/mutants/smoke.list``, and stops at the
+first test that fails. A mutant counts as killed only when a test fails. A
+build error, a test still running at its wall-clock limit, or a line that can
+no longer be found is not a kill. The smoke list must first pass on the
+unchanged design. The verdicts are written to ``build/mutants/results.tsv``.
+
+Builds go through ccache when it is installed, because the copies differ in
+one line and most objects are reused. ``MUTANT_JOBS`` sets how many mutants
+run at a time, and ``VJOBS`` the compile jobs of each.
+
+A surviving mutant gets a test written from the specification. A mutant
+that no such test can catch is listed in ``dv/mutants/known_survivors.list``
+with its reason.
+
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench of one build (``BUILD``,
+small by default) with Verilator line and toggle coverage, runs every
+top-level test of that build in ``dv/tests/tests.list``, and merges the
+results. The testbench is excluded from the count. The report
+``build/cov_small/report.txt`` gives line, branch and toggle coverage by
+module, and ``holes.txt`` beside it lists every point that was never hit.
+The run fails when line or branch coverage of the design is below 90%.
 
 Results
 -------
 
-Results are entered here from actual runs of ``make test`` and the coverage,
-formal and model runs, with the build and the seeds. No test has been run
-against this specification yet.
+The last full run of ``make test`` recorded here covered the 133 tests
+then in ``dv/tests/tests.list``, with their seeds, two tests at a time on a
+heavily loaded machine. It took 1,351 s after the testbenches were built.
+127 tests passed and the 6 tests then listed in
+``dv/tests/known_failures.list`` failed, each for its listed reason. No
+other test failed.
 
-============================ ========= ========= ==========================
-Test                         Build     Seeds     Result
-============================ ========= ========= ==========================
-(none yet)
-============================ ========= ========= ==========================
+The targets measured in that run are these:
+
+=================================== ================ ============ ============
+Figure                              Target           Small build  Large build
+=================================== ================ ============ ============
+request to AR, filter miss          at most 8 cycles 7 cycles     7 cycles
+request to forwarding snoop         at most 9 cycles 8 cycles     8 cycles
+R-channel use, ``perf_stream``      at least 45%     44.5%        100.0%
+                                    small, 85% large (missed)
+R-channel use, ``perf_stream_full`` at least 45%     44.1%        50.0%
+                                    small, 85% large (missed)     (missed)
+completions per agent, max minus    at most 1        1            1
+min (``perf_hammer``)
+writes of one I/O stream in flight  at least 8       13           13
+(``io_stream_rate``)
+=================================== ================ ============ ============
+
+Coverage has not been measured, and the formal and model runs are listed in
+:doc:`design_review` (Model and proof runs).

@@ -137,6 +137,17 @@ package shn_tb_pkg;
     int credit_bp_on = 200;
     int credit_bp_off = 300;
 
+    // inbound senders pausing in stretches, and home credits reaching them late
+    bit in_bp = 1'b0;
+    int in_bp_on = 200;
+    int in_bp_off = 300;
+    int credit_lag = 0;
+
+    // memory side: ready low and R and B held back, in long stretches
+    bit axi_bp = 1'b0;
+    int axi_bp_on = 400;
+    int axi_bp_off = 300;
+
     // random traffic
     bit traffic = 1'b0;
     int num_active = 4;
@@ -271,6 +282,7 @@ package shn_tb_pkg;
     int owner = -1;
     snp_op_e exp_snp[int];
     snp_op_e sent_op[int];
+    snp_op_e opt_snp[int];
     bit acked[int];
     int phase2 = -1;
     snp_op_e phase2_op;
@@ -370,6 +382,7 @@ package shn_tb_pkg;
 
     // an offboarding removal snoops only the departing agent
     bit maybe_partial = 1'b0;
+    bit optional[int];
 
     function automatic string name();
       return $sformatf("eviction %0d of slice %0d line %s (%s)", idx, slice, hex_line(line),
@@ -391,9 +404,16 @@ package shn_tb_pkg;
     tb_wr_exp_t wr_exp[line_t][$];
     int next_id = 0;
     int retry_pending[NumCaching+1][NumQos];
-    int retry_fifo[NumQos][$];
-    int grant_out[NumCaching+1][NumQos];
     int grants[NumQos];
+
+    // each slice keeps its own class FIFOs and grants
+    int slice_pending[TbSlices][NumCaching+1][NumQos];
+    int retry_fifo[TbSlices][NumQos][$];
+    int grant_out[TbSlices][NumCaching+1][NumQos];
+    longint retry_at[TbSlices][NumCaching+1][NumQos][$];
+    int grant_seq[TbSlices][$];
+    longint wait_max[NumQos];
+    longint wait_sum[NumQos];
     int retries = 0;
     int resends = 0;
     int rerelated = 0;
@@ -425,9 +445,10 @@ package shn_tb_pkg;
     int cov_fwd_data = 0;
     tb_evict ev_log[$];
 
-    // offboarding in progress
+    // offboarding in progress, and the slices that have reported its end
     int offb_agent = -1;
     longint offb_since = 0;
+    bit offb_done[TbSlices];
 
     // coverage: request type by directory state found
     int cov_rows[9][4];
@@ -442,8 +463,13 @@ package shn_tb_pkg;
     function new(tb_env e);
       env = e;
       foreach (retry_pending[a, q]) retry_pending[a][q] = 0;
-      foreach (grant_out[a, q]) grant_out[a][q] = 0;
-      foreach (grants[q]) grants[q] = 0;
+      foreach (slice_pending[s, a, q]) slice_pending[s][a][q] = 0;
+      foreach (grant_out[s, a, q]) grant_out[s][a][q] = 0;
+      foreach (grants[q]) begin
+        grants[q] = 0;
+        wait_max[q] = 0;
+        wait_sum[q] = 0;
+      end
       foreach (cov_rows[o, s]) cov_rows[o][s] = 0;
       foreach (cov_owner_req[o]) cov_owner_req[o] = 0;
       foreach (cov_fwd[o, f]) cov_fwd[o][f] = 0;
@@ -502,7 +528,7 @@ package shn_tb_pkg;
       if (!f.allow_retry) resends++;
       t.is_err = is_error_request(slice, f);
       if (!f.allow_retry && t.src <= NumCaching) begin
-        if (grant_out[t.src][f.qos] > 0) grant_out[t.src][f.qos]--;
+        if (grant_out[slice][t.src][f.qos] > 0) grant_out[slice][t.src][f.qos]--;
         else t.is_err = 1'b1;
       end
       if (by_key.exists(
@@ -522,14 +548,24 @@ package shn_tb_pkg;
       lineq[t.line].push_back(t);
     endfunction
 
+    // active mask of one slice, which clears the departing agent when it reports the end
+    function automatic bit [NumCaching-1:0] active_in(int slice);
+      bit [NumCaching-1:0] m;
+      m = env.active;
+      if (offb_agent >= 0 && offb_agent < NumCaching && offb_done[slice]) m[offb_agent] = 1'b0;
+      return m;
+    endfunction
+
     function automatic bit is_error_request(int slice, req_flit_t f);
+      bit [NumCaching-1:0] act;
       if (slice != home_slice(f.addr)) return 1'b1;
       if (int'(f.op) > int'(ReqAtomic)) return 1'b1;
       if (io_op_error(f)) return 1'b1;
       if (int'(f.src) == IoNode && !(f.op inside {ReqReadOnce, ReqWriteFull, ReqWritePartial, ReqAtomic}))
         return 1'b1;
       if (int'(f.src) > IoNode) return 1'b1;
-      if (is_caching(f.src) && !env.active[int'(f.src)]) return 1'b1;
+      act = active_in(slice);
+      if (is_caching(f.src) && !act[int'(f.src)]) return 1'b1;
       if (int'(f.src) == offb_agent &&
           f.op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique, ReqReadOnce, ReqAtomic})
         return 1'b1;
@@ -604,13 +640,17 @@ package shn_tb_pkg;
       int r;
       sf_state_e st;
       int owner;
+      bit was_coarse;
+      bit [NumCaching-1:0] act;
       t.started = 1'b1;
       d = get_dir(t.line);
+      was_coarse = d.coarse;
       r = t.src;
       st = d.st;
       owner = d.owner;
       if (st == SfO && d.no_sharers()) st = SfE;
-      hold = d.holders(env.active);
+      act = active_in(t.slice);
+      hold = d.holders(act);
       t.found = st;
       cov_rows[int'(t.req.op)][int'(st)]++;
       if (d.coarse) cov_coarse++;
@@ -628,7 +668,7 @@ package shn_tb_pkg;
       inv = hold;
       if (r < NumCaching) inv[r] = 1'b0;
       if (owner >= 0) inv[owner] = 1'b0;
-      for (int a = 0; a < NumCaching; a++) if (!env.active[a]) inv[a] = 1'b0;
+      for (int a = 0; a < NumCaching; a++) if (!act[a]) inv[a] = 1'b0;
 
       case (t.req.op)
         ReqReadShared: begin
@@ -723,6 +763,14 @@ package shn_tb_pkg;
       endcase
       if (d.st == SfS && d.no_sharers()) d.clear();
       if (d.st == SfO && d.no_sharers()) d.st = SfE;
+
+      // Each slice clears the departing agent's active bit at its own step 5, which the ports do
+      // not show, so a coarse group bit may or may not snoop that agent until the end.
+      if (was_coarse && is_departing(t.slice, owner) && t.exp_snp.exists(offb_agent) &&
+          t.exp_snp[offb_agent] == SnpInv) begin
+        t.opt_snp[offb_agent] = SnpInv;
+        t.exp_snp.delete(offb_agent);
+      end
       if (env.verbose)
         note($sformatf("ref: start %s found %s -> %s", t.name(), t.found.name(), d.show()));
     endfunction
@@ -755,8 +803,11 @@ package shn_tb_pkg;
           fail($sformatf("RetryAck to %s during its agent's offboarding", t.name()));
         t.status = StRetried;
         retries++;
-        if (retry_pending[t.src][t.req.qos] == 0) retry_fifo[t.req.qos].push_back(t.src);
+        if (slice_pending[slice][t.src][t.req.qos] == 0)
+          retry_fifo[slice][t.req.qos].push_back(t.src);
+        slice_pending[slice][t.src][t.req.qos]++;
         retry_pending[t.src][t.req.qos]++;
+        retry_at[slice][t.src][t.req.qos].push_back(cycle);
         if (!t.is_err) advance(t.line);
         return;
       end
@@ -804,28 +855,38 @@ package shn_tb_pkg;
     function automatic void on_grant(int slice, rsp_flit_t f);
       int a;
       int q;
+      longint waited;
       a = int'(f.tgt);
       q = int'(f.qos);
       grants[q]++;
-      if (a > NumCaching || retry_pending[a][q] == 0) begin
-        fail($sformatf("CreditGrant class %0d to agent %0d without a retried request", q, a));
+      grant_seq[slice].push_back(q);
+      if (a > NumCaching || slice_pending[slice][a][q] == 0) begin
+        fail($sformatf("slice %0d CreditGrant class %0d to agent %0d without a retried request",
+                       slice, q, a));
         return;
       end
-      if (retry_fifo[q][0] != a)
+      if (retry_fifo[slice][q][0] != a)
         fail($sformatf(
-             "CreditGrant class %0d to agent %0d, head of the class FIFO is agent %0d",
+             "slice %0d CreditGrant class %0d to agent %0d, head of the class FIFO is agent %0d",
+             slice,
              q,
              a,
-             retry_fifo[q][0]
+             retry_fifo[slice][q][0]
              ));
-      foreach (retry_fifo[q][i])
-      if (retry_fifo[q][i] == a) begin
-        retry_fifo[q].delete(i);
+      foreach (retry_fifo[slice][q][i])
+      if (retry_fifo[slice][q][i] == a) begin
+        retry_fifo[slice][q].delete(i);
         break;
       end
+      slice_pending[slice][a][q]--;
       retry_pending[a][q]--;
-      if (retry_pending[a][q] > 0) retry_fifo[q].push_back(a);
-      grant_out[a][q]++;
+      if (slice_pending[slice][a][q] > 0) retry_fifo[slice][q].push_back(a);
+      grant_out[slice][a][q]++;
+
+      // wait of the agent's oldest retry in the class
+      waited = cycle - retry_at[slice][a][q].pop_front();
+      wait_sum[q] += waited;
+      if (waited > wait_max[q]) wait_max[q] = waited;
     endfunction
 
     function automatic void on_dat_out(int slice, dat_flit_t f);
@@ -896,13 +957,16 @@ package shn_tb_pkg;
 
     function automatic void on_snp(int slice, snp_flit_t f);
       tb_event_t ev;
+      bit [NumCaching-1:0] act;
+      act = active_in(slice);
       ev.kind  = EvSnp;
       ev.slice = slice;
       ev.snp   = f;
       ev.line  = f.addr;
       snp_line[slice][int'(f.txn)] = f.addr;
       if (int'(f.tgt) >= NumCaching) fail($sformatf("snoop %s to node %0d", f.op.name(), f.tgt));
-      else if (!env.active[int'(f.tgt)]) fail($sformatf("snoop to inactive agent %0d", f.tgt));
+      else if (!act[int'(f.tgt)])
+        fail($sformatf("slice %0d snoop to inactive agent %0d", slice, f.tgt));
 
       if (is_evict_htxn(int'(f.txn))) begin
         evict_snp(slice, f);
@@ -982,6 +1046,8 @@ package shn_tb_pkg;
       end
       if (h.exp_snp.exists(a) && h.exp_snp[a] == f.op) begin
         h.exp_snp.delete(a);
+      end else if (h.opt_snp.exists(a) && h.opt_snp[a] == f.op) begin
+        h.opt_snp.delete(a);
       end else if (h.phase2 == a && f.op == h.phase2_op && h.exp_snp.size() == 0) begin
         if (h.inv_acked < h.inv_sent)
           fail($sformatf(
@@ -1549,6 +1615,12 @@ package shn_tb_pkg;
         fail($sformatf("%s never finished:%s", evs[s][i].name(), evict_missing(evs[s][i])));
     endfunction
 
+    // the offboarding agent, still active, and not the recorded owner
+    function automatic bit is_departing(int slice, int owner);
+      return offb_agent >= 0 && offb_agent < NumCaching && env.active[offb_agent] &&
+          !offb_done[slice] && owner != offb_agent;
+    endfunction
+
     // ---------------- filter evictions ----------------
 
     function automatic bit is_evict_htxn(int txn);
@@ -1571,6 +1643,7 @@ package shn_tb_pkg;
       tb_dir d;
       tb_txn h;
       bit [NumCaching-1:0] hold;
+      bit [NumCaching-1:0] act;
       e = new();
       e.slice = slice;
       e.idx = idx;
@@ -1588,19 +1661,25 @@ package shn_tb_pkg;
         return e;
       end
       if (d.coarse) ev_coarse++;
-      hold = d.holders(env.active);
+      act = active_in(slice);
+      hold = d.holders(act);
       if (d.st inside {SfE, SfO} && d.owner >= 0) begin
         e.owner = d.owner;
         hold[d.owner] = 1'b0;
-        if (env.active[d.owner]) e.exp_snp[d.owner] = SnpCleanInv;
+        if (act[d.owner]) e.exp_snp[d.owner] = SnpCleanInv;
       end
       for (int a = 0; a < NumCaching; a++) if (hold[a]) e.exp_snp[a] = SnpInv;
       if (d.st inside {SfS, SfO}) ev_shared++;
+      if (d.coarse && is_departing(slice, e.owner) && e.exp_snp.exists(offb_agent)) begin
+        e.optional[offb_agent] = 1'b1;
+        e.exp_snp.delete(offb_agent);
+      end
 
       // Offboarding removes the departing agent alone unless a coarse bit covers it. Which of the
       // two it is shows once a snoop goes to another agent or the departing agent answers alone.
-      if (offb_agent >= 0 && first_tgt == offb_agent && e.exp_snp.size() > 1 && !d.coarse &&
-          ((d.owner == offb_agent && d.st inside {SfE, SfO}) || d.precise(offb_agent))) begin
+      if (offb_agent >= 0 && first_tgt == offb_agent && e.exp_snp.size() > 1 &&
+          ((d.owner == offb_agent && d.st inside {SfE, SfO} &&
+            !(d.coarse && d.groups[offb_agent/GroupSize])) || d.precise(offb_agent))) begin
         e.maybe_partial = 1'b1;
         ev_count++;
         ev_log.push_back(e);
@@ -1633,6 +1712,10 @@ package shn_tb_pkg;
       end else begin
         e = evict_begin(slice, idx, f.addr, a);
         evs[slice][idx] = e;
+      end
+      if (e.optional.exists(a) && f.op == SnpInv) begin
+        e.optional.delete(a);
+        e.exp_snp[a] = SnpInv;
       end
       if (e.acked.exists(a) || (!e.exp_snp.exists(a) && e.found != SfI)) begin
         fail($sformatf("%s: unexpected %s to agent %0d", e.name(), f.op.name(), a));
@@ -1795,7 +1878,7 @@ package shn_tb_pkg;
     tb_cline_t wbuf[line_t];
     tb_oreq_t reqs[int];
     int line_txn[line_t];
-    int retry_q[NumQos][$];
+    int retry_q[TbSlices][NumQos][$];
     int next_txn = 0;
     bit enabled = 1'b0;
     int done_count = 0;
@@ -1970,15 +2053,18 @@ package shn_tb_pkg;
     function automatic void on_rsp(rsp_flit_t f);
       int txn;
       int q;
+      int s;
       dat_flit_t d;
       txn = int'(f.txn);
       if (f.op == RspCreditGrant) begin
         q = int'(f.qos);
-        if (retry_q[q].size() == 0) begin
-          fail($sformatf("agent %0d got CreditGrant class %0d with nothing to resend", id, q));
+        s = int'(f.src) - int'(home_node(0));
+        if (s < 0 || s >= TbSlices || retry_q[s][q].size() == 0) begin
+          fail($sformatf("agent %0d got CreditGrant class %0d from node %0d with nothing to resend",
+                         id, q, f.src));
           return;
         end
-        txn = retry_q[q].pop_front();
+        txn = retry_q[s][q].pop_front();
         reqs[txn].resent = 1'b1;
         send_req(txn, 1'b0);
         return;
@@ -1990,7 +2076,7 @@ package shn_tb_pkg;
       case (f.op)
         RspRetryAck: begin
           reqs[txn].retried = 1'b1;
-          retry_q[reqs[txn].qos].push_back(txn);
+          retry_q[reqs[txn].slice][reqs[txn].qos].push_back(txn);
         end
         RspDataReq: begin
           if (wops.exists(txn)) begin
@@ -2315,7 +2401,7 @@ package shn_tb_pkg;
     tb_env env;
     tb_oreq_t reqs[int];
     int line_txn[line_t];
-    int retry_q[NumQos][$];
+    int retry_q[TbSlices][NumQos][$];
     int next_txn = 0;
     bit enabled = 1'b0;
     int done_count = 0;
@@ -2389,13 +2475,15 @@ package shn_tb_pkg;
 
     function automatic void on_rsp(rsp_flit_t f);
       int txn;
+      int s;
       txn = int'(f.txn);
       if (f.op == RspCreditGrant) begin
-        if (retry_q[f.qos].size() == 0) begin
+        s = int'(f.src) - int'(home_node(0));
+        if (s < 0 || s >= TbSlices || retry_q[s][f.qos].size() == 0) begin
           fail("I/O agent got CreditGrant with nothing to resend");
           return;
         end
-        txn = retry_q[f.qos].pop_front();
+        txn = retry_q[s][f.qos].pop_front();
         reqs[txn].resent = 1'b1;
         send_req(txn, 1'b0);
         return;
@@ -2405,7 +2493,7 @@ package shn_tb_pkg;
         return;
       end
       if (f.op == RspRetryAck) begin
-        retry_q[reqs[txn].qos].push_back(txn);
+        retry_q[reqs[txn].slice][reqs[txn].qos].push_back(txn);
         if (ops.exists(txn)) retried++;
       end else if (ops.exists(txn)) op_rsp(txn, f);
       else if (f.op == RspComp) begin
@@ -2701,6 +2789,19 @@ package shn_tb_pkg;
     int r_beats = 0;
     int reads = 0;
     int writes = 0;
+
+    // stall stretches of AR, AW, W, R and B, and what the home held back
+    bit stall[5];
+    longint stall_until[5];
+    int stall_cycles[5];
+    int r_held = 0;
+    int b_held = 0;
+    bit ar_wait = 0;
+    bit aw_wait = 0;
+    bit w_wait = 0;
+    axi_ax_t ar_last;
+    axi_ax_t aw_last;
+    axi_w_t w_last;
     int rresp_errs = 0;
     int bresp_errs = 0;
 
@@ -2741,6 +2842,32 @@ package shn_tb_pkg;
       int pick;
       line_t line;
       cfg = env.cfg;
+
+      // check AR, AW and W held stable until ready
+      if (ar_wait && (!ar_valid || ar != ar_last))
+        fail($sformatf("slice %0d AR dropped or changed before AR ready", slice));
+      if (aw_wait && (!aw_valid || aw != aw_last))
+        fail($sformatf("slice %0d AW dropped or changed before AW ready", slice));
+      if (w_wait && (!w_valid || w != w_last))
+        fail($sformatf("slice %0d W dropped or changed before W ready", slice));
+      ar_wait = ar_valid && !ar_ready;
+      aw_wait = aw_valid && !aw_ready;
+      w_wait  = w_valid && !w_ready;
+      ar_last = ar;
+      aw_last = aw;
+      w_last  = w;
+      if (r_valid && !r_ready) r_held++;
+      if (b_valid && !b_ready) b_held++;
+
+      // toggle the stall stretches
+      for (int c = 0; c < 5; c++) begin
+        if (cfg.axi_bp && cycle >= stall_until[c]) begin
+          stall[c] = !stall[c];
+          stall_until[c] = cycle + $urandom_range(stall[c] ? cfg.axi_bp_on : cfg.axi_bp_off, 1);
+        end
+        if (!cfg.axi_bp) stall[c] = 0;
+        if (stall[c]) stall_cycles[c]++;
+      end
 
       // read address
       if (ar_valid && ar_ready) begin
@@ -2798,7 +2925,7 @@ package shn_tb_pkg;
         r_beats++;
         id_busy.delete(int'(r.id));
       end
-      if (!r_valid && !percent(cfg.r_stall_pct)) begin
+      if (!r_valid && !stall[3] && !percent(cfg.r_stall_pct)) begin
         pick = -1;
         foreach (rds[i]) if (rds[i].due <= cycle && (pick < 0 || percent(50))) pick = i;
         if (pick >= 0) begin
@@ -2829,15 +2956,15 @@ package shn_tb_pkg;
         env.ref_model.on_mem_b(slice, wr.line);
         if (wr.resp != 0) bresp_errs++;
       end
-      if (!b_valid && bq.size() > 0 && bq[0].due <= cycle) begin
+      if (!b_valid && !stall[4] && bq.size() > 0 && bq[0].due <= cycle) begin
         b_valid = 1;
         b.id = '0;
         b.resp = bq[0].resp;
       end
 
-      ar_ready = percent(cfg.ar_ready_pct);
-      aw_ready = percent(cfg.aw_ready_pct);
-      w_ready  = percent(cfg.w_ready_pct);
+      ar_ready = !stall[0] && percent(cfg.ar_ready_pct);
+      aw_ready = !stall[1] && percent(cfg.aw_ready_pct);
+      w_ready  = !stall[2] && percent(cfg.w_ready_pct);
     endfunction
 
     function automatic bit idle();
@@ -2910,6 +3037,10 @@ package shn_tb_pkg;
     int granted[TbSlices][3];
     bit withhold[TbSlices][3];
     longint bp_until[TbSlices][3];
+    bit in_hold[TbSlices][3];
+    longint in_until[TbSlices][3];
+    longint lag_due[TbSlices][3][$];
+    int in_paused[TbSlices][3];
 
     // driven to the DUT
     logic [TbSlices-1:0] req_valid;
@@ -2958,6 +3089,9 @@ package shn_tb_pkg;
           granted[s][c] = 0;
           withhold[s][c] = 0;
           bp_until[s][c] = 0;
+          in_hold[s][c] = 0;
+          in_until[s][c] = 0;
+          lag_due[s][c].delete();
         end
       end
       fwd_q.delete();
@@ -3178,7 +3312,7 @@ package shn_tb_pkg;
         req_valid[s] = 0;
         rsp_valid[s] = 0;
         dat_valid[s] = 0;
-        if (in_ready[s] && req_q[s].size() > 0 && req_q[s][0].due <= cycle && credits[s][ChReq] > 0) begin
+        if (in_ready[s] && req_q[s].size() > 0 && req_q[s][0].due <= cycle && can_send(s, ChReq)) begin
           req_valid[s] = 1;
           req_flit[s]  = req_q[s].pop_front().f;
           credits[s][ChReq]--;
@@ -3198,7 +3332,7 @@ package shn_tb_pkg;
                  ));
           ref_model.on_req(s, req_flit[s]);
         end
-        if (in_ready[s] && rspi_q[s].size() > 0 && rspi_q[s][0].due <= cycle && credits[s][ChRsp] > 0) begin
+        if (in_ready[s] && rspi_q[s].size() > 0 && rspi_q[s][0].due <= cycle && can_send(s, ChRsp)) begin
           rsp_valid[s] = 1;
           ri = rspi_q[s].pop_front();
           rsp_flit[s] = ri.f;
@@ -3211,7 +3345,7 @@ package shn_tb_pkg;
             last_snp_rsp[int'(ri.f.src)] = cycle;
           ref_model.on_rsp_in(s, ri.f, ri.line, ri.req_key);
         end
-        if (in_ready[s] && dati_q[s].size() > 0 && dati_q[s][0].due <= cycle && credits[s][ChDat] > 0) begin
+        if (in_ready[s] && dati_q[s].size() > 0 && dati_q[s][0].due <= cycle && can_send(s, ChDat)) begin
           dat_valid[s] = 1;
           dat_flit[s]  = dati_q[s].pop_front().f;
           if (dat_flit[s].hdr.op == DatSnpRespData && int'(dat_flit[s].hdr.src) < NumCaching)
@@ -3274,8 +3408,28 @@ package shn_tb_pkg;
              ));
     endfunction
 
+    // a sender spends a credit only once it has reached it, and not while it pauses
+    function automatic bit can_send(int s, int c);
+      int in_flight;
+      if (cfg.in_bp && cycle >= in_until[s][c]) begin
+        in_hold[s][c] = !in_hold[s][c];
+        in_until[s][c] = cycle + $urandom_range(in_hold[s][c] ? cfg.in_bp_on : cfg.in_bp_off, 1);
+      end
+      if (!cfg.in_bp) in_hold[s][c] = 0;
+      while (lag_due[s][c].size() > 0 && lag_due[s][c][0] <= cycle) void'(lag_due[s][c].pop_front());
+      in_flight = lag_due[s][c].size();
+      if (credits[s][c] > 0 && (in_hold[s][c] || credits[s][c] - in_flight <= 0)) in_paused[s][c]++;
+      return !in_hold[s][c] && credits[s][c] - in_flight > 0;
+    endfunction
+
     function automatic void credit_back(int s, int c);
+      longint due;
       credits[s][c]++;
+      if (cfg.credit_lag > 0) begin
+        due = cycle + $urandom_range(cfg.credit_lag, 1);
+        if (lag_due[s][c].size() > 0 && due < lag_due[s][c][$]) due = lag_due[s][c][$];
+        lag_due[s][c].push_back(due);
+      end
       if (verbose)
         note($sformatf("slice %0d credit on channel %0d, %0d held", s, c, credits[s][c]));
       if (init_credits[s][c] < (c == ChReq ? ReqBufDepth : c == ChRsp ? RspInDepth : DatInDepth))

@@ -84,9 +84,12 @@ module shn_rsp_rx
   dat_count_t dat_count;
   dat_flit_t dat_head;
 
+  // Keep the RSP buffer in a register file although it is below the usual
+  // size, because its 444 flops took 2,247 cells with the read mux.
   shn_fifo #(
-      .T    (rsp_flit_t),
-      .Depth(RspInDepth)
+      .T          (rsp_flit_t),
+      .Depth      (RspInDepth),
+      .MaxFlopBits(0)
   ) u_rsp_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -167,11 +170,10 @@ module shn_rsp_rx
   // Classify the buffer heads
   // ------------------------------------------------------------------
 
-  // Drop a second CompAck or WriteData for a tracker whose first one is
-  // still in the output register, because its expectation bit clears only
-  // in the next cycle.
-  logic compack_valid_q;
-  trk_t compack_trk_q;
+  // Drop a second WriteData for a tracker whose first one is still in the
+  // output register, because its expectation bit clears only in the next
+  // cycle. A CompAck leaves straight from the buffer head, and the tracker
+  // clears its expectation in that cycle.
   logic wdata_valid_q;
   trk_t wdata_trk_q;
 
@@ -189,8 +191,7 @@ module shn_rsp_rx
     if (!rsp_empty) begin
       case (rsp_head.op)
         RspCompAck: begin
-          rsp_is_ack = trk_txn_ok(rsp_head.txn) && ack_exp_i[trk_t'(rsp_head.txn)] &&
-              !(compack_valid_q && compack_trk_q == trk_t'(rsp_head.txn));
+          rsp_is_ack = trk_txn_ok(rsp_head.txn) && ack_exp_i[trk_t'(rsp_head.txn)];
         end
         RspSnpResp: begin
           rsp_is_snp = htxn_txn_ok(rsp_head.txn) &&
@@ -285,8 +286,6 @@ module shn_rsp_rx
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dat_first_q     <= 1'b0;
-      compack_valid_q <= 1'b0;
-      compack_trk_q   <= '0;
       wdata_valid_q   <= 1'b0;
       wdata_trk_q     <= '0;
       snp_rsp_valid_q <= 1'b0;
@@ -297,10 +296,6 @@ module shn_rsp_rx
       err_q           <= '0;
     end else begin
       if (clash) dat_first_q <= !dat_first_q;
-
-      // responses without data
-      compack_valid_q <= rsp_go && rsp_is_ack;
-      if (rsp_go && rsp_is_ack) compack_trk_q <= trk_t'(rsp_head.txn);
 
       // requester data
       wdata_valid_q <= dat_go && dat_is_wdata;
@@ -322,27 +317,25 @@ module shn_rsp_rx
     end
   end
 
-  // write data needs no reset
+  // Load the slot write in every cycle, because it is read only in the
+  // cycle after a take and an enable on 600 flops costs as much as the flops.
   always_ff @(posedge clk_i) begin
-    if (dat_go && dat_is_wdata) begin
-      buf_wr_q.slot <= trk_slot(trk_t'(dat_head.hdr.txn));
-      buf_wr_q.fill <= 1'b0;
-      buf_wr_q.be   <= dat_head.be;
-      buf_wr_q.data <= dat_head.data;
-    end else if (dat_go && dat_is_snp) begin
-      buf_wr_q.slot <= htxn_slot(dat_head.hdr.txn);
-      buf_wr_q.fill <= 1'b1;
-      buf_wr_q.be   <= '1;
-      buf_wr_q.data <= dat_head.data;
-    end
+    buf_wr_q.slot <= dat_is_wdata ? trk_slot(
+        trk_t'(dat_head.hdr.txn)
+    ) : htxn_slot(
+        dat_head.hdr.txn
+    );
+    buf_wr_q.fill <= !dat_is_wdata;
+    buf_wr_q.be <= dat_is_wdata ? dat_head.be : '1;
+    buf_wr_q.data <= dat_head.data;
   end
 
   // routing and flow-control fields that the home does not check
   logic unused_rsp_fields;
   assign unused_rsp_fields = ^{rsp_head.tgt, rsp_head.dbid, rsp_head.err, rsp_head.qos};
 
-  assign compack_valid_o   = compack_valid_q;
-  assign compack_trk_o     = compack_trk_q;
+  assign compack_valid_o   = rsp_go && rsp_is_ack;
+  assign compack_trk_o     = trk_t'(rsp_head.txn);
   assign wdata_valid_o     = wdata_valid_q;
   assign wdata_trk_o       = wdata_trk_q;
   assign snp_rsp_valid_o   = snp_rsp_valid_q;
