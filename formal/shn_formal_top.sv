@@ -262,10 +262,12 @@ module shn_formal_top
   logic [7:0] snp_sender_credit;
   logic [7:0] rsp_sender_credit;
   logic [7:0] dat_sender_credit;
-  logic [3:0] wq_valid;
-  logic [SetW-1:0] wq_set[4];
-  sf_set_t wq_word[4];
+  logic [4:0] wq_valid;
+  logic [SetW-1:0] wq_set[5];
+  sf_set_t wq_word[5];
   sf_set_t ram_word;
+  logic bank_write;
+  sf_set_t bank_wdata;
 
   assign alloc_valid = u_slice.alloc_valid;
   assign alloc = u_slice.alloc;
@@ -287,10 +289,13 @@ module shn_formal_top
   assign dat_sender_credit = 8'(u_slice.u_egress.dat_credit_q);
   assign wq_valid = u_slice.u_sf_pipe.u_wq.valid_q;
   assign ram_word = u_slice.u_sf_pipe.g_bank[0].u_ram.mem[0];
+  assign bank_write = u_slice.u_sf_pipe.g_bank[0].u_ram.g_flop.req &&
+      u_slice.u_sf_pipe.g_bank[0].u_ram.g_flop.we;
+  assign bank_wdata = u_slice.u_sf_pipe.g_bank[0].u_ram.g_flop.wdata;
 
-  for (genvar i = 0; i < 4; i++) begin : g_wq
+  for (genvar i = 0; i < 5; i++) begin : g_wq
     assign wq_set[i]  = u_slice.u_sf_pipe.u_wq.set_q[i];
-    assign wq_word[i] = u_slice.u_sf_pipe.u_wq.word_q[i];
+    assign wq_word[i] = u_slice.u_sf_pipe.u_wq.u_words.mem[i];
   end
 
   // ------------------------------------------------------------------
@@ -475,8 +480,8 @@ module shn_formal_top
   end
 
   // ------------------------------------------------------------------
-  // Filter image of the set that holds both lines: the newest queued
-  // write, else the RAM row
+  // Filter image of the set that holds both lines: the queued write, else
+  // the write at the bank request register, else the RAM row
   // ------------------------------------------------------------------
 
   sf_set_t set_word;
@@ -484,8 +489,8 @@ module shn_formal_top
   logic [NumAgents-1:0][NumLines-1:0] recorded_owner;
 
   always_comb begin
-    set_word = ram_word;
-    for (int i = 0; i < 4; i++) begin
+    set_word = bank_write ? bank_wdata : ram_word;
+    for (int i = 0; i < 5; i++) begin
       if (wq_valid[i] && wq_set[i] == SetW'(Line0)) set_word = wq_word[i];
     end
   end
