@@ -261,6 +261,14 @@ Test                         What it shows
                              another agent while AR is held low. Every SnpSharedFwd is
                              answered without data, and every read is served from memory
                              once AR runs again.
+``axi_err_paths``            An RRESP error on the memory read that follows a forwarding
+                             snoop answered without data (CompData with the error flag, line
+                             still granted), and a BRESP error on the write of an I/O
+                             WriteFull, each logged with its address and raising the
+                             interrupt.
+``snp_data_unexpected``      SnpRespData naming every tracker of a slice while a read miss
+                             waits for memory. Every flit is dropped and logged as
+                             ``ErrRspUnexpected``, and the read returns the memory line.
 ``case:<name>``              A case file of ``dv/tests/cases/``, described below.
 ============================ ================================================================
 
@@ -500,9 +508,12 @@ Builds go through ccache when it is installed, because the copies differ in
 one line and most objects are reused. ``MUTANT_JOBS`` sets how many mutants
 run at a time, and ``VJOBS`` the compile jobs of each.
 
-A surviving mutant gets a test written from the specification. A mutant
-that no such test can catch is listed in ``dv/mutants/known_survivors.list``
-with its reason.
+A surviving mutant gets a test written from the specification, or is
+proved equivalent to the design. ``make mutants-equiv`` runs eqy on the
+mutated module against the original, with the small build's packages, for
+every mutant in ``dv/mutants/equivalent.list``. A mutant that is neither
+caught nor proved is listed in ``dv/mutants/known_survivors.list`` with its
+reason.
 
 Coverage
 --------
