@@ -285,8 +285,10 @@ module shn_formal_top
   assign err_valid = u_slice.err_valid;
   assign err = u_slice.err;
   assign snp_sender_credit = 8'(u_slice.u_snoop.credit_q);
-  assign rsp_sender_credit = 8'(u_slice.u_egress.rsp_credit_q);
-  assign dat_sender_credit = 8'(u_slice.u_egress.dat_credit_q);
+  // Take off a credit spent in this cycle, because RSP flits and bypassed
+  // DAT lines leave in the cycle egress takes them
+  assign rsp_sender_credit = 8'(u_slice.u_egress.rsp_credit_q) - 8'(u_slice.u_egress.rsp_send);
+  assign dat_sender_credit = 8'(u_slice.u_egress.dat_credit_q) - 8'(u_slice.u_egress.byp_take);
   assign wq_valid = u_slice.u_sf_pipe.u_wq.valid_q;
   assign ram_word = u_slice.u_sf_pipe.g_bank[0].u_ram.mem[0];
   assign bank_write = u_slice.u_sf_pipe.g_bank[0].u_ram.g_flop.req &&
