@@ -529,12 +529,10 @@ The run fails when line or branch coverage of the design is below 90%.
 Results
 -------
 
-The last full run of ``make test`` recorded here covered the 133 tests
-then in ``dv/tests/tests.list``, with their seeds, two tests at a time on a
-heavily loaded machine. It took 1,351 s after the testbenches were built.
-127 tests passed and the 6 tests then listed in
-``dv/tests/known_failures.list`` failed, each for its listed reason. No
-other test failed.
+The last full run of ``make test`` recorded here covered the 151 tests then in
+``dv/tests/tests.list``, with their seeds, eight at a time. 149 tests passed.
+``large top perf_stream_full`` missed its target and ``large top offboard``
+failed, and both are listed in ``dv/tests/known_failures.list``.
 
 The targets measured in that run are these:
 
@@ -543,15 +541,20 @@ Figure                              Target           Small build  Large build
 =================================== ================ ============ ============
 request to AR, filter miss          at most 8 cycles 7 cycles     7 cycles
 request to forwarding snoop         at most 9 cycles 8 cycles     8 cycles
-R-channel use, ``perf_stream``      at least 45%     44.5%        100.0%
-                                    small, 85% large (missed)
-R-channel use, ``perf_stream_full`` at least 45%     44.1%        50.0%
-                                    small, 85% large (missed)     (missed)
+R-channel use, ``perf_stream``      at least 45%     45.5%        100.0%
+                                    small, 85% large
+R-channel use, ``perf_stream_full`` at least 45%     45.0%        50.0%
+                                    small, 85% large              (missed)
 completions per agent, max minus    at most 1        1            1
 min (``perf_hammer``)
-writes of one I/O stream in flight  at least 8       13           13
+writes of one I/O stream in flight  at least 8       14           14
 (``io_stream_rate``)
 =================================== ================ ============ ============
 
-Coverage has not been measured, and the formal and model runs are listed in
+With a full filter every line of the large build's stream needs two flits
+on the inbound RSP link, the requester's CompAck and the SnpResp of its
+victim. The link carries one flit a cycle, so R-channel use cannot pass 50%
+there.
+
+``make coverage`` and the formal and model runs are described above and in
 :doc:`design_review` (Model and proof runs).
