@@ -221,6 +221,11 @@ Test                         What it shows
                              free way, and commands refused while a flush runs.
 ``offboard``                 Offboarding an agent that holds E, M, S and O lines while other
                              agents run, its reads refused from the start, and its return.
+                             A snoop to the agent that appears at a slice's port after the
+                             testbench has read that slice's ``OFFB_DONE`` is an error. For a
+                             request that reached the slice before that read, a SnpInv for a
+                             coarse group bit may be sent or omitted, because the request can
+                             have looked up before step 5.
 ``offboard_inflight``        Offboarding an agent with reads in flight and a forwarding
                              snoop waiting at it, while another agent's ReadUnique meets the
                              sweep on a line the agent shares.

@@ -450,6 +450,7 @@ package shn_tb_pkg;
     int offb_agent = -1;
     longint offb_since = 0;
     bit offb_done[TbSlices];
+    longint offb_done_at[TbSlices];
 
     // coverage: request type by directory state found
     int cov_rows[9][4];
@@ -650,7 +651,10 @@ package shn_tb_pkg;
       st = d.st;
       owner = d.owner;
       if (st == SfO && d.no_sharers()) st = SfE;
+      // Judge by the request's arrival, because the model starts a transaction only once it is
+      // known to be accepted, which can be after the slice showed OFFB_DONE.
       act = active_in(t.slice);
+      if (is_departing(t.slice, -1, t.t_req)) act[offb_agent] = 1'b1;
       hold = d.holders(act);
       t.found = st;
       cov_rows[int'(t.req.op)][int'(st)]++;
@@ -767,7 +771,7 @@ package shn_tb_pkg;
 
       // Each slice clears the departing agent's active bit at its own step 5, which the ports do
       // not show, so a coarse group bit may or may not snoop that agent until the end.
-      if (was_coarse && is_departing(t.slice, owner) && t.exp_snp.exists(offb_agent) &&
+      if (was_coarse && is_departing(t.slice, owner, t.t_req) && t.exp_snp.exists(offb_agent) &&
           t.exp_snp[offb_agent] == SnpInv) begin
         t.opt_snp[offb_agent] = SnpInv;
         t.exp_snp.delete(offb_agent);
@@ -1620,10 +1624,11 @@ package shn_tb_pkg;
         fail($sformatf("%s never finished:%s", evs[s][i].name(), evict_missing(evs[s][i])));
     endfunction
 
-    // the offboarding agent, still active, and not the recorded owner
-    function automatic bit is_departing(int slice, int owner);
-      return offb_agent >= 0 && offb_agent < NumCaching && env.active[offb_agent] &&
-          !offb_done[slice] && owner != offb_agent;
+    // the offboarding agent, still active in the slice at cycle since, and not the recorded owner
+    function automatic bit is_departing(int slice, int owner, longint since);
+      if (offb_agent < 0 || offb_agent >= NumCaching || owner == offb_agent) return 1'b0;
+      if (offb_done[slice]) return since < offb_done_at[slice];
+      return env.active[offb_agent];
     endfunction
 
     // ---------------- filter evictions ----------------
@@ -1675,7 +1680,7 @@ package shn_tb_pkg;
       end
       for (int a = 0; a < NumCaching; a++) if (hold[a]) e.exp_snp[a] = SnpInv;
       if (d.st inside {SfS, SfO}) ev_shared++;
-      if (d.coarse && is_departing(slice, e.owner) && e.exp_snp.exists(offb_agent)) begin
+      if (d.coarse && is_departing(slice, e.owner, cycle) && e.exp_snp.exists(offb_agent)) begin
         e.optional[offb_agent] = 1'b1;
         e.exp_snp.delete(offb_agent);
       end

@@ -227,6 +227,7 @@ task automatic offboard_finish(int agent, string what);
       n += 4;
       if (v[StOffbDone]) begin
         env.ref_model.offb_done[s] = 1;
+        env.ref_model.offb_done_at[s] = cycle;
         note($sformatf("%s: slice %0d done after about %0d cycles", what, s, n));
       end else all_done = 0;
     end
