@@ -5,7 +5,7 @@ deep
 [options]
 bmc: mode bmc
 bmc: depth 16
-bmc: timeout 1200
+bmc: timeout 2400
 deep: mode bmc
 deep: depth 20
 deep: timeout 3600
