@@ -390,9 +390,11 @@ example makes a WriteBack cross a forwarding snoop::
 Cover points
 ------------
 
-The coverage run reads these from the coverage database. Each must be hit
-by the test suite of the build that can reach it. The coverage target
-(``make coverage``) is not built yet, so no cover point has been measured.
+Each of these must be hit by the test suite of the build that can reach
+it. The tests print their counts on their ``cover:`` lines, but ``make
+coverage`` does not collect them yet, so no cover point below has been
+checked against its bins. ``make coverage`` measures Verilator's line,
+branch and toggle points of the small build only, as described above.
 
 ============================== =============================================================
 Group                          Bins

@@ -53,8 +53,10 @@ filter cut to 1,024 sets, for placement).
 - One tracker FSM per transaction (128 or 48), completing only when
   everything owed has arrived.
 - Snoop-filter pipeline (S0 to S5) on four single-port banks per slice, true
-  LRU over 16 ways, SECDED on every entry and on the LRU state, a write
-  queue with forwarding, and an initialization sweep after reset.
+  LRU over 16 ways, SECDED on every entry and on the LRU state, and an
+  initialization sweep after reset. The banks register their request at
+  every macro column, and the write queue keeps its set images in a
+  register file and holds a set at S0 until its write has drained.
 - Filter eviction engine: the LRU victim of a full set moves to an eviction
   buffer (32 entries large, 16 small), is back-invalidated in its line's
   chain, and its dirty data is written to memory.
@@ -92,109 +94,129 @@ The specification is in `doc/` (start at `doc/index.rst`).
 | `make lint` | Verilator `-Wall` and slang on the large, small, layout and formal builds |
 | `make elab` | Yosys elaboration of both product builds; fails on a latch, loop, undriven or multiply driven net |
 | `make test` | every unit and top-level test in `dv/tests/tests.list`, ending with an `N passed, N failed` line |
-| `make mutants` | the drawn mutants of the units whose own unit tests pass, each on a copy (`dv/mutants/mutants.tsv`) |
+| `make formal` | the SymbiYosys proofs and their concurrent forms in Verilator; fails on any failed or undecided task not listed in `formal/known_failures.list` |
+| `make mutants` | the mutants of `dv/mutants/mutants.tsv` in the units that have their own unit tests, each on a copy, against its table tests |
+| `make mutants-all` | every mutant of the table, against its table tests and then `dv/mutants/smoke.list` (outside CI) |
+| `make mutants-equiv` | the eqy proofs of the mutants listed in `dv/mutants/equivalent.list` (outside CI) |
+| `make coverage` | line, branch and toggle coverage of the small build's top-level tests, by module; fails below 90% line or branch |
 | `make model` | the rumur protocol and filter-pipeline models (outside CI) |
-| `make formal` | the SymbiYosys proofs (outside CI) |
-| `make synth` | synthesis and timing of the full-size builds, with a table by unit (outside CI) |
-| `make pnr` | the OpenROAD flow (outside CI) |
+| `make synth` | synthesis and timing of the full-size builds, with a table by unit; `SYNTH_TOP` synthesizes one unit alone (outside CI) |
+| `make pnr` | the OpenROAD flow, whole slice or unit by unit (outside CI) |
 
-CI runs `.ci/run`, which calls `make lint`, `make elab`, `make mutants` and
-`make test`; the test command is `make test`. `make test` builds each
-testbench once and runs the tests in parallel on every core (`JOBS=N` sets
-the count). On 8 otherwise idle cores `.ci/run` took 12.2 minutes, of
-which `make test` (133 tests, 6 of them listed known failures) took about
-7.6 minutes, most of it in building the two top-level testbenches. A
-machine with 2 cores takes about four times as long.
+CI runs `.ci/run`, which calls `make lint`, `make elab`, `make mutants`,
+`make coverage` and `make test`, with `make formal` running beside them;
+the test command is `make test`. `make test` builds each testbench once and runs the tests in
+parallel on every core (`JOBS=N` sets the count). {{CI_TIME}}
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
-rumur (Debian package) and the OpenROAD flow with the ASAP7 platform.
+eqy, ccache, rumur (Debian package) and the OpenROAD flow with the ASAP7
+platform.
 
 ## Measured results
 
 Every figure below was printed by the make target named beside it. The
 latency and throughput figures come from the top-level testbench (fabric hop
 of 4 cycles, 80-cycle memory for the streaming tests). The synthesis figures
-are before placement, at the slow corner, with an ideal clock, and come from
-earlier commits than this release (see `syn/README.rst`).
+are before placement, at the slow corner, with an ideal clock; the commit of
+each is given in `syn/README.rst`.
 
 | Figure | Target | Small build | Large build | Measured by |
 |---|---|---|---|---|
 | Request to AXI AR on a filter miss | at most 8 cycles | 7 | 7 | `make test` (`top lat_ar`) |
 | Request to forwarding snoop | at most 9 cycles | 8 | 8 | `make test` (`top lat_snp`) |
-| R-channel use, 8 agents streaming read misses, empty filter | 45% small, 85% large | **44.5%** | 100.0% | `make test` (`top perf_stream`) |
-| R-channel use as above, every filter way valid at the start | 45% small, 85% large | **44.1%** | **50.0%** | `make test` (`top perf_stream_full`) |
+| R-channel use, 8 agents streaming read misses, empty filter | 45% small, 85% large | 45.5% | 100.0% | `make test` (`top perf_stream`) |
+| R-channel use as above, every filter way valid at the start | 45% small, 85% large | 45.0% | **50.0%** | `make test` (`top perf_stream_full`) |
 | One line hammered with ReadUnique for 20,000 cycles, completions per agent max minus min | at most 1, no request retried twice | 1 | 1 | `make test` (`top perf_hammer`) |
-| Writes of one I/O stream in flight at once (150-cycle snoop answers) | at least 8 (test plan) | 13 | 13 | `make test` (`top io_stream_rate`) |
-| Write rate of one I/O stream, 150-cycle snoop answers | none | 51.9 per 1,000 cycles | 51.9 per 1,000 cycles | `make test` (`top io_stream_rate`) |
-| Worst setup slack at 600 MHz | 0 or more | +120 ps (before this release's units) | **-1,475 ps** | `make synth` |
-| Cells, flops, RAM macros (one slice, flat) | 55,000 cells small | 238,672, 37,854, 38 (before this release's units) | 275,954, 42,205, 159 | `make synth` |
-| Protocol model, four cut-down variants | each within 5 minutes | 33,947 to 516,823 states, no error, 11 s to 200 s each | | `make model` |
-| Filter pipeline model | passes | 78,207 states, no error, 14 s | | `make model` |
-| Formal, 2 agents, 2 lines, 4 trackers | proofs | tracker, credit, filter and conformance pass BMC to depth 20; snoop and completion undecided | | `make formal` |
+| Writes of one I/O stream in flight at once (150-cycle snoop answers) | at least 8 (test plan) | 14 | 14 | `make test` (`top io_stream_rate`) |
+| Write rate of one I/O stream, 150-cycle snoop answers | none | 54.8 per 1,000 cycles | 54.8 per 1,000 cycles | `make test` (`top io_stream_rate`) |
+| Worst setup slack at 600 MHz, before placement | 0 or more | +7.7 ps | **-286.1 ps** (commit 2874e85) | `make synth` |
+| Cells, flops, RAM macros, one slice, flat | about 60,000 cells to route whole | **133,580**, 19,965, 110 | **333,003**, 51,022, 195 (commit 2874e85) | `make synth` |
+| Coverage of the design, small build | 90% line and branch | 99.3% line, 97.2% branch, 94.4% toggle (Verilator's statement blocks, 66 tests) | | `make coverage` |
+| Mutants of the units with their own unit tests | every one killed, proved equivalent or one of at most two waived | 18 of 37 rows: 16 killed, 2 proved equivalent | | `make mutants`, `make mutants-equiv` |
+| Protocol model, four cut-down variants | each within 5 minutes | 33,947 to 516,823 states, no error, 15 s to 266 s each | | `make model` |
+| Filter pipeline model, write queues of two and one | passes | 415,628 and 393,374 states, no error, 96 s and 111 s | | `make model` |
+| Formal, 2 agents, 2 colliding lines in a one-way filter, 4 trackers | proofs | link credits proved by k-induction; tracker, retry and grant credits, filter agreement and conformance pass BMC to depth 16 (tracker and filter also to 20); snoop and completion undecided | | `make formal` |
 
 ## Known issues
 
-- The small build streams at 44.5% R-channel use with an empty filter and
-  44.1% with a full one, against its 45% target, and the large build
-  reaches 50.0% with a full filter against 85% (`make test`, `top
-  perf_stream` and `top perf_stream_full`). The register in front of S0
-  added one cycle from request to AR, which costs the small build about
-  half a point, and with a full filter every miss waits for its victim to
-  enter the eviction buffer. The three tests stay in the suite and are
-  listed in `dv/tests/known_failures.list`.
-- `offboard_inflight` fails in both builds and `offboard` in the large
-  build. In the large build a ReadUnique or CleanUnique that finds an O
-  entry during offboarding gets its forwarding snoop sent before its
-  invalidations are acknowledged, according to the reference model. That
-  would be a unique grant ahead of an invalidation, which can corrupt data,
-  and it is not yet known whether the filter entry left by the sweep or the
-  model is at fault. In the small build, agents hold a line in I after
-  offboarding where the model expects S and E. `flush`, `offboard` (small)
-  and `offboard_reset` pass.
-- The large build misses 600 MHz by 1,475 ps before placement (`make synth`
-  on an intermediate commit with the S0 input register). The path runs from
-  that register through the S0 choice to one gate that drives the enables of
-  all 29 macros of a filter bank row. The RAM wrapper can now register the
-  request once per macro column (`RequestReg`), but the pipeline does not
-  use it yet, because that needs one more stage before S1. No synthesis of
-  this release has finished, so the small build's figures are from before
-  the eviction engine, writes, atomics and maintenance were added.
-- The small slice is far above the routable size of about 60,000 cells: a
-  synthesis by unit gave 176,521 cells, of which the filter pipeline holds
-  57,831 (its write queue 32,563 and the set images carried from S2 to S5
-  18,172). Tracker fields, byte masks and FIFOs above 512 bits now map to
-  register files. `make pnr` was not run on this release.
-- The protocol model (`make model`) passes only as four cut-down variants.
-  No variant combines three caching agents with filter evictions, the
-  message-level model never places an eviction ahead of a waiting
-  transaction, and some deliveries are folded into the step that sends
-  them (`formal/README.rst`). The whole model did not finish in 300 s.
-- The formal proofs are bounded at depth 20 (`make formal`). PDR and
-  k-induction did not close for the tracker and credit properties. The
-  first snoop leaves the slice in cycle 30, so the snoop property and the
-  completion bound are undecided. The harness has no evictions, writes,
-  atomics or maintenance yet.
-- Mutants M18 and M25 (a loop bound in the hazard unit and one in the
-  filter's LRU victim logic moved one past the last element) survive
-  `make mutants`. The extra iteration reads or writes out of range, which
-  Verilator turns into a zero read or no write, so no two-state simulation
-  can see them. They are not proved equivalent, because a four-state read
-  gives X. Both are listed in `dv/mutants/known_survivors.list`.
-- Only the mutants of units with their own unit tests run in CI. The rest
-  need a top-level build each and run with `make mutants-all`, which has not
-  been run. Coverage (`make coverage`) is not built yet.
-- Not yet tests: DR-6 (`offboard_retry`), retry and credit grant with the
-  trackers exhausted in every QoS class, and backpressure on `b_ready` and
-  `r_ready` and the inbound channels.
+- The large build reaches 50.0% R-channel use with a full filter against its
+  85% target (`make test`, `top perf_stream_full`). Each line then needs two
+  flits on the inbound RSP link, the requester's CompAck and the SnpResp of
+  its victim's back-invalidation, and the link carries one flit a cycle, so
+  it is busy in every cycle at 50%. Only a wider inbound RSP path or a
+  protocol change can lift this. The test stays in the suite and is listed
+  in `dv/tests/known_failures.list`. The small build meets its 45% target
+  with 45.0% on a full filter, with no margin.
+- The large build missed 600 MHz by 286.1 ps before placement in the last
+  flat synthesis that finished (`make synth` on commit 2874e85, which has
+  the filter bank request registers but not the later area changes). The
+  bank enable path that missed by 1,475 ps is gone, and the worst path now
+  runs from the REQ flit input through a line compare to a flop. A flat
+  large synthesis takes about two hours, and none of this release's large
+  build has finished. The filter pipeline alone meets the clock in the
+  large build with +87.4 ps (`SYNTH_TOP=shn_sf_pipe make synth
+  BUILD=large`), and this release's small build meets it with +7.7 ps
+  (`make synth`).
+- The small slice has 133,580 cells flat and 142,856 by unit (`make
+  synth`, down from 197,216 by unit), more than twice the routable size of
+  about 60,000, so `make pnr` cannot place it whole and was not run on it.
+  The hazard unit (30,350 cells, about half in its line CAM), the filter
+  pipeline (27,694) and the tracker table (25,212) are the largest parts.
+  Unit by unit, the large layout build's hazard unit of commit 5b01e6a
+  synthesized to 76,883 cells and passed global routing with +2.1 ps of
+  setup and +4.2 ps of hold slack in 2.4 GB (`UNITS=shn_hazard make pnr` on `slice_layout`, with the flow's memory limit raised to 8,192 bits for the line CAM that this commit still wrote as an array). The other units
+  were not placed.
+- The protocol model (`make model`) passes only as four cut-down variants,
+  which the specification's design review (Model variants) describes. No
+  variant combines three caching agents with filter evictions, and three
+  further cuts of that case did not finish in 300 s, so it is covered only
+  by simulation (`evict_coarse`, `random_evict`). The pipeline model follows
+  the filter banks' request registers and the held sets of the write queue,
+  but drains the oldest write whose bank is not being read, while the RTL
+  now drains only the oldest write and waits while its bank is read.
+- Of the formal proofs (`make formal`) only link credit conservation is
+  unbounded (k-induction). Tracker, retry and grant credits, filter
+  agreement and conformance pass BMC to depth 16 (tracker and filter also
+  to 20). The first snoop leaves the slice in cycle 27 at the earliest, so
+  the snoop property and the completion bound of 128 cycles are undecided;
+  both are listed in `formal/known_failures.list`, which lets `make formal`
+  pass. The harness drives no atomics or APB traffic and does not check the
+  reserved tracker of each class.
+- Only the 18 mutants of units with their own unit tests run in CI. The
+  other 19 need a top-level build each (about 2.5 GB of compiler memory),
+  and eight of them at once ran out of memory on a 24 GB machine. `make
+  mutants-all` ran the whole table once before the last merges, in 98
+  minutes two at a time on a loaded machine, and every row was then killed,
+  proved equivalent or one of the two waived mutants, after new tests for
+  M09 and M15. On this release only M01 to M08 of it were run again (M07
+  was lost to the memory limit).
+- Mutants M04 and M07 (the turn between eviction and tracker snoop jobs,
+  and an egress flag of the responses of ingress and the trackers) survive
+  and are the two waived mutants, because the order of snoops and of
+  responses of different transactions is free. M18, M19, M21 and M25 (loop
+  bounds one past the last element) are proved equivalent by `make
+  mutants-equiv` on the small build's parameters, which runs outside CI.
+- `make coverage` measures Verilator's line, branch and toggle points of
+  the small build only. The test plan's cover points are printed by the
+  tests but not collected, and the large build's coarse sharer logic is not
+  in the figure.
+- The home never lowers AXI `b_ready` or `r_ready`, so `backpressure_links`
+  holds R and B back on the memory side instead.
+- In `retry_qos` every class is granted while all four saturate both
+  slices, but in the large build a class 0 retry waited 2,241 cycles on
+  average and 4,973 at most. The specification sets no bound on that wait.
 - `atomic_rows` takes its expected values from the same function of the
   reference model that computes atomic results. Only `atomic_corner` and
   `dr1_atomic_operand` check values worked out by hand.
 - In the data buffer, fabric data always wins its write port, so a long
   run of inbound data can hold off the atomic unit's and the memory side's
   slot writes.
-- Offboarding waits for every tracker and eviction entry active when it
-  starts, and for every outstanding snoop response of those transactions,
-  not only those of the departing agent. A flush waits for every eviction
-  entry in use when it starts.
+- Offboarding waits for every tracker active when it starts, and at its
+  end for every snoop response still owed to a transaction or eviction that
+  owes any, not only the departing agent's. A flush waits only for its own
+  eviction.
+- The reference model learns of `OFFB_DONE` by polling over APB, a few
+  cycles after the home sets it, so a snoop to the departing agent in those
+  cycles would not be caught.
 - The top-level testbench reads the filter through hierarchical paths, so it
   cannot run on the flat synthesized netlist. The gate-level check
   (`scripts/run_gls.sh`) runs its own ReadShared miss test instead.
