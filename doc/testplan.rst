@@ -536,10 +536,10 @@ The run fails when line or branch coverage of the design is below 90%.
 Results
 -------
 
-The last full run of ``make test`` recorded here covered the 151 tests then in
-``dv/tests/tests.list``, with their seeds, eight at a time. 149 tests passed.
-``large top perf_stream_full`` missed its target and ``large top offboard``
-failed, and both are listed in ``dv/tests/known_failures.list``.
+The last full run of ``make test`` recorded here, in a run of ``.ci/run``,
+covered the 152 tests in ``dv/tests/tests.list`` with their seeds, eight at
+a time. 151 tests passed, and ``large top perf_stream_full`` missed its
+target, as listed in ``dv/tests/known_failures.list``.
 
 The targets measured in that run are these:
 

@@ -106,7 +106,12 @@ The specification is in `doc/` (start at `doc/index.rst`).
 CI runs `.ci/run`, which calls `make lint`, `make elab`, `make mutants`,
 `make coverage` and `make test`, with `make formal` running beside them;
 the test command is `make test`. `make test` builds each testbench once and runs the tests in
-parallel on every core (`JOBS=N` sets the count). {{CI_TIME}}
+parallel on every core (`JOBS=N` sets the count). On 8 cores shared
+with a synthesis and a layout run, `.ci/run` took 23.1 minutes on a clean
+clone: `make lint` 42 s, `make elab` 27 s, `make mutants` 3.1 minutes and
+`make coverage` 5.4 minutes while `make formal` ran beside them for 15
+minutes, then `make test` (152 tests, one of them a listed known failure)
+about 7 minutes. A machine with 2 cores takes about four times as long.
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
 eqy, ccache, rumur (Debian package) and the OpenROAD flow with the ASAP7
 platform.
@@ -202,8 +207,8 @@ each is given in `syn/README.rst`.
 - The home never lowers AXI `b_ready` or `r_ready`, so `backpressure_links`
   holds R and B back on the memory side instead.
 - In `retry_qos` every class is granted while all four saturate both
-  slices, but in the large build a class 0 retry waited 2,241 cycles on
-  average and 4,973 at most. The specification sets no bound on that wait.
+  slices, but in the large build a class 0 retry waited 2,726 cycles on
+  average and 7,430 at most (`make test`, `large top retry_qos`). The specification sets no bound on that wait.
 - `atomic_rows` takes its expected values from the same function of the
   reference model that computes atomic results. Only `atomic_corner` and
   `dr1_atomic_operand` check values worked out by hand.
