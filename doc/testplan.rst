@@ -492,6 +492,13 @@ Unit             What its model checks
 ``maint``        Register reads and writes, refused commands, flush and
                  offboarding sequences against a filter model, with tracker,
                  eviction and snoop traffic around them.
+``axi_master``   The AXI master with its writeback buffer against a memory
+                 that reorders R by ID, stalls every valid and ready at random
+                 and returns RRESP and BRESP errors. Read data against the
+                 line as ordered by the posts, no AR to a line with a write
+                 before its B, AW and W in post order with the posted strobes,
+                 the compare result, bypass and slot writes, ``rd_done``,
+                 ``wr_posted`` and the error log.
 ================ ==============================================================
 
 Mutants
