@@ -503,12 +503,16 @@ Unit               What its model checks
                    filter pipeline, the snoop unit, the AXI master and the
                    response receiver, with random delays and back-pressure on
                    every port. Reads from memory with and without snoops,
-                   forwarded reads and forwards that bring no line, Evict and
-                   WriteBack, with chained trackers, retried and speculative
-                   lookups, bypassed memory data and RRESP errors. Each
-                   replay, job, read, post, DataReq, Comp and CompData against
-                   the decision, and every release and grantable report against
-                   what the tracker still owes.
+                   forwarded reads, forwards that bring no line (with the
+                   second pass and ``ErrFwdMissing``) or bring it to the home,
+                   two-job ReadUnique, CleanUnique, Evict, WriteBack,
+                   WriteFull and WritePartial, and requests with errors, with
+                   chained trackers, retried and speculative lookups, bypassed
+                   memory data and RRESP errors. Each replay, job, read, post,
+                   DataReq, Comp and CompData against the decision, and every
+                   release and grantable report against what the tracker
+                   still owes. Atomics and the I/O stream holds are not
+                   driven.
 ================== ==============================================================
 
 Mutants

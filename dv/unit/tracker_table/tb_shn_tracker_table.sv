@@ -9,6 +9,7 @@ module tb_shn_tracker_table;
   localparam int TxnBound = 4_000;
   localparam int HzLatency = 2;
   localparam int LookupLatency = 5;
+  localparam int ErrLatency = 3;
 
   typedef enum int {
     ScMem,
@@ -18,6 +19,12 @@ module tb_shn_tracker_table;
     ScEvict,
     ScWbPost,
     ScWbDrop,
+    ScFwdRepair,
+    ScFwdData,
+    ScSnp2,
+    ScCleanUnique,
+    ScWrite,
+    ScReqErr,
     NumScenarios
   } scenario_e;
 
@@ -192,9 +199,16 @@ module tb_shn_tracker_table;
     bit        lookup_pending;
     bit        decided;
     sf_dec_t   dec;
-    bit        job_owed;
-    bit        job_out;
+    bit        req_err;
+    int        jobs_owed;
+    int        jobs_out;
+    int        dones;
     bit        done_in;
+    bit        slot_data;
+    bit        wr_owed;
+    bit        repair_owed;
+    bit        repair_pending;
+    bit        repair_done;
     bit        rd_owed;
     bit        rd_out;
     bit        rd_in;
@@ -217,6 +231,12 @@ module tb_shn_tracker_table;
     bit     flag2;
   } event_t;
 
+  typedef struct {
+    trk_t   trk;
+    line_t  addr;
+    longint due;
+  } err_expect_t;
+
   trk_model_t model[NumTrk];
   longint released_at[NumTrk];
 
@@ -230,6 +250,7 @@ module tb_shn_tracker_table;
   event_t posted_q[$];
   event_t ack_q[$];
   event_t wdata_q[$];
+  err_expect_t err_q[$];
 
   // the memory read whose header was asked last cycle
   bit hdr_asked;
@@ -262,6 +283,9 @@ module tb_shn_tracker_table;
   int seen_early_ack;
   int seen_rerr;
   int seen_releases;
+  int seen_repair;
+  int seen_second_job;
+  int seen_fwd_err;
 
   function automatic void fail(input string msg);
     errors++;
@@ -281,19 +305,28 @@ module tb_shn_tracker_table;
   endfunction
 
   function automatic bit ack_owed(input trk_t t);
-    return model[t].req.op inside {ReqReadShared, ReqReadUnique};
+    return is_caching(model[t].req.src) &&
+        model[t].req.op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique};
   endfunction
 
   function automatic bit is_write(input trk_t t);
-    return model[t].req.op == ReqWriteBack;
+    return !model[t].req_err
+        && model[t].req.op inside {ReqWriteBack, ReqWriteFull, ReqWritePartial};
   endfunction
 
-  // every job, read and post owed is done
+  function automatic bit data_answer(input trk_t t);
+    return model[t].req.op inside {ReqReadShared, ReqReadUnique, ReqReadOnce};
+  endfunction
+
+  // every job, read, post and second pass owed is done
   function automatic bit settled(input trk_t t);
-    return model[t].decided && (!model[t].dec.snp_wait || model[t].done_in)
-        && (!model[t].rd_owed || model[t].rd_in) && (!model[t].wr_taken || model[t].posted)
-        && (!is_write(t) || model[t].wdata_in) &&
-        (!(model[t].scenario == ScWbPost) || model[t].posted);
+    return (model[t].decided || model[t].req_err) && model[t].done_in
+        && (!model[t].rd_owed || model[t].rd_in) && (!model[t].wr_owed || model[t].posted)
+        && (!is_write(t) || model[t].wdata_in) && (!model[t].repair_owed || model[t].repair_done);
+  endfunction
+
+  function automatic cstate_e answer_state(input trk_t t);
+    return model[t].req_err ? CsI : model[t].dec.grant;
   endfunction
 
   // Take the first event that is due
@@ -354,8 +387,9 @@ module tb_shn_tracker_table;
         d.send_data = 1'b1;
         d.grant = CsE;
       end
-      ScFwd, ScFwdMiss: begin
-        d.state = SfE;
+      ScFwd, ScFwdMiss, ScFwdRepair, ScFwdData: begin
+        d.state = (model[t].scenario == ScFwd || model[t].scenario == ScFwdMiss || chance(50)) ?
+            SfE : SfO;
         d.snp_wait = 1'b1;
         d.snp_pushed = chance(50);
         d.job.own_valid = 1'b1;
@@ -373,6 +407,36 @@ module tb_shn_tracker_table;
           d.job.own_op = SnpOnceFwd;
           d.grant = CsI;
         end
+      end
+      ScSnp2: begin
+        d.state = SfO;
+        d.snp_wait = 1'b1;
+        d.snp_pushed = chance(50);
+        d.job.has_owner = 1'b1;
+        d.job.owner = agent_t'($urandom_range(NumCaching - 1));
+        d.job.shr_valid = 1'b1;
+        d.job.sharers = shr_t'({$urandom, $urandom});
+        d.snp2 = 1'b1;
+        d.snp2_op = SnpUniqueFwd;
+        d.fwd = 1'b1;
+        d.send_data = 1'b1;
+        d.grant = CsE;
+      end
+      ScCleanUnique: begin
+        d.state = SfS;
+        d.snp_wait = 1'b1;
+        d.snp_pushed = chance(50);
+        d.job.shr_valid = 1'b1;
+        d.job.sharers = shr_t'({$urandom, $urandom});
+        d.grant = CsM;
+      end
+      ScWrite: begin
+        d.state = chance(50) ? SfI : SfS;
+        d.snp_wait = d.state == SfS;
+        d.snp_pushed = chance(50);
+        d.job.shr_valid = d.snp_wait;
+        d.job.sharers = d.snp_wait ? shr_t'({$urandom, $urandom}) : '0;
+        d.wb_post = 1'b1;
       end
       ScWbPost: begin
         d.state   = SfE;
@@ -409,7 +473,7 @@ module tb_shn_tracker_table;
           default: req.op = ReqReadOnce;
         endcase
       end
-      ScSnpMem:  req.op = ReqReadUnique;
+      ScSnpMem: req.op = ReqReadUnique;
       ScFwd: begin
         unique case ($urandom_range(
             2
@@ -420,13 +484,40 @@ module tb_shn_tracker_table;
         endcase
       end
       ScFwdMiss: req.op = ReqReadUnique;
-      ScEvict:   req.op = ReqEvict;
-      default:   req.op = ReqWriteBack;
+      ScFwdRepair: req.op = chance(50) ? ReqReadShared : ReqReadOnce;
+      ScFwdData: begin
+        unique case ($urandom_range(
+            2
+        ))
+          0: req.op = ReqReadShared;
+          1: req.op = ReqReadUnique;
+          default: req.op = ReqReadOnce;
+        endcase
+      end
+      ScSnp2: req.op = ReqReadUnique;
+      ScCleanUnique: req.op = ReqCleanUnique;
+      ScWrite: begin
+        req.op = chance(50) ? ReqWriteFull : ReqWritePartial;
+        if (chance(50)) req.src = node_t'(IoNode);
+      end
+      ScReqErr: req.op = req_op_e'($urandom_range(int'(ReqWritePartial)));
+      ScEvict: req.op = ReqEvict;
+      default: req.op = ReqWriteBack;
     endcase
     model[t] = '{busy: 1'b1, scenario: s, req: req, alloc_at: cycle, default: '0};
+    model[t].req_err = s == ScReqErr;
+    model[t].done_in = 1'b1;
+    model[t].wr_owed = s inside {ScWbPost, ScWrite};
     alloc_valid = 1'b1;
-    alloc = '{trk: t, req: req, err: ReqOk};
+    alloc = '{
+        trk: t,
+        req: req,
+        err: model[t].req_err ? req_err_e'($urandom_range(1, 3)) : ReqOk
+    };
     seen_scenario[s]++;
+
+    // The hazard unit and the filter pipeline ignore a request with an error.
+    if (model[t].req_err) return;
 
     // hazard result, possibly chained and woken later
     hz_q.push_back('{trk: t, due: cycle + $urandom_range(1, HzLatency), flag: chance(chain_pct),
@@ -499,7 +590,19 @@ module tb_shn_tracker_table;
 
       // A speculative lookup of a chained tracker is cancelled, and any
       // lookup may be retried.
-      if ((e.flag && !model[t].head) || chance(retry_pct)) begin
+      if (e.flag2 && !chance(retry_pct)) begin
+        dec = '0;
+        dec.trk = t;
+        model[t].repair_pending = 1'b0;
+        model[t].repair_done = 1'b1;
+        seen_repair++;
+      end else if (e.flag2) begin
+        dec = '0;
+        dec.trk = t;
+        dec.retry = 1'b1;
+        model[t].repair_pending = 1'b0;
+        seen_retry++;
+      end else if ((e.flag && !model[t].head) || chance(retry_pct)) begin
         dec = '0;
         dec.trk = t;
         dec.retry = 1'b1;
@@ -510,14 +613,19 @@ module tb_shn_tracker_table;
         model[t].dec = dec;
         model[t].rd_owed = dec.mem_read;
         model[t].rd_out = dec.mem_read && dec.ar_pushed;
-        model[t].job_owed = dec.snp_wait;
-        model[t].job_out = dec.snp_wait && dec.snp_pushed;
+        model[t].jobs_owed = int'(dec.snp_wait) + int'(dec.snp2);
+        model[t].jobs_out = int'(dec.snp_wait && dec.snp_pushed);
+        model[t].done_in = model[t].jobs_owed == 0;
         if (model[t].rd_out) mem_q.push_back('{trk: t, due: later(), flag: 1'b0, flag2: 1'b0});
-        if (model[t].job_out)
+        if (model[t].jobs_out > 0)
           done_q.push_back('{trk: t, due: later(), flag: 1'b0, flag2: 1'b0});
 
         // the requester of a forwarded line may acknowledge before the owner's response arrives
-        if (model[t].scenario == ScFwd && ack_owed(t) && chance(30)) begin
+        if ((model[t].scenario == ScFwd || model[t].scenario == ScSnp2) && ack_owed(
+                t
+            ) && chance(
+                30
+            )) begin
           ack_q.push_back('{trk: t, due: later(), flag: 1'b1, flag2: 1'b0});
           seen_early_ack++;
         end
@@ -529,18 +637,35 @@ module tb_shn_tracker_table;
     if (pop_due(done_q, e)) begin
       trk_t t;
       t = e.trk;
+      model[t].dones++;
+      model[t].done_in = model[t].dones == model[t].jobs_owed;
       snp_done_valid = 1'b1;
       snp_done.htxn = trk_htxn(t);
-      snp_done.fwd = model[t].scenario == ScFwd;
+      snp_done.fwd = 1'b0;
       snp_done.data = 1'b0;
       snp_done.dirty = 1'b0;
-      model[t].done_in = 1'b1;
-      if (model[t].scenario == ScFwd) begin
-        model[t].final_sent = 1'b1;
-        if (ack_owed(t) && !model[t].ack_in && !ack_pending(t))
-          ack_q.push_back('{trk: t, due: later(), flag: 1'b0, flag2: 1'b0});
+
+      // settle the forwarding snoop by its outcome
+      if (model[t].done_in && model[t].dec.fwd) begin
+        unique case (model[t].scenario)
+          ScFwd, ScSnp2: begin
+            snp_done.fwd = 1'b1;
+            model[t].final_sent = 1'b1;
+            if (ack_owed(t) && !model[t].ack_in && !ack_pending(t))
+              ack_q.push_back('{trk: t, due: later(), flag: 1'b0, flag2: 1'b0});
+          end
+          ScFwdData: begin
+            snp_done.data = 1'b1;
+            snp_done.dirty = chance(50);
+            model[t].slot_data = 1'b1;
+            model[t].wr_owed = 1'b1;
+          end
+          default: begin
+            model[t].rd_owed = 1'b1;
+            model[t].repair_owed = model[t].scenario == ScFwdRepair;
+          end
+        endcase
       end
-      if (model[t].scenario == ScFwdMiss) model[t].rd_owed = 1'b1;
     end
 
     // memory data: ask for the header, then report the read done
@@ -634,7 +759,8 @@ module tb_shn_tracker_table;
       trk_t t;
       t = replay.trk;
       checks++;
-      if (!model[t].busy || !model[t].head || model[t].lookup_pending || model[t].decided)
+      if (!model[t].busy || model[t].req_err || !model[t].head || model[t].lookup_pending
+          || (model[t].decided && !(model[t].repair_owed && !model[t].repair_done)))
         fail($sformatf(
              "replay of tracker %0d, head %0d pending %0d decided %0d",
              t,
@@ -642,11 +768,13 @@ module tb_shn_tracker_table;
              model[t].lookup_pending,
              model[t].decided
              ));
-      if (replay.req != model[t].req || replay.err != ReqOk || replay_repair)
+      if (replay.req != model[t].req || replay.err != ReqOk || replay_repair != model[t].decided)
         fail($sformatf("replay of tracker %0d carries another request", t));
       if (replay_ready) begin
         model[t].lookup_pending = 1'b1;
-        dec_q.push_back('{trk: t, due: cycle + LookupLatency, flag: 1'b0, flag2: 1'b0});
+        model[t].repair_pending = model[t].decided;
+        dec_q.push_back('{trk: t, due: cycle + LookupLatency, flag: 1'b0,
+                        flag2: model[t].decided});
       end
     end
 
@@ -655,12 +783,26 @@ module tb_shn_tracker_table;
       trk_t t;
       t = trk_t'(job.htxn);
       checks++;
-      if (job.htxn != trk_htxn(t) || !model[t].busy || !model[t].job_owed || model[t].job_out) begin
+      if (job.htxn != trk_htxn(
+              t
+          ) || !model[t].busy || !model[t].decided || model[t].jobs_out != model[t].dones ||
+              model[t].jobs_out >= model[t].jobs_owed) begin
         fail($sformatf("snoop job for %h with none owed", job.htxn));
       end else begin
-        if (job != model[t].dec.job) fail($sformatf("snoop job of tracker %0d differs", t));
+        snp_job_t exp_job;
+        exp_job = model[t].dec.job;
+
+        // the second job goes to the owner alone
+        if (model[t].jobs_out == 1) begin
+          exp_job.own_valid = 1'b1;
+          exp_job.own_op = model[t].dec.snp2_op;
+          exp_job.shr_valid = 1'b0;
+        end
+        if (job != exp_job)
+          fail($sformatf("snoop job %0d of tracker %0d differs", model[t].jobs_out, t));
         if (job_ready) begin
-          model[t].job_out = 1'b1;
+          if (model[t].jobs_out == 1) seen_second_job++;
+          model[t].jobs_out++;
           done_q.push_back('{trk: t, due: later(), flag: 1'b0, flag2: 1'b0});
           seen_job_port++;
         end
@@ -681,6 +823,12 @@ module tb_shn_tracker_table;
           model[t].rd_out = 1'b1;
           mem_q.push_back('{trk: t, due: later(), flag: 1'b0, flag2: 1'b0});
           seen_rd_port++;
+
+          // an owner recorded in O lost its line
+          if (model[t].dec.fwd && model[t].dec.state == SfO) begin
+            err_q.push_back('{trk: t, addr: model[t].req.addr, due: cycle + ErrLatency});
+            seen_fwd_err++;
+          end
         end
       end
     end
@@ -721,14 +869,17 @@ module tb_shn_tracker_table;
 
     // memory write
     checks++;
-    if (post_valid != (wr_req_valid && wr_req_ready) || (post_valid && post_trk != trk_t'(wr_req.slot)))
+    if (post_valid != (wr_req_valid && wr_req_ready)
+        || (post_valid && post_trk != trk_t'(wr_req.slot)))
       fail("post event does not follow the write port");
     if (wr_req_valid) begin
       trk_t t;
       t = trk_t'(wr_req.slot);
       checks++;
-      if (int'(wr_req.slot) >= NumTrk || !model[t].busy || model[t].scenario != ScWbPost
-          || !model[t].decided || !model[t].wdata_in || model[t].wr_taken) begin
+      if (int'(wr_req.slot) >= NumTrk || !model[t].busy || !model[t].wr_owed || model[t].wr_taken
+          || !model[t].decided || !model[t].done_in || (is_write(
+              t
+          ) && !model[t].wdata_in)) begin
         fail($sformatf("post of slot %0d with none owed", wr_req.slot));
       end else begin
         if (wr_req.addr != model[t].req.addr)
@@ -736,13 +887,20 @@ module tb_shn_tracker_table;
         if (wr_req_ready) begin
           model[t].wr_taken = 1'b1;
           posted_q.push_back('{trk: t, due: later(), flag: 1'b0, flag2: 1'b0});
+
+          // the owner sent its line to the home instead of forwarding it
+          if (model[t].slot_data) begin
+            err_q.push_back('{trk: t, addr: model[t].req.addr, due: cycle + ErrLatency});
+            seen_fwd_err++;
+          end
         end
       end
     end
 
     // responses: DataReq, then Comp
     checks++;
-    if (comp_valid != (rsp_valid && rsp_ready && rsp.op == RspComp) || (comp_valid && comp_trk != trk_t'(rsp.dbid)))
+    if (comp_valid != (rsp_valid && rsp_ready && rsp.op == RspComp)
+        || (comp_valid && comp_trk != trk_t'(rsp.dbid)))
       fail("Comp event does not follow the response port");
     if (rsp_valid) begin
       trk_t t;
@@ -750,30 +908,34 @@ module tb_shn_tracker_table;
       checks++;
       if (!model[t].busy) begin
         fail($sformatf("response %0d for idle tracker %0d", rsp.op, t));
-      end else begin
+      end else if (rsp.op == RspDataReq) begin
+        if (!is_write(t) || model[t].datareq_sent)
+          fail($sformatf("DataReq for tracker %0d not owed", t));
         if (rsp.src != home_node(
                 0
             ) || rsp.tgt != model[t].req.src || rsp.txn != model[t].req.txn ||
                 rsp.qos != model[t].req.qos || rsp.fwd || rsp.err || rsp.state != CsI)
-          fail($sformatf("response %0d of tracker %0d is %p", rsp.op, t, rsp));
-        if (rsp.op == RspDataReq) begin
-          if (!is_write(t) || model[t].datareq_sent)
-            fail($sformatf("DataReq for tracker %0d not owed", t));
-          if (rsp_ready) begin
-            model[t].datareq_sent = 1'b1;
-            wdata_q.push_back('{trk: t, due: later(), flag: 1'b0, flag2: 1'b0});
-          end
-        end else if (rsp.op == RspComp) begin
-          bit ready_for_comp;
-          ready_for_comp = !model[t].final_sent && model[t].decided
-                         && (model[t].scenario == ScEvict
-                             || (model[t].scenario == ScWbDrop && model[t].wdata_in)
-                             || (model[t].scenario == ScWbPost && model[t].posted));
-          if (!ready_for_comp) fail($sformatf("Comp for tracker %0d not due", t));
-          if (rsp_ready) model[t].final_sent = 1'b1;
-        end else begin
-          fail($sformatf("response opcode %0d from a tracker", rsp.op));
+          fail($sformatf("DataReq of tracker %0d is %p", t, rsp));
+        if (rsp_ready) begin
+          model[t].datareq_sent = 1'b1;
+          wdata_q.push_back('{trk: t, due: later(), flag: 1'b0, flag2: 1'b0});
         end
+      end else if (rsp.op == RspComp) begin
+        if (model[t].final_sent || data_answer(t) || !(model[t].req_err || settled(t)))
+          fail($sformatf("Comp for tracker %0d not due", t));
+        if (rsp.src != home_node(
+                0
+            ) || rsp.tgt != model[t].req.src || rsp.txn != model[t].req.txn || rsp.qos != model[
+                t].req.qos || rsp.fwd || rsp.err != model[t].req_err || rsp.state != answer_state(
+                t
+            ))
+          fail($sformatf("Comp of tracker %0d is %p", t, rsp));
+        if (rsp_ready) begin
+          model[t].final_sent = 1'b1;
+          if (ack_owed(t)) ack_q.push_back('{trk: t, due: later(), flag: 1'b0, flag2: 1'b0});
+        end
+      end else begin
+        fail($sformatf("response opcode %0d from a tracker", rsp.op));
       end
     end
 
@@ -782,15 +944,20 @@ module tb_shn_tracker_table;
       trk_t t;
       t = trk_t'(dat.hdr.dbid);
       checks++;
-      if (!model[t].busy || !model[t].rd_in || model[t].final_sent
-          || (model[t].dec.snp_wait && !model[t].done_in)) begin
+      if (!model[t].busy || !data_answer(
+              t
+          ) || model[t].final_sent ||
+              !(model[t].req_err || (model[t].decided && model[t].done_in &&
+                                     (model[t].rd_in || model[t].slot_data)))) begin
         fail($sformatf("CompData of tracker %0d not due", t));
       end else begin
         if (dat.hdr.op != DatCompData || dat.hdr.src != home_node(
                 0
             ) || dat.hdr.tgt != model[t].req.src || dat.hdr.txn != model[t].req.txn ||
-                dat.hdr.state != model[t].dec.grant || dat.hdr.dirty ||
-                dat.hdr.err != model[t].rd_err || dat.slot != trk_slot(
+                dat.hdr.state != answer_state(
+                t
+            ) || dat.hdr.dirty || dat.hdr.err != (model[t].req_err || model[t].rd_err) ||
+                dat.slot != trk_slot(
                 t
             ))
           fail($sformatf("CompData of tracker %0d is %p", t, dat));
@@ -832,8 +999,23 @@ module tb_shn_tracker_table;
       end
     end
 
-    if (err_valid)
-      fail($sformatf("error %0d logged for %h with none expected", err.code, err.info));
+    // forwards that brought no line
+    if (err_valid) begin
+      err_expect_t e;
+      if (err_q.size() == 0) begin
+        fail($sformatf("error %0d logged for %h with none expected", err.code, err.info));
+      end else begin
+        e = err_q.pop_front();
+        if (err.code != ErrFwdMissing || err.info != {e.addr, OffsetW'(0)})
+          fail($sformatf(
+               "error %0d logged for %h, expected ErrFwdMissing for %h", err.code, err.info, e.addr
+               ));
+      end
+    end
+    if (err_q.size() > 0 && cycle > err_q[0].due) begin
+      fail($sformatf("ErrFwdMissing of tracker %0d never logged", err_q[0].trk));
+      void'(err_q.pop_front());
+    end
   endtask
 
   task automatic check_bounds();
@@ -882,15 +1064,8 @@ module tb_shn_tracker_table;
     traffic_on = 1'b1;
   endtask
 
-  task automatic set_weights(input int mem, input int snp_mem, input int fwd, input int fwd_miss,
-                             input int evict, input int wb_post, input int wb_drop);
-    scenario_weight[ScMem] = mem;
-    scenario_weight[ScSnpMem] = snp_mem;
-    scenario_weight[ScFwd] = fwd;
-    scenario_weight[ScFwdMiss] = fwd_miss;
-    scenario_weight[ScEvict] = evict;
-    scenario_weight[ScWbPost] = wb_post;
-    scenario_weight[ScWbDrop] = wb_drop;
+  task automatic set_weights(input int weights[NumScenarios]);
+    for (int i = 0; i < NumScenarios; i++) scenario_weight[i] = weights[i];
   endtask
 
   initial begin
@@ -944,6 +1119,9 @@ module tb_shn_tracker_table;
     seen_early_ack = 0;
     seen_rerr = 0;
     seen_releases = 0;
+    seen_repair = 0;
+    seen_second_job = 0;
+    seen_fwd_err = 0;
 
     $display("tb_shn_tracker_table: %s build, %0d trackers", BuildName, NumTrk);
     repeat (4) @(posedge clk);
@@ -958,7 +1136,7 @@ module tb_shn_tracker_table;
     rerr_pct   = 5;
     bypass_pct = 70;
     delay_max  = 30;
-    set_weights(30, 15, 20, 5, 10, 10, 10);
+    set_weights('{20, 10, 15, 5, 8, 8, 6, 6, 4, 6, 6, 10, 4});
     run(PhaseCycles);
     drain("phase 1");
 
@@ -975,7 +1153,7 @@ module tb_shn_tracker_table;
     chain_pct = 5;
     retry_pct = 2;
     delay_max = 6;
-    set_weights(70, 5, 15, 0, 5, 5, 0);
+    set_weights('{70, 5, 15, 0, 5, 5, 0, 0, 0, 2, 2, 3, 1});
     run(PhaseCycles);
     drain("phase 3");
 
@@ -983,7 +1161,7 @@ module tb_shn_tracker_table;
     alloc_pct = 60;
     ready_pct = 60;
     delay_max = 40;
-    set_weights(5, 5, 5, 5, 30, 30, 20);
+    set_weights('{5, 5, 5, 5, 20, 20, 15, 5, 5, 5, 5, 25, 5});
     run(PhaseCycles);
     drain("phase 4");
 
@@ -998,10 +1176,18 @@ module tb_shn_tracker_table;
         cycle, seen_chained, seen_retry, seen_spec, seen_bypass, seen_rerr);
     $display("[cycle %0d] reads by port %0d, jobs by port %0d, early CompAck %0d, releases %0d",
              cycle, seen_rd_port, seen_job_port, seen_early_ack, seen_releases);
+    $display("[cycle %0d] scenarios: forward with repair %0d, forward with data %0d, two jobs %0d",
+             cycle, seen_scenario[ScFwdRepair], seen_scenario[ScFwdData], seen_scenario[ScSnp2]);
+    $display(
+        "[cycle %0d] scenarios: CleanUnique %0d, WriteFull or WritePartial %0d, request errors %0d",
+        cycle, seen_scenario[ScCleanUnique], seen_scenario[ScWrite], seen_scenario[ScReqErr]);
+    $display("[cycle %0d] second passes %0d, second jobs by port %0d, ErrFwdMissing %0d", cycle,
+             seen_repair, seen_second_job, seen_fwd_err);
     for (int s = 0; s < NumScenarios; s++)
     if (seen_scenario[s] == 0) fail("a scenario was never drawn");
     if (seen_chained == 0 || seen_retry == 0 || seen_spec == 0 || seen_bypass == 0
-        || seen_rd_port == 0 || seen_job_port == 0 || seen_early_ack == 0 || seen_rerr == 0)
+        || seen_rd_port == 0 || seen_job_port == 0 || seen_early_ack == 0 || seen_rerr == 0
+        || seen_repair == 0 || seen_second_job == 0 || seen_fwd_err == 0)
       fail("a case was never reached");
 
     if (errors == 0) begin
