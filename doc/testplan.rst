@@ -459,61 +459,61 @@ Each unit testbench drives one unit alone from random stimulus and checks
 it against a model of its own, written from :doc:`microarchitecture`. It is
 listed as ``<build> unit <unit> <seed>`` and runs with assertions on.
 
-================== ==============================================================
-Unit               What its model checks
-================== ==============================================================
-``ingress``        Link credits, allocation, RetryAck and CreditGrant order per
-                   class, and the request error checks.
-``hazard``         Line chains in arrival order with eviction entries inserted
-                   at the head or behind a head that has looked up, results,
-                   wake-ups and re-reports within their bounds. For I/O write
-                   streams, that no post, Comp or release of a write is allowed
-                   before every older write of its stream has taken it, that it
-                   is allowed in the cycle after the last of them did, that
-                   other requests are never held, and that each of four streams
-                   reaches at least 8 writes in flight. Resets in mid-traffic.
-``sf_pipe``        Every decision, victim and maintenance result of the filter
-                   pipeline against its own directory and LRU model, with random
-                   replays, new requests, cancelled lookups, stale replays,
-                   repair passes, a full eviction buffer and injected SECDED
-                   errors.
-``sf_evict``       The eviction engine with stand-ins for the hazard unit, the
-                   snoop unit and the writeback buffer, with random delays and
-                   back-pressure. The entry taken, the chain insert, the snoop
-                   job, the round-robin order of jobs and dirty writes, and the
-                   release of every entry.
-``databuf``        The byte-valid merge: requester data over any bytes, fill
-                   data only over invalid bytes, in any order, on back-to-back
-                   writes to one slot, with clears, and the read latency and
-                   returned mask on each port.
-``atomic``         Every operation and size, at random aligned offsets, against
-                   a byte-level computation of the new line, with boundary and
-                   random operands.
-``maint``          Register reads and writes, refused commands, flush and
-                   offboarding sequences against a filter model, with tracker,
-                   eviction and snoop traffic around them.
-``axi_master``     The AXI master with its writeback buffer against a memory
-                   that reorders R by ID, stalls every valid and ready at random
-                   and returns RRESP and BRESP errors. Read data against the
-                   line as ordered by the posts, no AR to a line with a write
-                   before its B, AW and W in post order with the posted strobes,
-                   the compare result, bypass and slot writes, ``rd_done``,
-                   ``wr_posted`` and the error log.
-``tracker_table``  The tracker table with stand-ins for the hazard unit, the
-                   filter pipeline, the snoop unit, the AXI master and the
-                   response receiver, with random delays and back-pressure on
-                   every port. Reads from memory with and without snoops,
-                   forwarded reads, forwards that bring no line (with the
-                   second pass and ``ErrFwdMissing``) or bring it to the home,
-                   two-job ReadUnique, CleanUnique, Evict, WriteBack,
-                   WriteFull and WritePartial, and requests with errors, with
-                   chained trackers, retried and speculative lookups, bypassed
-                   memory data and RRESP errors. Each replay, job, read, post,
-                   DataReq, Comp and CompData against the decision, and every
-                   release and grantable report against what the tracker
-                   still owes. Atomics and the I/O stream holds are not
-                   driven.
-================== ==============================================================
+================ ==============================================================
+Unit             What its model checks
+================ ==============================================================
+``ingress``      Link credits, allocation, RetryAck and CreditGrant order per
+                 class, and the request error checks.
+``hazard``       Line chains in arrival order with eviction entries inserted
+                 at the head or behind a head that has looked up, results,
+                 wake-ups and re-reports within their bounds. For I/O write
+                 streams, that no post, Comp or release of a write is allowed
+                 before every older write of its stream has taken it, that it
+                 is allowed in the cycle after the last of them did, that
+                 other requests are never held, and that each of four streams
+                 reaches at least 8 writes in flight. Resets in mid-traffic.
+``sf_pipe``      Every decision, victim and maintenance result of the filter
+                 pipeline against its own directory and LRU model, with random
+                 replays, new requests, cancelled lookups, stale replays,
+                 repair passes, a full eviction buffer and injected SECDED
+                 errors.
+``sf_evict``     The eviction engine with stand-ins for the hazard unit, the
+                 snoop unit and the writeback buffer, with random delays and
+                 back-pressure. The entry taken, the chain insert, the snoop
+                 job, the round-robin order of jobs and dirty writes, and the
+                 release of every entry.
+``databuf``      The byte-valid merge: requester data over any bytes, fill
+                 data only over invalid bytes, in any order, on back-to-back
+                 writes to one slot, with clears, and the read latency and
+                 returned mask on each port.
+``atomic``       Every operation and size, at random aligned offsets, against
+                 a byte-level computation of the new line, with boundary and
+                 random operands.
+``maint``        Register reads and writes, refused commands, flush and
+                 offboarding sequences against a filter model, with tracker,
+                 eviction and snoop traffic around them.
+``axi_master``   The AXI master with its writeback buffer against a memory
+                 that reorders R by ID, stalls every valid and ready at random
+                 and returns RRESP and BRESP errors. Read data against the
+                 line as ordered by the posts, no AR to a line with a write
+                 before its B, AW and W in post order with the posted strobes,
+                 the compare result, bypass and slot writes, ``rd_done``,
+                 ``wr_posted`` and the error log.
+tracker_table    The tracker table with stand-ins for the hazard unit, the
+                 filter pipeline, the snoop unit, the AXI master and the
+                 response receiver, with random delays and back-pressure on
+                 every port. Reads from memory with and without snoops,
+                 forwarded reads, forwards that bring no line (with the
+                 second pass and ``ErrFwdMissing``) or bring it to the home,
+                 two-job ReadUnique, CleanUnique, Evict, WriteBack,
+                 WriteFull and WritePartial, and requests with errors, with
+                 chained trackers, retried and speculative lookups, bypassed
+                 memory data and RRESP errors. Each replay, job, read, post,
+                 DataReq, Comp and CompData against the decision, and every
+                 release and grantable report against what the tracker
+                 still owes. Atomics and the I/O stream holds are not
+                 driven.
+================ ==============================================================
 
 Mutants
 -------

@@ -277,7 +277,7 @@ module tb_shn_axi_master;
   int seen_posts;
   int seen_partial_posts;
   int seen_hit_alloc;
-  longint last_ar_order;
+  int seen_resets;
 
   function automatic void fail(input string msg);
     errors++;
@@ -685,8 +685,9 @@ module tb_shn_axi_master;
       end
     end
 
-    // CompData header request, answered next cycle
-    hdr_next = '{hdr: dat_hdr_t'({$urandom, $urandom, $urandom}), bypass_ok: 1'b0};
+    // Answer a header request next cycle. Any other cycle gets a random
+    // header, bypass_ok included, because the port is defined only then.
+    hdr_next = '{hdr: dat_hdr_t'({$urandom, $urandom, $urandom}), bypass_ok: chance(50)};
     if (hdr_req_valid) begin
       trk_t t;
       t = hdr_req_trk;
@@ -933,6 +934,58 @@ module tb_shn_axi_master;
     return count;
   endfunction
 
+  // Reset the master and the memory together in mid-traffic. Writes not yet
+  // answered by B are lost with their entries, so the model takes memory as
+  // the new order of every line.
+  task automatic reset_traffic();
+    @(negedge clk);
+    cycle++;
+    rst_n = 1'b0;
+    sf_ar_valid = 1'b0;
+    wbb_cmp_valid = 1'b0;
+    rd_req_valid = 1'b0;
+    wr_req_valid = 1'b0;
+    evict_wr_valid = 1'b0;
+    buf_rd_data_valid = 1'b0;
+    b_valid = 1'b0;
+    r_valid = 1'b0;
+    writes.delete();
+    write_base = 0;
+    aw_count = 0;
+    w_count = 0;
+    b_count = 0;
+    mem_reads.delete();
+    done_q.delete();
+    rerr_q.delete();
+    berr_q.delete();
+    posted_q.delete();
+    sf_q.delete();
+    rd_q.delete();
+    buf_rd_q.delete();
+    r_taken = 1'b0;
+    b_taken = 1'b0;
+    wr_taken = 1'b0;
+    evict_taken = 1'b0;
+    rd_taken = 1'b0;
+    prev_cmp = 1'b0;
+    cmp_pending = 1'b0;
+    hdr_next = '0;
+    for (int l = 0; l < NumLines; l++) begin
+      shadow[l] = mem[l];
+      pending_writes[l] = 0;
+      line_busy[l] = 1'b0;
+    end
+    for (int t = 0; t < NumTrk; t++) begin
+      reads[t].active = 1'b0;
+      trk_busy[t] = 1'b0;
+    end
+    for (int e = 0; e < NumEvict; e++) evict_busy[e] = 1'b0;
+    repeat (3) @(negedge clk);
+    cycle += 3;
+    rst_n = 1'b1;
+    seen_resets++;
+  endtask
+
   // Stop new traffic and let the memory finish everything in flight
   task automatic drain(input string phase);
     traffic_on = 1'b0;
@@ -1028,7 +1081,7 @@ module tb_shn_axi_master;
     seen_posts = 0;
     seen_partial_posts = 0;
     seen_hit_alloc = 0;
-    last_ar_order = 0;
+    seen_resets = 0;
 
     // Lines differ in their low bits only, so that a wrong match is likely
     for (int l = 0; l < NumLines; l++) begin
@@ -1076,17 +1129,28 @@ module tb_shn_axi_master;
     run(PhaseCycles);
     drain("phase 5");
 
+    $display("[cycle %0d] phase 6: resets in mid-traffic", cycle);
+    set_knobs(40, 40, 10, 50, 70, 70, 60, 30, 30, 5);
+    sf_pct = 60;
+    for (int n = 0; n < 4; n++) begin
+      run(PhaseCycles / 4);
+      reset_traffic();
+    end
+    run(PhaseCycles / 4);
+    drain("phase 6");
+
     $display(
         "[cycle %0d] reads: filter %0d, tracker %0d, filter refused %0d, forwarded %0d, waited %0d, bypassed %0d",
         cycle, seen_sf_reads, seen_rd_reads, seen_fallback, seen_forward, seen_wait, seen_bypass);
     $display(
         "[cycle %0d] posts %0d (partial %0d, eviction %0d), compares meeting an allocation %0d",
         cycle, seen_posts, seen_partial_posts, seen_evict_posts, seen_hit_alloc);
-    $display("[cycle %0d] RRESP errors %0d, BRESP errors %0d, R out of order %0d", cycle,
-             seen_rerr, seen_berr, seen_reorder);
+    $display("[cycle %0d] RRESP errors %0d, BRESP errors %0d, R out of order %0d, resets %0d",
+             cycle, seen_rerr, seen_berr, seen_reorder, seen_resets);
     if (seen_sf_reads == 0 || seen_rd_reads == 0 || seen_fallback == 0 || seen_forward == 0
         || seen_wait == 0 || seen_bypass == 0 || seen_rerr == 0 || seen_berr == 0
-        || seen_reorder == 0 || seen_evict_posts == 0 || seen_partial_posts == 0)
+        || seen_reorder == 0 || seen_evict_posts == 0 || seen_partial_posts == 0
+        || seen_hit_alloc == 0 || seen_resets == 0)
       fail("a scenario was never reached");
 
     if (errors == 0) begin

@@ -193,9 +193,7 @@ module tb_shn_tracker_table;
     int        scenario;
     req_flit_t req;
     longint    alloc_at;
-    bit        hz_known;
     bit        head;
-    bit        spec;
     bit        lookup_pending;
     bit        decided;
     sf_dec_t   dec;
@@ -221,7 +219,6 @@ module tb_shn_tracker_table;
     bit        final_sent;
     bit        ack_in;
     bit        grantable;
-    bit        released;
   } trk_model_t;
 
   typedef struct {
@@ -551,7 +548,6 @@ module tb_shn_tracker_table;
     if (pop_due(spec_q, e)) begin
       alloc_spec_taken = 1'b1;
       alloc_spec_trk = e.trk;
-      model[e.trk].spec = 1'b1;
       model[e.trk].lookup_pending = 1'b1;
       dec_q.push_back('{trk: e.trk, due: cycle + LookupLatency, flag: 1'b1, flag2: 1'b0});
       seen_spec++;
@@ -564,7 +560,6 @@ module tb_shn_tracker_table;
       hz_res_valid = 1'b1;
       hz_res_trk = e.trk;
       hz_res_chained = e.flag;
-      model[e.trk].hz_known = 1'b1;
       model[e.trk].head = !e.flag;
       if (e.flag) begin
         wake_q.push_back('{trk: e.trk, due: later() + 20, flag: 1'b0, flag2: 1'b0});
