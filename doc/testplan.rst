@@ -482,6 +482,21 @@ Unit             What its model checks
                  back-pressure. The entry taken, the chain insert, the snoop
                  job, the round-robin order of jobs and dirty writes, and the
                  release of every entry.
+``snoop``        Job intake from the three sources with the queue full at
+                 times, every snoop flit and its fan-out (owner first, no
+                 requester, no owner in the SnpInv set, inactive agents
+                 skipped) against the SNP credits, response counting, the
+                 expectation bits, exactly one ``done`` per job with its flags
+                 and within its round-robin bound, and the
+                 ``ErrRspUnexpected`` event of stray responses. The active mask
+                 changes under traffic, and the unit is reset with jobs in
+                 flight.
+``egress``       The RSP round-robin from reset, the DAT bypass and slot
+                 reads against the link credits, the credit reserved for a
+                 slot read, the slot flit with the bytes that were never
+                 written sent as zero, and every ready signal, under slow
+                 credit returns and a busy read port, with resets in
+                 mid-traffic.
 ``databuf``      The byte-valid merge: requester data over any bytes, fill
                  data only over invalid bytes, in any order, on back-to-back
                  writes to one slot, with clears, and the read latency and
