@@ -241,34 +241,35 @@ along with the read.
 Snoop jobs
 ~~~~~~~~~~
 
-A job sends ``own_op`` to ``job.owner`` when ``own_valid`` is set, and SnpInv
-to every agent in ``shr_mask(job.sharers)`` when ``shr_valid`` is set. The
-fan-out never includes the requester, leaves the recorded owner out of the
-SnpInv set when ``has_owner`` is set (an S entry has no owner, and its owner
-field means nothing) or when ``own_valid`` is set, and skips agents that are
-not in the active mask. The snoop
-to the owner goes first. Every snoop sent is owed exactly one response, and
-``done`` is raised exactly once per job, after the last response, or at once
-if the job sent no snoop. ``done.fwd`` reports that the owner forwarded,
-``done.data`` that a SnpRespData arrived (already written to the slot) and
-``done.dirty`` that it was dirty.
+A job sends ``own_op`` to ``job.owner`` when ``own_valid`` is set, and
+SnpInv to every agent in ``shr_mask(job.sharers)`` when ``shr_valid`` is
+set. The fan-out never includes the requester, leaves the recorded owner out
+of the SnpInv set when ``has_owner`` is set (an S entry has no owner, and
+its owner field means nothing) or when ``own_valid`` is set, and skips
+agents that are not in the active mask. The snoop to the owner goes first.
+Every snoop sent is owed exactly one response, and ``done`` is raised
+exactly once per job, after the last response, or at once if the job sent no
+snoop. ``done.fwd`` reports that the owner forwarded, ``done.data`` that a
+SnpRespData arrived (already written to the slot) and ``done.dirty`` that it
+was dirty.
 
 The snoop unit queues up to 8 jobs and takes at most one a cycle. The filter
-pipeline's job goes first, and ``sf_job_ready`` is high while the queue holds
-fewer than 8 jobs at the start of the cycle. The tracker table and the
+pipeline's job goes first, and ``sf_job_ready`` is high while the queue
+holds fewer than 8 jobs at the start of the cycle. The tracker table and the
 eviction engine then take turns when both wait, and the tracker table has
-the first turn after reset. A job reaches the head of the queue in the cycle
-after it is taken. The head sends one snoop a cycle while a SNP credit is
-held, and the flit is on the link in the next cycle. The head leaves the queue
-in the cycle in which it sends its last snoop, or in its first cycle at the
-head when it has nothing to send, with or without a credit.
+the first turn after reset. A job taken into an empty queue is at its head
+in the next cycle. The head sends one snoop a cycle while a SNP credit is
+held, and the flit is on the link in the next cycle. The head leaves the
+queue in the cycle in which it sends its last snoop, or in its first cycle
+at the head when it has nothing to send, with or without a credit.
 
 The expectation bit of a home transaction (``exp_trk`` or ``exp_evict``) is
 set from the cycle after its job is taken until its last response has been
-counted. A response for a transaction that is owed none is dropped, and an
-``ErrRspUnexpected`` event follows in the next cycle. Finished jobs report
-``done`` one a cycle, in round-robin order over the home transactions, so a
-finished job waits at most ``NumTrk + NumEvict - 1`` cycles for its turn.
+counted. A response for a transaction that is owed no response is dropped,
+and an ``ErrRspUnexpected`` event follows in the next cycle. Finished jobs
+report ``done`` one a cycle, in round-robin order over the home
+transactions, so a finished job waits at most ``NumTrk + NumEvict - 1``
+cycles for its turn.
 
 Eviction engine
 ~~~~~~~~~~~~~~~

@@ -73,7 +73,6 @@ module tb_shn_egress;
   typedef struct {
     int due;
     dat_hdr_t hdr;
-    slot_t slot;
   } slot_read_t;
 
   // credits returned by one link partner
@@ -260,7 +259,6 @@ module tb_shn_egress;
     bit byp_take;
     bit rd_ok;
     bit slot_take;
-    dat_flit_t want;
 
     // RSP: round-robin between ingress and the tracker table, sent at once
     rsp_send = rsp_credits > 0 && (ing_rsp_valid || trk_rsp_valid);
@@ -321,7 +319,7 @@ module tb_shn_egress;
       rsp_trk_sent++;
     end
     if (slot_take) begin
-      reads.push_back('{due: cycle + BufRdLat, hdr: trk_dat.hdr, slot: trk_dat.slot});
+      reads.push_back('{due: cycle + BufRdLat, hdr: trk_dat.hdr});
       void'(dat_queue.pop_front());
     end
     if (rsp_valid) rsp_partner.due.push_back(cycle + $urandom_range(credit_delay_max, 1));

@@ -80,7 +80,6 @@ module tb_shn_snoop;
     bit data;
     bit dirty;
     int pend_since;
-    snp_job_t job;
   } entry_t;
 
   typedef struct {
@@ -534,7 +533,6 @@ module tb_shn_snoop;
       ent[idx].fwd   = 0;
       ent[idx].data  = 0;
       ent[idx].dirty = 0;
-      ent[idx].job   = push_job;
       queue.push_back(push_job);
       jobs_taken++;
     end
