@@ -9,7 +9,8 @@ module shn_formal_sva
     parameter line_t Line1 = line_t'(8),
     parameter int OutDepth = 2,
     parameter int CompleteBound = 128,
-    parameter int CountW = 6
+    parameter int CountW = 6,
+    parameter int ClassW = (NumQos > 1) ? $clog2(NumQos) : 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -39,6 +40,19 @@ module shn_formal_sva
     input logic viol_retry,
     input logic viol_grant,
     input logic req_in_sum_bad,
+    input logic alloc_valid,
+    input alloc_t alloc,
+    input logic [NumTrk-1:0] trk_busy_q,
+    input logic [NumTrk-1:0] trk_held_q,
+    input logic [NumTrk-1:0] trk_free,
+    input logic [NumQos-1:0] class_waiting,
+    input logic alloc_held_ok,
+    input logic home_retry,
+    input logic [ClassW-1:0] home_retry_class,
+    input logic home_grant,
+    input trk_t home_grant_trk,
+    input logic [ClassW-1:0] home_grant_class,
+    input logic [ClassW-1:0] alloc_class,
     input logic rsp_in_sum_bad,
     input logic dat_in_sum_bad,
 
@@ -138,6 +152,28 @@ module shn_formal_sva
   `SHN_ASSERT(resend_not_retried_a, rsp_out_valid && rsp_out_flit.op == RspRetryAck |=> !viol_retry)
   `SHN_ASSERT(grant_has_waiter_a,
               rsp_out_valid && rsp_out_flit.op == RspCreditGrant |=> !viol_grant)
+
+  // Reserved trackers
+  localparam logic [NumTrk-1:0] ReservedMask = NumTrk'((1 << NumQos) - 1);
+
+  `SHN_ASSERT(reserved_alloc_class_a,
+              alloc_valid && ReservedMask[alloc.trk] |-> alloc.trk == trk_t'(alloc_class))
+  `SHN_ASSERT(
+      reserved_grant_class_a,
+      home_grant && ReservedMask[home_grant_trk] |-> home_grant_trk == trk_t'(home_grant_class))
+  `SHN_ASSERT(alloc_not_busy_a, alloc_valid |-> !trk_busy_q[alloc.trk])
+  `SHN_ASSERT(alloc_held_resend_a, alloc_valid && trk_held_q[alloc.trk] |-> alloc_held_ok)
+  `SHN_ASSERT(grant_not_held_a, home_grant |-> !trk_held_q[home_grant_trk])
+  `SHN_ASSERT(
+      new_shared_no_waiter_a,
+      alloc_valid && alloc.req.allow_retry && !ReservedMask[alloc.trk] |-> class_waiting == '0)
+  `SHN_ASSERT(
+      new_reserved_no_waiter_a,
+      alloc_valid && alloc.req.allow_retry && ReservedMask[alloc.trk] |-> !class_waiting[alloc_class])
+  `SHN_ASSERT(retry_reserved_taken_a,
+              home_retry |-> !trk_free[home_retry_class] || class_waiting[home_retry_class])
+  `SHN_ASSERT(retry_shared_taken_a,
+              home_retry |-> (trk_free & ~ReservedMask) == '0 || class_waiting != '0)
 
   // Exactly one snoop response
   `SHN_ASSERT(snoop_target_caching_a, snp_valid |-> is_caching(snp_flit.tgt))

@@ -450,6 +450,115 @@ module shn_formal_top
                           (rsp_rx_started ? 8'(DatInDepth) : 8'd0);
 
   // ------------------------------------------------------------------
+  // Reserved trackers: busy and held trackers, retries waiting per class
+  // ------------------------------------------------------------------
+
+  localparam int ClassW = (NumQos > 1) ? $clog2(NumQos) : 1;
+  localparam int WaitW = 4;
+  localparam logic [NumTrk-1:0] ReservedMask = NumTrk'((1 << NumQos) - 1);
+
+  typedef logic [ClassW-1:0] class_t;
+
+  function automatic class_t class_of(input qos_t qos);
+    if (int'(qos) >= NumQos) return class_t'(NumQos - 1);
+    return class_t'(qos);
+  endfunction
+
+  // The retry and grant decisions are taken where the home makes them,
+  // because RetryAck and CreditGrant reach the port a queue later.
+  logic   home_retry;
+  class_t home_retry_class;
+  logic   home_grant;
+  trk_t   home_grant_trk;
+  class_t home_grant_class;
+  node_t  home_grant_agent;
+  class_t alloc_class;
+
+  assign home_retry = u_slice.u_ingress.retry && u_slice.u_ingress.head.queueable;
+  assign home_retry_class = class_t'(u_slice.u_ingress.head.qos_class);
+  assign home_grant = u_slice.u_ingress.grant_valid;
+  assign home_grant_trk = u_slice.u_ingress.grant_trk;
+  assign home_grant_class = class_t'(u_slice.u_ingress.grant_class);
+  assign home_grant_agent = node_t'(u_slice.u_ingress.grant_agent);
+  assign alloc_class = class_of(alloc.req.qos);
+
+  logic [NumTrk-1:0] trk_busy_q;
+  logic [NumTrk-1:0] trk_held_q;
+  node_t held_agent_q[NumTrk];
+  class_t held_class_q[NumTrk];
+  logic [NumQos-1:0][WaitW-1:0] class_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trk_busy_q   <= '0;
+      trk_held_q   <= '0;
+      class_wait_q <= '0;
+      for (int t = 0; t < NumTrk; t++) begin
+        held_agent_q[t] <= '0;
+        held_class_q[t] <= '0;
+      end
+    end else begin
+      if (release_valid) trk_busy_q[release_trk] <= 1'b0;
+      if (home_grant) begin
+        trk_held_q[home_grant_trk]   <= 1'b1;
+        held_agent_q[home_grant_trk] <= home_grant_agent;
+        held_class_q[home_grant_trk] <= home_grant_class;
+      end
+      if (alloc_valid) begin
+        trk_busy_q[alloc.trk] <= 1'b1;
+        trk_held_q[alloc.trk] <= 1'b0;
+      end
+      for (int k = 0; k < NumQos; k++) begin
+        class_wait_q[k] <= class_wait_q[k] +
+            WaitW'(home_retry && home_retry_class == class_t'(k)) -
+            WaitW'(home_grant && home_grant_class == class_t'(k));
+      end
+    end
+  end
+
+  logic [NumTrk-1:0] trk_free;
+  logic [NumQos-1:0] class_waiting;
+  logic alloc_held_ok;
+  logic reserved_bad;
+  logic reserved_bad_q;
+
+  always_comb begin
+    trk_free = ~trk_busy_q & ~trk_held_q;
+    for (int k = 0; k < NumQos; k++) class_waiting[k] = class_wait_q[k] != '0;
+    alloc_held_ok = !alloc.req.allow_retry && alloc.req.src == held_agent_q[alloc.trk] &&
+                    alloc_class == held_class_q[alloc.trk];
+    reserved_bad = 1'b0;
+
+    // Reserved trackers serve their own class only
+    if (alloc_valid && ReservedMask[alloc.trk] && alloc.trk != trk_t'(alloc_class))
+      reserved_bad = 1'b1;
+    if (home_grant && ReservedMask[home_grant_trk] && home_grant_trk != trk_t'(home_grant_class))
+      reserved_bad = 1'b1;
+
+    // Allocate a free tracker, or a held one to its own resend
+    if (alloc_valid && trk_busy_q[alloc.trk]) reserved_bad = 1'b1;
+    if (alloc_valid && trk_held_q[alloc.trk] && !alloc_held_ok) reserved_bad = 1'b1;
+    if (home_grant && trk_held_q[home_grant_trk]) reserved_bad = 1'b1;
+
+    // New requests keep off the trackers kept for waiting classes
+    if (alloc_valid && alloc.req.allow_retry && !ReservedMask[alloc.trk] && |class_waiting)
+      reserved_bad = 1'b1;
+    if (alloc_valid && alloc.req.allow_retry && ReservedMask[alloc.trk] &&
+        class_waiting[alloc_class])
+      reserved_bad = 1'b1;
+
+    // Retry only when no tracker the request may take is free
+    if (home_retry && trk_free[home_retry_class] && !class_waiting[home_retry_class])
+      reserved_bad = 1'b1;
+    if (home_retry && |(trk_free & ~ReservedMask) && !(|class_waiting)) reserved_bad = 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) reserved_bad_q <= 1'b0;
+    else reserved_bad_q <= reserved_bad;
+  end
+
+  // ------------------------------------------------------------------
   // Snoops owed at release, and unexpected responses
   // ------------------------------------------------------------------
 
@@ -596,7 +705,7 @@ module shn_formal_top
   assign ok_tracker = !trk_overlap && !dec_idle_q;
   assign ok_credit = send_no_credit_q == '0 && credit_sum_bad == '0 && !req_in_sum_bad &&
                      !rsp_in_sum_bad && !dat_in_sum_bad;
-  assign ok_grant = !viol_retry && !viol_grant;
+  assign ok_grant = !viol_retry && !viol_grant && !reserved_bad_q;
   assign ok_snoop = !viol_snp_dup && !viol_snp_ack && !viol_snp_bad && !release_snp_owed &&
                     !rsp_unexpected_q;
   assign ok_filter = !filter_miss && !filter_owner && !swmr_bad;
