@@ -75,7 +75,7 @@ module tb_shn_egress;
     dat_hdr_t hdr;
   } slot_read_t;
 
-  // credits returned by one link partner
+  // link partner credit state
   typedef struct {
     int initial_credits;
     int given;
@@ -148,7 +148,7 @@ module tb_shn_egress;
     partner.due.delete();
   endfunction
 
-  // buffer depth first, then one credit a cycle as flits leave the buffer
+  // return the depth, then per flit
   function automatic logic partner_credit(ref partner_t partner);
     if (partner.given < partner.initial_credits) begin
       partner.given++;
@@ -200,7 +200,7 @@ module tb_shn_egress;
     return flit;
   endfunction
 
-  // a slot read returns a random line with a random byte-valid mask at times
+  // make a line, sometimes partly valid
   function automatic buf_rd_t random_line();
     buf_rd_t line;
     int kind;
@@ -221,7 +221,7 @@ module tb_shn_egress;
   endfunction
 
   task automatic drive();
-    // sources hold a flit until egress takes it
+    // hold each flit until taken
     if (traffic_on && ing_queue.size() < 4 && $urandom_range(99) < ing_pct)
       ing_queue.push_back(random_rsp());
     if (traffic_on && trk_queue.size() < 4 && $urandom_range(99) < trk_pct)
@@ -235,11 +235,11 @@ module tb_shn_egress;
     trk_dat_valid = dat_queue.size() > 0;
     trk_dat = trk_dat_valid ? dat_queue[0] : random_slot_req();
 
-    // a bypass is offered for one cycle and goes to the slot if refused
+    // offer a bypass for one cycle
     byp_valid = traffic_on && $urandom_range(99) < byp_pct;
     byp = random_dat();
 
-    // the data buffer answers a read after its fixed latency
+    // answer reads after the fixed latency
     buf_rd_ready = $urandom_range(99) < rd_ready_pct;
     buf_rd_data_valid = reads.size() > 0 && reads[0].due == cycle;
     buf_rd_data = random_line();
@@ -260,7 +260,7 @@ module tb_shn_egress;
     bit rd_ok;
     bit slot_take;
 
-    // RSP: round-robin between ingress and the tracker table, sent at once
+    // arbitrate RSP round-robin
     rsp_send = rsp_credits > 0 && (ing_rsp_valid || trk_rsp_valid);
     pick_ing = ing_rsp_valid && (!trk_rsp_valid || ing_first);
     if (ing_rsp_valid && trk_rsp_valid && rsp_credits > 0) both_rsp_waiting++;
@@ -272,13 +272,13 @@ module tb_shn_egress;
                128'(pick_ing ? ing_rsp : trk_rsp));
     end
 
-    // DAT: bypass first, unless a slot flit holds the output
+    // bypass unless a slot flit is out
     byp_ok   = dat_credits > 0 && !out_valid;
     byp_take = byp_valid && byp_ok;
     check_eq("byp_ready", 128'(byp_ready), 128'(byp_ok));
     if (byp_valid && !byp_ok) byp_refused++;
 
-    // a slot read only with a credit left behind the bypass
+    // read a slot with a spare credit
     rd_ok = trk_dat_valid && dat_credits > int'(byp_take);
     check_eq("buf_rd_valid", 128'(buf_rd_valid), 128'(rd_ok));
     if (rd_ok) check_eq("buf_rd_slot", 128'(buf_rd_slot), 128'(trk_dat.slot));
@@ -290,11 +290,11 @@ module tb_shn_egress;
     if (dat_valid && out_valid) check_dat("dat flit (slot)", dat_flit, out_flit);
     else if (dat_valid && byp_take) check_dat("dat flit (bypass)", dat_flit, byp);
 
-    // every flit spends a credit returned in an earlier cycle
+    // check credits at the pins
     if (rsp_valid && rsp_balance <= 0) fail("RSP flit without a credit");
     if (dat_valid && dat_balance <= 0) fail("DAT flit without a credit");
 
-    // the slot line loads the output register for the next cycle
+    // load the slot flit
     out_next_valid = 0;
     if (reads.size() > 0 && reads[0].due == cycle) begin
       out_next_valid = 1;
@@ -304,7 +304,7 @@ module tb_shn_egress;
       void'(reads.pop_front());
     end
 
-    // state at the end of the cycle
+    // update the model
     rsp_credits += int'(rsp_credit) - int'(rsp_send);
     dat_credits += int'(dat_credit) - int'(byp_take) - int'(slot_take);
     rsp_balance += int'(rsp_credit) - int'(rsp_valid);
@@ -408,7 +408,7 @@ module tb_shn_egress;
       $display("[%0d] reset %0d: %0d RSP and %0d DAT credits", cycle, round,
                rsp_partner.initial_credits, dat_partner.initial_credits);
 
-      // steady traffic
+      // run steady traffic
       ing_pct = 30;
       trk_pct = 30;
       dat_pct = 30;
@@ -417,7 +417,7 @@ module tb_shn_egress;
       credit_delay_max = 4;
       run_phase("steady", PhaseCycles);
 
-      // every source busy and the links slow to return credits
+      // load every source, slow credits
       ing_pct = 90;
       trk_pct = 90;
       dat_pct = 90;
@@ -425,7 +425,7 @@ module tb_shn_egress;
       credit_delay_max = 24;
       run_phase("slow links", PhaseCycles);
 
-      // mostly bypass, with the data buffer read port often busy
+      // bypass mostly, busy read port
       dat_pct = 50;
       byp_pct = 80;
       rd_ready_pct = 30;

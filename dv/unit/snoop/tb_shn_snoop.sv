@@ -90,14 +90,14 @@ module tb_shn_snoop;
   int cycle = 0;
   int errors = 0;
 
-  // job queue and the fan-out of its head
+  // job queue and head progress
   snp_job_t queue[$];
   bit own_sent;
   agent_mask_t inv_sent;
   bit evict_turn;
   int credits;
 
-  // send decided last cycle, checked on the link this cycle
+  // send awaiting its flit
   bit sent_last;
   bit sent_own_last;
   agent_mask_t inv_choice_last;
@@ -164,7 +164,7 @@ module tb_shn_snoop;
     return trk_htxn(trk_t'(idx));
   endfunction
 
-  // a tracker index past the table, or eviction bits above the entry index
+  // reject IDs past either table
   function automatic bit htxn_known(input htxn_t htxn);
     if (htxn[HtxnW-1]) return int'(htxn[HtxnW-2:0]) < NumEvict;
     return int'(htxn[HtxnW-2:0]) < NumTrk;
@@ -180,7 +180,7 @@ module tb_shn_snoop;
     return !(is_caching(job.requester) && agent_t'(job.requester) == job.owner);
   endfunction
 
-  // SnpInv targets still to send: never the requester, never an owner
+  // remaining SnpInv targets
   function automatic agent_mask_t inv_due(input snp_job_t job);
     agent_mask_t mask;
     if (!job.shr_valid) return '0;
@@ -190,7 +190,7 @@ module tb_shn_snoop;
     return mask;
   endfunction
 
-  // log info of a dropped response: txn, source, opcode, DAT flag
+  // log info of a dropped response
   function automatic logic [PaW-1:0] rsp_err_info(input snp_rsp_t rsp);
     logic [PaW-1:0] info;
     info = '0;
@@ -276,12 +276,12 @@ module tb_shn_snoop;
     return -1;
   endfunction
 
-  // inputs for the cycle, from the model and the stimulus state
+  // drive one cycle of inputs
   task automatic drive();
     int idx;
     int pick;
 
-    // the filter pipeline offers a job whatever ready says
+    // offer a filter job regardless of ready
     sf_job_valid = 1'b0;
     sf_job = snp_job_t'({$urandom, $urandom, $urandom});
     if (jobs_on && $urandom_range(99) < job_pct) begin
@@ -293,7 +293,7 @@ module tb_shn_snoop;
       end
     end
 
-    // the tracker table and the eviction engine hold their jobs until taken
+    // hold tracker and eviction jobs until taken
     if (jobs_on && trk_backlog.size() < 4 && $urandom_range(99) < job_pct) begin
       idx = free_entry(0, NumTrk);
       if (idx >= 0) begin
@@ -313,7 +313,7 @@ module tb_shn_snoop;
     evict_job_valid = evict_backlog.size() > 0;
     evict_job = evict_job_valid ? evict_backlog[0] : snp_job_t'({$urandom, $urandom});
 
-    // one response a cycle from the agents, in any order once due
+    // return one due response a cycle
     snp_rsp_valid = 1'b0;
     snp_rsp = snp_rsp_t'({$urandom, $urandom});
     rsp_injected = 0;
@@ -326,7 +326,7 @@ module tb_shn_snoop;
       snp_rsp = rsp_pending[pick].rsp;
       rsp_pending.delete(pick);
     end else if ($urandom_range(99) < inject_pct) begin
-      // a response that nothing is owed: idle or unsent entry, or an unknown ID
+      // inject a response nothing is owed
       snp_rsp = snp_rsp_t'({$urandom, $urandom});
       idx = $urandom_range(NumEntries - 1);
       if ($urandom_range(3) != 0) snp_rsp.htxn = htxn_of(idx);
@@ -336,7 +336,7 @@ module tb_shn_snoop;
       end
     end
 
-    // the agents return their buffer depth, then one credit per flit
+    // return the depth, then per flit
     snp_credit = 1'b0;
     if (credits_given < credits_initial) begin
       snp_credit = 1'b1;
@@ -346,7 +346,7 @@ module tb_shn_snoop;
       void'(credit_due.pop_front());
     end
 
-    // an agent leaves or returns now and then
+    // toggle an agent now and then
     if ($urandom_range(99) < flicker_pct) begin
       active[$urandom_range(NumCaching-1)] = $urandom_range(1);
     end else if (flicker_pct == 0) begin
@@ -355,7 +355,7 @@ module tb_shn_snoop;
   endtask
 
   // ------------------------------------------------------------------
-  // Checks and model update, once the inputs are stable
+  // Checks and model update
   // ------------------------------------------------------------------
 
   task automatic observe();
@@ -377,7 +377,7 @@ module tb_shn_snoop;
     bit rsp_take;
     agent_t tgt;
 
-    // SNP flit decided last cycle
+    // check last cycle's flit
     check_eq("snp_valid", 128'(snp_valid), 128'(sent_last));
     if (sent_last && snp_valid) begin
       check_eq("snp.src", 128'(snp_flit.src), 128'(home_node(SliceId)));
@@ -403,7 +403,7 @@ module tb_shn_snoop;
       credit_due.push_back(cycle + $urandom_range(credit_delay_max, 1));
     end
 
-    // done chosen last cycle, one of the jobs that had finished
+    // check last cycle's done
     check_eq("done_valid", 128'(done_valid), 128'(done_exp));
     if (done_exp && done_valid) begin
       idx = entry_of(done.htxn);
@@ -419,14 +419,14 @@ module tb_shn_snoop;
       end
     end
 
-    // unexpected response dropped last cycle
+    // check the error event
     check_eq("err_valid", 128'(err_valid), 128'(err_exp));
     if (err_exp && err_valid) begin
       check_eq("err.code", 128'(err.code), 128'(ErrRspUnexpected));
       check_eq("err.info", 128'(err.info), 128'(rsp_err_info(err_rsp)));
     end
 
-    // responses are expected from acceptance until the last one arrives
+    // check the expectation bits
     for (int i = 0; i < NumEntries; i++) begin
       bit expect_rsp;
       bit got;
@@ -437,7 +437,7 @@ module tb_shn_snoop;
       end
     end
 
-    // job acceptance: the filter pipeline first, then the other two in turn
+    // check job acceptance
     room = queue.size() < JobDepth;
     check_eq("sf_job_ready", 128'(sf_job_ready), 128'(room));
     trk_take   = room && !sf_job_valid && trk_job_valid && (!evict_job_valid || !evict_turn);
@@ -458,7 +458,7 @@ module tb_shn_snoop;
       evict_turn = 0;
     end
 
-    // a job the filter pipeline could not push is issued by its tracker
+    // hand refused filter jobs to trackers
     if (sf_job_valid && !room) begin
       trk_backlog.push_back(sf_job);
       sf_refused++;
@@ -466,7 +466,7 @@ module tb_shn_snoop;
     if (trk_job_valid && trk_job_ready) void'(trk_backlog.pop_front());
     if (evict_job_valid && evict_job_ready) void'(evict_backlog.pop_front());
 
-    // fan-out of the head: owner first, one snoop a cycle under credit
+    // fan out the head job
     head_valid = queue.size() > 0;
     if (head_valid) head = queue[0];
     own_now = head_valid && own_due(head);
@@ -480,7 +480,7 @@ module tb_shn_snoop;
     inv_choice_last = inv_now;
     sent_job_last = head;
 
-    // response: taken while owed, else dropped and logged
+    // count or drop the response
     rsp_idx = entry_of(snp_rsp.htxn);
     rsp_take = snp_rsp_valid && htxn_known(snp_rsp.htxn) && ent[rsp_idx].owed > 0;
     if (rsp_injected && rsp_take) fail("injected response was owed");
@@ -488,7 +488,7 @@ module tb_shn_snoop;
     err_rsp = snp_rsp;
     if (err_exp) rsp_dropped++;
 
-    // finished jobs at the start of this cycle; one is reported next cycle
+    // collect finished jobs
     done_exp = 0;
     for (int i = 0; i < NumEntries; i++) begin
       done_cand[i] = ent[i].busy && !ent[i].fan && ent[i].owed == 0;
@@ -502,7 +502,7 @@ module tb_shn_snoop;
       end
     end
 
-    // state at the end of the cycle
+    // update the model
     if (send) begin
       head_idx = entry_of(head.htxn);
       ent[head_idx].owed++;
@@ -538,7 +538,7 @@ module tb_shn_snoop;
     end
   endtask
 
-  // the snooped agent answers after a while, with data or a forward at times
+  // schedule the agent's answer
   function automatic void schedule_response(input snp_job_t job, input snp_op_e op,
                                             input node_t tgt);
     rsp_sched_t item;
@@ -631,19 +631,19 @@ module tb_shn_snoop;
       reset_unit();
       $display("[%0d] reset %0d: %0d SNP credits", cycle, round, credits_initial);
 
-      // steady traffic
+      // run steady traffic
       job_pct = 25;
       rsp_delay_max = 12;
       credit_delay_max = 4;
       run_phase("steady", PhaseCycles);
 
-      // a full queue and slow agents
+      // fill the queue behind slow agents
       job_pct = 90;
       rsp_delay_max = 60;
       credit_delay_max = 30;
       run_phase("slow agents", PhaseCycles);
 
-      // agents leaving and returning, and responses nothing is owed
+      // flicker agents and inject strays
       job_pct = 40;
       rsp_delay_max = 20;
       credit_delay_max = 6;
@@ -653,7 +653,7 @@ module tb_shn_snoop;
       flicker_pct = 0;
       inject_pct  = 0;
 
-      // the last round drains, the others reset with work in flight
+      // drain in the last round only
       if (round == 2) drain();
     end
 
