@@ -237,6 +237,7 @@ module tb_shn_axi_master;
   bit cmp_pending;
   bit cmp_exp_hit;
   int cmp_line;
+  bit cmp_exp_partial;
   wbb_match_t last_match;
 
   int errors = 0;
@@ -573,6 +574,13 @@ module tb_shn_axi_master;
           cmp_pending = 1'b1;
           cmp_exp_hit = pending_writes[l] > 0;
           cmp_line = l;
+          cmp_exp_partial = 1'b0;
+          for (int i = writes.size() - 1; i >= 0; i--) begin
+            if (writes[i].line == l) begin
+              cmp_exp_partial = writes[i].be != '1;
+              break;
+            end
+          end
           if (cmp_exp_hit && writes.size() > 0 && writes[$].line == l
               && writes[$].b_due == -1 && posted_q.size() > 0 && posted_q[$].at == cycle)
             seen_hit_alloc++;
@@ -862,11 +870,14 @@ module tb_shn_axi_master;
   endtask
 
   // The compare answer of the previous cycle's request
-  task automatic take_compare(input bit asked, input bit exp_hit, input int l);
+  task automatic take_compare(input bit asked, input bit exp_hit, input bit exp_partial,
+                              input int l);
     if (!asked) return;
     checks++;
     if (wbb_cmp.hit != exp_hit)
       fail($sformatf("compare of line %h: hit %0d, expected %0d", lines[l], wbb_cmp.hit, exp_hit));
+    if (wbb_cmp.hit && wbb_cmp.full && exp_partial)
+      fail($sformatf("compare of line %h reports a partial write as full", lines[l]));
     for (int i = 0; i < sf_q.size(); i++) begin
       if (sf_q[i].due == cycle + 1) sf_q[i].match = wbb_cmp;
     end
@@ -902,11 +913,12 @@ module tb_shn_axi_master;
   bit prev_cmp;
   bit prev_cmp_hit;
   int prev_cmp_line;
+  bit prev_cmp_partial;
 
   task automatic step();
     @(negedge clk);
     cycle++;
-    take_compare(prev_cmp, prev_cmp_hit, prev_cmp_line);
+    take_compare(prev_cmp, prev_cmp_hit, prev_cmp_partial, prev_cmp_line);
     drive_memory();
     drive_buffer();
     drive_posts();
@@ -919,6 +931,7 @@ module tb_shn_axi_master;
     prev_cmp = cmp_pending;
     prev_cmp_hit = cmp_exp_hit;
     prev_cmp_line = cmp_line;
+    prev_cmp_partial = cmp_exp_partial;
   endtask
 
   task automatic run(input int count);
@@ -1065,6 +1078,8 @@ module tb_shn_axi_master;
     cmp_pending = 1'b0;
     cmp_exp_hit = 1'b0;
     cmp_line = 0;
+    cmp_exp_partial = 1'b0;
+    prev_cmp_partial = 1'b0;
     traffic_on = 1'b1;
     sf_pct = 60;
     byp_ok_pct = 50;
