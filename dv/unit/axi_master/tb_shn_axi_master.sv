@@ -196,6 +196,7 @@ module tb_shn_axi_master;
   } buf_read_t;
 
   line_t lines[NumLines];
+  line_t line_base;
   data_t shadow[NumLines];
   data_t mem[NumLines];
   int pending_writes[NumLines];
@@ -1099,8 +1100,9 @@ module tb_shn_axi_master;
     seen_resets = 0;
 
     // Lines differ in their low bits only, so that a wrong match is likely
+    line_base = line_t'({$urandom, $urandom});
     for (int l = 0; l < NumLines; l++) begin
-      lines[l] = {line_t'($urandom) << 8, 8'(l * 37 + 5)};
+      lines[l] = {line_base[LineW-1:8], 8'(l * 37 + 5)};
       mem[l] = random_data();
       shadow[l] = mem[l];
       pending_writes[l] = 0;
