@@ -12,6 +12,10 @@ module shn_rsp_rx
     input  logic                     dat_valid_i,
     input  dat_flit_t                dat_flit_i,
     output logic                     dat_credit_o,
+    // new trackers
+    input  logic                     alloc_valid_i,
+    input  trk_t                     alloc_trk_i,
+    input  node_t                    alloc_src_i,
     // what each tracker and job expects
     input  logic      [  NumTrk-1:0] ack_exp_i,
     input  logic      [  NumTrk-1:0] wdata_exp_i,
@@ -167,6 +171,19 @@ module shn_rsp_rx
   assign dat_credit_o = dat_credit_q;
 
   // ------------------------------------------------------------------
+  // Requester of each tracker
+  // ------------------------------------------------------------------
+
+  // Keep the requester in flops, because a CompAck is matched in the cycle
+  // it reaches the buffer head, and a register file would need its address
+  // a cycle earlier.
+  node_t [NumTrk-1:0] requester_q;
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_valid_i) requester_q[alloc_trk_i] <= alloc_src_i;
+  end
+
+  // ------------------------------------------------------------------
   // Classify the buffer heads
   // ------------------------------------------------------------------
 
@@ -191,7 +208,8 @@ module shn_rsp_rx
     if (!rsp_empty) begin
       case (rsp_head.op)
         RspCompAck: begin
-          rsp_is_ack = trk_txn_ok(rsp_head.txn) && ack_exp_i[trk_t'(rsp_head.txn)];
+          rsp_is_ack = trk_txn_ok(rsp_head.txn) && ack_exp_i[trk_t'(rsp_head.txn)] &&
+              requester_q[trk_t'(rsp_head.txn)] == rsp_head.src;
         end
         RspSnpResp: begin
           rsp_is_snp = htxn_txn_ok(rsp_head.txn) &&
@@ -210,6 +228,7 @@ module shn_rsp_rx
       case (dat_head.hdr.op)
         DatWriteData: begin
           dat_is_wdata = trk_txn_ok(dat_head.hdr.txn) && wdata_exp_i[trk_t'(dat_head.hdr.txn)] &&
+              requester_q[trk_t'(dat_head.hdr.txn)] == dat_head.hdr.src &&
               !(wdata_valid_q && wdata_trk_q == trk_t'(dat_head.hdr.txn));
         end
         DatSnpRespData: begin
