@@ -318,9 +318,12 @@ Inbound responses
 ~~~~~~~~~~~~~~~~~
 
 ``shn_rsp_rx`` takes every inbound flit within a fixed number of cycles. A
-CompAck is taken when ``ack_exp[t]`` is set, WriteData when ``wdata_exp[t]``
-is set and a snoop response when the snoop unit's expectation bit for its
-home transaction is set. WriteData is written to the slot as requester data,
+CompAck is taken when ``ack_exp[t]`` is set and its source is the
+requester of tracker ``t``, WriteData when ``wdata_exp[t]`` is set and its
+source is that requester, and a snoop response when the snoop unit's
+expectation bit for its home transaction is set. The requester of every
+tracker is kept in flops, written at allocation, because a CompAck is
+matched in the cycle it reaches the head of the RSP buffer. WriteData is written to the slot as requester data,
 SnpRespData as fill data. The WriteData of an Atomic goes to the atomic
 unit instead. Any other flit is dropped and logged as
 ``ErrRspUnexpected``; it never changes a tracker or a slot.
