@@ -355,7 +355,7 @@ module shn_tracker
   // waits for nothing but its memory data and CompAck
   assign bypass_grant_o = state_q.busy && ack_owed && !state_q.grantable_sent &&
                               !state_q.final_sent && jobs_done && post_done && wdata_done &&
-                              !state_q.lookup_pending;
+                              !state_q.lookup_pending && (!state_q.repair || state_q.repair_done);
 
   // Reserve an operand entry after the lookup, and execute once CompData
   // has taken the old line out of the slot.

@@ -973,6 +973,8 @@ module tb_shn_tracker_table;
       end else if (!(model[t].final_sent && settled(t)) && !model[t].bypass_offered) begin
         fail($sformatf("tracker %0d reported grantable before its last data", t));
       end
+      if (model[t].repair_owed && !model[t].repair_done)
+        fail($sformatf("tracker %0d reported grantable ahead of its second pass", t));
       model[t].grantable = 1'b1;
     end
 
