@@ -274,6 +274,40 @@ Test                         What it shows
 ``snp_data_unexpected``      SnpRespData naming every tracker of a slice while a read miss
                              waits for memory. Every flit is dropped and logged as
                              ``ErrRspUnexpected``, and the read returns the memory line.
+``dr8_grant``                 Every tracker usable by class 0 waits on memory, one more read is
+                             retried and the requesters hold their CompAck for 300 cycles.
+                             CreditGrant follows the first CompData by one cycle, before any
+                             CompAck, and the resend takes that tracker. Without the held
+                             CompAck, the resend reaches the REQ port at most one cycle after
+                             the first CompAck.
+``dr9_latency``              Each read row on both slices, unloaded: ReadShared, ReadUnique,
+                             ReadOnce and CleanUnique on I, the forwarding rows on E and O,
+                             and ReadShared, ReadUnique and CleanUnique on S. The first AR
+                             comes within 8 cycles and the first snoop within 9, including
+                             ReadUnique on S, whose decision issues both, and no row reads
+                             memory or snoops where the transaction table does not.
+``dr11_unexpected``          SnpResp naming an idle tracker, SnpResp to a tracker that has
+                             every response in, CompAck from an agent other than the
+                             requester and WriteData to a read tracker. Each is dropped and
+                             logged with its ``txn``, source and opcode, and the tracker
+                             completes on the requester's own CompAck with nothing more
+                             logged.
+``cu_convert``               CleanUnique from an agent that is not recorded precisely, on I,
+                             S, E and O, after an invalidation that crossed it, and from a
+                             coarse sharer (large build). Each is served as ReadUnique.
+                             CleanUnique recorded precisely on S and O is not converted.
+``rand_init``                After reset from random register and RAM contents, every filter
+                             set of both slices is free with good check bits, the eviction
+                             buffer is empty and status, error log, counters and interrupt
+                             read zero. Random traffic follows.
+``reset_first``              Three resets at random points of traffic. The APB setup phase in
+                             the cycle after the release edge reads ``INIT_BUSY`` set, the
+                             first REQ credit comes no earlier than ``SfSets / 4`` cycles
+                             after the release edge, and a queued REQ is sent in the cycle
+                             after that credit.
+``random_axi_err``           Random traffic over 64 lines with an RRESP or BRESP error on 5% of
+                             the memory transfers. Every error is counted in its slice, and
+                             the reads that failed are answered with the error flag.
 ``case:<name>``              A case file of ``dv/tests/cases/``, described below.
 ============================ ================================================================
 
@@ -532,6 +566,146 @@ results. The testbench is excluded from the count. The report
 ``build/cov_small/report.txt`` gives line, branch and toggle coverage by
 module, and ``holes.txt`` beside it lists every point that was never hit.
 The run fails when line or branch coverage of the design is below 90%.
+
+Requested items
+---------------
+
+The table below maps each requested part of the top-level environment and
+each requested test to the tests that cover it. Every test named runs in
+both builds unless a build is given. A test named with its builds in
+parentheses was added for the item because it was missing or covered only
+in part before.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 30 46
+
+   * - Item
+     - Tests and builds
+     - What is checked
+   * - Transaction-level reference model
+     - every top-level test
+     - Each outbound message, granted state, data and final filter state
+       against a model of :doc:`protocol`, kept in ``dv/top/shn_tb_pkg.sv``.
+   * - Behavioral MOESI agents
+     - ``wb_cross_fwd``, ``wb_cross_race``, ``case:wb_cross_shared``,
+       ``silent_e``, ``random_mix``, ``backpressure``
+     - Agent rules 1 to 9. Snoops are answered from the writeback buffer
+       while a WriteBack or Evict is outstanding, clean S and E lines are
+       dropped silently, and requests leave after a random think time
+       (each agent requests with a fixed chance per cycle). The agents
+       withhold their credits as link partners.
+   * - Behavioral I/O agent
+     - ``rows_read``, ``io_write_rows``, ``io_stream``,
+       ``io_stream_order``, ``dr3_partial_wbb``, ``atomic_rows``,
+       ``random_mix_io``
+     - ReadOnce, ordered write streams (agent rule 7), WritePartial with
+       random strobes and every Atomic operation.
+   * - Fabric model
+     - every top-level test, ``random_mix`` (jitter), ``fwd_data``
+     - Per-channel link credits, a hop latency of 4 cycles with optional
+       jitter, and forwarded data sent directly from agent to agent after
+       8 cycles.
+   * - AXI memory
+     - every top-level test, ``lat_ar``, ``perf_stream``, ``axi_err``
+     - R returned out of ID order from a random latency of 20 to 120
+       cycles, or a fixed 80 cycles, with RRESP and BRESP errors injected
+       on chosen lines or at random.
+   * - Shadow memory and the three invariants
+     - every top-level test
+     - Single writer or multiple readers over the agents in every cycle
+       (off in the streaming tests, whose agents drop their lines), every
+       load against the shadow memory in the line's serialization order,
+       and every line valid in an agent found in the filter through the
+       backdoor, at the end of each test and during the random tests.
+   * - Cycle watchdog and assertions
+     - every test
+     - A test fails after 200,000 cycles unless it sets its own limit. The
+       simulators are built with ``--assert``, and a failed assertion
+       fails the test.
+   * - Each transaction table row
+     - ``rows_read``, ``rows_wb``, ``io_write_rows``, ``atomic_rows``
+     - Every row of :doc:`protocol` (Transactions), each checked to be
+       reached.
+   * - CleanUnique conversion
+     - ``rows_read``, ``coarse_owner`` (large), ``cu_convert`` (small,
+       large)
+     - CleanUnique not recorded precisely on I, S, E and O, crossing an
+       invalidation and from a coarse sharer, against the precise case.
+   * - Retry and credit grant in every QoS class
+     - ``retry_grant``, ``retry_qos``, ``backpressure_links``,
+       ``dr8_grant`` (small, large)
+     - Trackers exhausted in every class, the reserved tracker of each
+       class, the grant order per class and between classes, no class
+       without a grant while all saturate, and no request retried twice.
+   * - Backpressure on every channel
+     - ``backpressure``, ``backpressure_links``, ``backpressure_io``
+     - SNP, RSP and DAT credits withheld, REQ, RSP and DAT senders paused,
+       AR, AW and W ready low, R and B held back by the memory. The home
+       never lowers ``r_ready_o`` or ``b_ready_o``, so those two channels
+       are stalled from the memory side only.
+   * - SECDED single- and double-bit errors
+     - ``sf_ecc``, ``err_events``
+     - Errors in an entry and in the LRU field, corrected or reported,
+       logged, counted and raising the interrupt.
+   * - AXI read and write errors
+     - ``axi_err``, ``axi_err_paths``, ``atomic_rresp``,
+       ``random_axi_err`` (small, large)
+     - CompData with the error flag and the line still granted, the
+       Atomic's memory write cancelled, each error logged, and every
+       error of random traffic counted.
+   * - Protocol errors and requests to the wrong slice
+     - ``proto_err``, ``err_events``, ``snp_data_unexpected``,
+       ``dr11_unexpected`` (small, large)
+     - Each request error cause with its code, and responses that match
+       no expectation.
+   * - Reset in the middle of traffic, first REQ and APB access
+     - ``reset_mid``, ``reset_mid_io``, ``evict_reset``,
+       ``offboard_reset``, ``reset_first`` (small, large)
+     - Reset during traffic, then the APB setup phase in the cycle after
+       the release edge and a REQ in the cycle after the first credit. A
+       REQ cannot go earlier, because the sender holds no credit until the
+       sweep has ended.
+   * - Random initial state
+     - every test, ``rand_init`` (small seeds 1 to 3, large seeds 1 and 2)
+     - Every run starts from random register contents seeded by its test
+       list seed. ``rand_init`` checks the filter, eviction buffer and
+       registers after the sweep.
+   * - DR-3
+     - ``dr3_partial_wbb``
+     - A read after a partial write waits for B and reads memory.
+   * - DR-4
+     - ``dr4_bypass``
+     - No unique CompData before the last invalidation ack.
+   * - DR-5
+     - ``dr5_owed``, ``dr5_writes``
+     - No tracker completes or is reused before everything owed has
+       arrived.
+   * - DR-8
+     - ``dr8_grant`` (small, large), ``perf_stream``, ``retry_grant``
+     - A tracker that waits only for CompAck is granted before its
+       release.
+   * - DR-9
+     - ``dr9_latency`` (small, large), ``lat_ar``, ``lat_snp``
+     - First AR and first snoop of every read row within 8 and 9 cycles.
+   * - DR-11
+     - ``dr11_unexpected`` (small, large), ``proto_err``
+     - Responses to idle trackers, with none outstanding, or of the wrong
+       type or source are dropped and logged. ``dr11_unexpected`` fails in
+       both builds, as listed in ``dv/tests/known_failures.list``.
+   * - Model counterexamples M-1, M-2, M-3 and P-1
+     - ``case:owner_wb_written``, ``case:ack_before_snpresp``,
+       ``case:stale_wb_late_data``, ``case:evict_buffer_full_wake``
+     - Each replayed on the RTL with every check on.
+   * - Counterexample P-2
+     - ``case:snpinv_no_owner`` (small, large), ``random_mix``
+     - A sharer in an S entry left by its owner's WriteBack is invalidated
+       by ReadUnique.
+   * - Latency and throughput figures
+     - ``lat_ar``, ``lat_snp``, ``perf_stream``, ``perf_hammer``
+     - Each figure is printed on a ``measure:`` line that names the make
+       target and test (``make test``, ``<build> top <test>``), and fails
+       the test when it misses the target of Targets above.
 
 Results
 -------

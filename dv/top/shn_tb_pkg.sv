@@ -1868,6 +1868,14 @@ package shn_tb_pkg;
   } tb_oreq_t;
 
   typedef struct {
+    rsp_flit_t flit;
+    int slice;
+    line_t line;
+    int req_key;
+    longint due;
+  } tb_ack_t;
+
+  typedef struct {
     int seq;
     req_op_e op;
     line_t line;
@@ -1909,6 +1917,10 @@ package shn_tb_pkg;
     int snp_delay = 0;
     int wdata_delay = 0;
     int resp_delay = 0;
+
+    // CompAck held in the agent, so that a later CompAck never waits behind it on the link
+    int ack_delay = 0;
+    tb_ack_t ack_wait[$];
 
     // break agent rule 2: answer a forwarding snoop with SnpRespData to the home
     bit fwd_as_data = 1'b0;
@@ -2051,12 +2063,30 @@ package shn_tb_pkg;
 
     function automatic void send_ack(int txn, int htxn);
       rsp_flit_t r;
+      tb_ack_t w;
       r = '0;
       r.op = RspCompAck;
       r.src = node();
       r.tgt = home_node(reqs[txn].slice);
       r.txn = txn_t'(htxn);
+      if (ack_delay > 0) begin
+        w.flit = r;
+        w.slice = reqs[txn].slice;
+        w.line = reqs[txn].line;
+        w.req_key = env.ref_model.key(id, txn);
+        w.due = cycle + ack_delay;
+        ack_wait.push_back(w);
+        return;
+      end
       env.send_rsp(reqs[txn].slice, r, reqs[txn].line, env.ref_model.key(id, txn));
+    endfunction
+
+    function automatic void ack_tick();
+      tb_ack_t w;
+      while (ack_wait.size() > 0 && ack_wait[0].due <= cycle) begin
+        w = ack_wait.pop_front();
+        env.send_rsp(w.slice, w.flit, w.line, w.req_key);
+      end
     endfunction
 
     // home responses
@@ -3314,6 +3344,7 @@ package shn_tb_pkg;
       // agents act
       release_late();
       for (int a = 0; a < NumCaching; a++) ag[a].snp_tick();
+      for (int a = 0; a < NumCaching; a++) ag[a].ack_tick();
       for (int a = 0; a < NumCaching; a++) ag[a].step();
       io.step();
 
@@ -3463,7 +3494,8 @@ package shn_tb_pkg;
       end
       if (fwd_q.size() > 0 || late_q.size() > 0) return 0;
       for (int a = 0; a < NumCaching; a++)
-      if (ag[a].outstanding() > 0 || ag[a].snp_wait.size() > 0) return 0;
+      if (ag[a].outstanding() > 0 || ag[a].snp_wait.size() > 0 || ag[a].ack_wait.size() > 0)
+        return 0;
       if (io.reqs.size() > 0 || io.queued() > 0) return 0;
       return 1;
     endfunction

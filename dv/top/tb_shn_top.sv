@@ -258,5 +258,6 @@ module tb_shn_top;
   `include "tb_shn_tests_maint.svh"
   `include "tb_shn_tests_qos.svh"
   `include "tb_shn_tests_kill.svh"
+  `include "tb_shn_tests_audit.svh"
 
 endmodule
