@@ -691,8 +691,7 @@ in part before.
    * - DR-11
      - ``dr11_unexpected`` (small, large), ``proto_err``
      - Responses to idle trackers, with none outstanding, or of the wrong
-       type or source are dropped and logged. ``dr11_unexpected`` fails in
-       both builds, as listed in ``dv/tests/known_failures.list``.
+       type or source are dropped and logged.
    * - Model counterexamples M-1, M-2, M-3 and P-1
      - ``case:owner_wb_written``, ``case:ack_before_snpresp``,
        ``case:stale_wb_late_data``, ``case:evict_buffer_full_wake``

@@ -66,12 +66,12 @@ endfunction
 // the one retried read of agents 0 to 3
 function automatic bit find_retried(output qos_req_t r);
   for (int a = 0; a < 4; a++)
-    foreach (env.ag[a].reqs[t])
-      if (env.ag[a].reqs[t].retried && !env.ag[a].reqs[t].resent) begin
-        r.agent = a;
-        r.txn = t;
-        return 1;
-      end
+  foreach (env.ag[a].reqs[t])
+  if (env.ag[a].reqs[t].retried && !env.ag[a].reqs[t].resent) begin
+    r.agent = a;
+    r.txn   = t;
+    return 1;
+  end
   return 0;
 endfunction
 
@@ -87,10 +87,10 @@ task automatic test_dr8_grant();
   int trk;
   int n;
   env.cfg.mem_fixed = 1;
-  env.cfg.mem_lat = 400;
+  env.cfg.mem_lat   = 400;
   for (int a = 0; a < 4; a++) begin
     env.ag[a].drop_fills = 1;
-    env.ag[a].ack_delay = 300;
+    env.ag[a].ack_delay  = 300;
   end
 
   // every tracker of class 0 waits on memory, one more read is retried
@@ -101,8 +101,11 @@ task automatic test_dr8_grant();
     fail("dr8_grant: no read was retried");
     return;
   end
-  note($sformatf("dr8_grant: agent %0d txn %0d waits for a grant, CompAck held 300 cycles",
-                 waiting.agent, waiting.txn));
+  note($sformatf(
+       "dr8_grant: agent %0d txn %0d waits for a grant, CompAck held 300 cycles",
+       waiting.agent,
+       waiting.txn
+       ));
 
   // wait for the first grant
   n = 0;
@@ -115,17 +118,23 @@ task automatic test_dr8_grant();
     return;
   end
   grant = grant_at[0];
-  data = compdata_at[0];
-  trk = compdata_dbid[0];
-  ack = compack_at.size() > 0 ? compack_at[0] : -1;
-  note($sformatf("dr8_grant: first CompData (tracker %0d) in cycle %0d, CreditGrant in cycle %0d",
-                 trk, data, grant));
+  data  = compdata_at[0];
+  trk   = compdata_dbid[0];
+  ack   = compack_at.size() > 0 ? compack_at[0] : -1;
+  note($sformatf(
+       "dr8_grant: first CompData (tracker %0d) in cycle %0d, CreditGrant in cycle %0d",
+       trk,
+       data,
+       grant
+       ));
   if (ack >= 0 && ack <= grant)
-    fail($sformatf("dr8_grant: CreditGrant in cycle %0d, after the first CompAck in cycle %0d",
-                   grant, ack));
+    fail($sformatf(
+         "dr8_grant: CreditGrant in cycle %0d, after the first CompAck in cycle %0d", grant, ack));
   if (grant - data > 1)
-    fail($sformatf("dr8_grant: CreditGrant %0d cycles after the CompData of its tracker, expected 1",
-                   grant - data));
+    fail($sformatf(
+         "dr8_grant: CreditGrant %0d cycles after the CompData of its tracker, expected 1",
+         grant - data
+         ));
 
   // the resend waits for the release and takes the granted tracker
   foreach (env.ag[a]) env.ag[a].ack_delay = 0;
@@ -134,8 +143,8 @@ task automatic test_dr8_grant();
   if (t.req.allow_retry || !t.done)
     fail("dr8_grant: the retried read was not resent and completed");
   else if (t.htxn != trk)
-    fail($sformatf("dr8_grant: the resend took tracker %0d, the grant was for tracker %0d", t.htxn,
-                   trk));
+    fail($sformatf(
+         "dr8_grant: the resend took tracker %0d, the grant was for tracker %0d", t.htxn, trk));
   else note($sformatf("dr8_grant: resend served by tracker %0d", t.htxn));
 
   // without the held CompAck the resend arrives with the release
@@ -150,11 +159,13 @@ task automatic test_dr8_grant();
     fail("dr8_grant: no resend or no CompAck seen");
     return;
   end
-  note($sformatf("dr8_grant: first CompAck in cycle %0d, resend in cycle %0d", compack_at[0],
-                 resend_at[0]));
+  note($sformatf(
+       "dr8_grant: first CompAck in cycle %0d, resend in cycle %0d", compack_at[0], resend_at[0]));
   if (resend_at[0] - compack_at[0] > 1)
-    fail($sformatf("dr8_grant: resend %0d cycles after the first CompAck, expected at most 1",
-                   resend_at[0] - compack_at[0]));
+    fail($sformatf(
+         "dr8_grant: resend %0d cycles after the first CompAck, expected at most 1",
+         resend_at[0] - compack_at[0]
+         ));
   audit_watch = 1'b0;
   wait_quiet(40000);
   env.cfg.mem_fixed = 0;
@@ -175,9 +186,15 @@ task automatic dr9_one(string what, int agent, req_op_e op, line_t line, bit wan
   wait_quiet(3000);
   lat_ar  = real'(env.first_ar_cycle - env.last_req_cycle - 1);
   lat_snp = real'(env.first_snp_cycle - env.last_req_cycle - 1);
-  note($sformatf("dr9_latency: %s on slice %0d, AR after %0d, snoop after %0d", what,
-                 home_slice(line), env.first_ar_cycle < 0 ? -1 : int'(lat_ar),
-                 env.first_snp_cycle < 0 ? -1 : int'(lat_snp)));
+  note($sformatf(
+       "dr9_latency: %s on slice %0d, AR after %0d, snoop after %0d",
+       what,
+       home_slice(
+           line
+       ),
+       env.first_ar_cycle < 0 ? -1 : int'(lat_ar),
+       env.first_snp_cycle < 0 ? -1 : int'(lat_snp)
+       ));
   if (want_ar && env.first_ar_cycle < 0) fail($sformatf("dr9_latency: %s issued no AR", what));
   if (!want_ar && env.first_ar_cycle >= 0) fail($sformatf("dr9_latency: %s read memory", what));
   if (want_snp && env.first_snp_cycle < 0) fail($sformatf("dr9_latency: %s sent no snoop", what));
@@ -276,11 +293,14 @@ task automatic test_dr11_unexpected();
   txn = env.ag[2].issue(ReqReadUnique, a);
   while (env.ag[2].reqs.exists(txn)) @(posedge clk);
   wait_cycles(20);
-  t = env.ref_model.by_key[env.ref_model.key(2, txn)];
+  t   = env.ref_model.by_key[env.ref_model.key(2, txn)];
   trk = t.htxn;
   if (t.snp_acked != 2 || t.done) begin
-    fail($sformatf("dr11_unexpected: ReadUnique has %0d acks and done %0d before its CompAck",
-                   t.snp_acked, t.done));
+    fail($sformatf(
+         "dr11_unexpected: ReadUnique has %0d acks and done %0d before its CompAck",
+         t.snp_acked,
+         t.done
+         ));
     return;
   end
   note($sformatf("dr11_unexpected: tracker %0d waits only for CompAck", trk));
@@ -312,8 +332,11 @@ task automatic test_dr11_unexpected();
   apb_read(0, RegErrLogCode, code);
   apb_read(0, RegErrLogInfoLo, info);
   if (code[31])
-    fail($sformatf("dr11_unexpected: logged code %0d info 0x%08h after the requester's CompAck",
-                   code[3:0], info));
+    fail($sformatf(
+         "dr11_unexpected: logged code %0d info 0x%08h after the requester's CompAck",
+         code[3:0],
+         info
+         ));
   void'(expect_state(2, a, CsE));
   void'(expect_state(1, a, CsI));
   void'(expect_state(3, a, CsI));
@@ -432,8 +455,8 @@ task automatic test_rand_init();
   int bad;
 
   // every set swept free with good check bits
-  note($sformatf("rand_init: %0d sets of each slice after reset from random register contents",
-                 SfSets));
+  note($sformatf(
+       "rand_init: %0d sets of each slice after reset from random register contents", SfSets));
   for (int s = 0; s < Slices; s++) begin
     bad = 0;
     for (int set = 0; set < SfSets; set++) begin
@@ -441,20 +464,27 @@ task automatic test_rand_init();
       if (secded_decode(1024'(word.lru), LruW, 16'(word.lru_ecc), fixed) != SecNone) bad++;
       for (int w = 0; w < SfWays; w++) begin
         e = sf_entry_t'(word.ways[w].entry);
-        if (secded_decode(1024'(word.ways[w].entry), EntryW, 16'(word.ways[w].ecc), fixed) != SecNone
-            || e.state != SfI) begin
+        if (secded_decode(
+                1024'(word.ways[w].entry), EntryW, 16'(word.ways[w].ecc), fixed
+            ) != SecNone || e.state != SfI) begin
           if (bad < 4)
-            note($sformatf("rand_init: slice %0d set %0d way %0d reads %s after the sweep", s, set,
-                           w, e.state.name()));
+            note($sformatf(
+                 "rand_init: slice %0d set %0d way %0d reads %s after the sweep",
+                 s,
+                 set,
+                 w,
+                 e.state.name()
+                 ));
           bad++;
         end
       end
     end
-    if (bad != 0) fail($sformatf("rand_init: slice %0d has %0d bad fields after the sweep", s, bad));
+    if (bad != 0)
+      fail($sformatf("rand_init: slice %0d has %0d bad fields after the sweep", s, bad));
 
     // eviction buffer empty
     for (int x = 0; x < NumEvict; x++)
-      if (evb_read(s, x, v)) fail($sformatf("rand_init: slice %0d eviction entry %0d valid", s, x));
+    if (evb_read(s, x, v)) fail($sformatf("rand_init: slice %0d eviction entry %0d valid", s, x));
 
     // status, log, counters and interrupt cleared
     apb_read(s, RegStatus, value);
@@ -473,7 +503,7 @@ task automatic test_rand_init();
 
   // traffic on the swept filter
   note("rand_init: random traffic");
-  env.cfg.jitter = 2;
+  env.cfg.jitter  = 2;
   env.cfg.qos_mix = 4;
   start_traffic((NumCaching > 16) ? 16 : NumCaching, 8, 10);
   for (int i = 0; i < 3; i++) begin
@@ -514,21 +544,31 @@ task automatic test_reset_first();
     psel <= 1'b0;
     penable <= 1'b0;
     if (first_psel_at != release_at + 1)
-      fail($sformatf("reset_first: APB setup in cycle %0d, release edge in cycle %0d",
-                     first_psel_at, release_at));
+      fail($sformatf(
+           "reset_first: APB setup in cycle %0d, release edge in cycle %0d",
+           first_psel_at,
+           release_at
+           ));
     if (!v[StInitBusy]) fail($sformatf("reset_first: first status read 0x%0h, INIT_BUSY clear", v));
 
     // first credit after the sweep, the REQ in the cycle after it
     wait_ready(SfSets);
     wait_quiet(5000);
-    note($sformatf("reset_first: first REQ credit %0d cycles after release, REQ %0d after it",
-                   first_credit_at - release_at, first_req_at - first_credit_at));
+    note($sformatf(
+         "reset_first: first REQ credit %0d cycles after release, REQ %0d after it",
+         first_credit_at - release_at,
+         first_req_at - first_credit_at
+         ));
     if (first_credit_at - release_at < SfSets / 4)
-      fail($sformatf("reset_first: REQ credit %0d cycles after release, converted_at_start the %0d-cycle sweep",
-                     first_credit_at - release_at, SfSets / 4));
+      fail($sformatf(
+           "reset_first: REQ credit %0d cycles after release, converted_at_start the %0d-cycle sweep",
+           first_credit_at - release_at,
+           SfSets / 4
+           ));
     if (first_req_at != first_credit_at + 1)
-      fail($sformatf("reset_first: REQ in cycle %0d, first credit in cycle %0d", first_req_at,
-                     first_credit_at));
+      fail($sformatf(
+           "reset_first: REQ in cycle %0d, first credit in cycle %0d", first_req_at, first_credit_at
+           ));
     apb_read(0, RegStatus, v);
     if (v[StInitBusy]) fail("reset_first: INIT_BUSY still set once credits came back");
     void'(expect_state(0, a, CsE));
@@ -545,7 +585,8 @@ task automatic test_random_axi_err();
   int rresp;
   int bresp;
   agents = (NumCaching > 16) ? 16 : NumCaching;
-  note("random_axi_err: random traffic over 64 lines, RRESP and BRESP errors on 5% of the transfers");
+  note(
+      "random_axi_err: random traffic over 64 lines, RRESP and BRESP errors on 5% of the transfers");
   env.cfg.jitter = 2;
   env.cfg.qos_mix = 4;
   env.cfg.ro_pct = 5;
@@ -571,14 +612,26 @@ task automatic test_random_axi_err();
     bresp += env.mem[s].bresp_errs;
     apb_read(s, RegErrCount + 4 * 3, value);
     if (int'(value[15:0]) != env.mem[s].rresp_errs)
-      fail($sformatf("random_axi_err: slice %0d counted %0d RRESP errors, %0d were returned", s,
-                     value[15:0], env.mem[s].rresp_errs));
+      fail($sformatf(
+           "random_axi_err: slice %0d counted %0d RRESP errors, %0d were returned",
+           s,
+           value[15:0],
+           env.mem[s].rresp_errs
+           ));
     apb_read(s, RegErrCount + 4 * 4, value);
     if (int'(value[15:0]) != env.mem[s].bresp_errs)
-      fail($sformatf("random_axi_err: slice %0d counted %0d BRESP errors, %0d were returned", s,
-                     value[15:0], env.mem[s].bresp_errs));
-    note($sformatf("random_axi_err: slice %0d returned %0d RRESP and %0d BRESP errors", s,
-                   env.mem[s].rresp_errs, env.mem[s].bresp_errs));
+      fail($sformatf(
+           "random_axi_err: slice %0d counted %0d BRESP errors, %0d were returned",
+           s,
+           value[15:0],
+           env.mem[s].bresp_errs
+           ));
+    note($sformatf(
+         "random_axi_err: slice %0d returned %0d RRESP and %0d BRESP errors",
+         s,
+         env.mem[s].rresp_errs,
+         env.mem[s].bresp_errs
+         ));
   end
   if (rresp == 0 || bresp == 0)
     fail($sformatf("random_axi_err: %0d RRESP and %0d BRESP errors injected", rresp, bresp));
