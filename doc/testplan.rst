@@ -390,39 +390,113 @@ example makes a WriteBack cross a forwarding snoop::
 Cover points
 ------------
 
-Each of these must be hit by the test suite of the build that can reach
-it. The tests print their counts on their ``cover:`` lines, but ``make
-coverage`` does not collect them yet, so no cover point below has been
-checked against its bins. ``make coverage`` measures Verilator's line,
-branch and toggle points of the small build only, as described above.
+The testbench samples the cover points of the table below at the
+transaction level. It takes them from the flits, AXI beats and APB
+accesses at the ports of ``shn_top``, from the reference model's directory
+entry at each lookup, and from the behavioral agents, and never from a
+signal inside the design. Each test prints its hits at its end, one line
+``cover bin <bin> <count>`` for every bin that it hit, followed by ``cover
+bins <n>`` with the number of those lines. A hit of a test that fails is not
+counted.
 
-============================== =============================================================
-Group                          Bins
-============================== =============================================================
-request x state found          ReadShared, ReadUnique and ReadOnce on I, S, E and O.
-                               CleanUnique recorded precisely on S and O, and not recorded
-                               precisely on I, S, E and O. WriteBack from the owner in E and
-                               in O, and from another agent. Evict from the owner in E and O,
-                               from a precise sharer in S and O, and from another agent.
-recorded owner requesting      ReadShared, ReadUnique and CleanUnique from the recorded
-                               owner of an entry in E and in O.
-sharer format (large build)    Request on S and O in pointer mode and in coarse mode. Third
-                               sharer entering coarse mode. Invalidating request leaving
-                               coarse mode. Coarse group covering the owner.
-forwarding result              SnpSharedFwd, SnpUniqueFwd and SnpOnceFwd each answered
-                               with and without forwarding, on E and on O.
-races                          Each of races 1 to 10 of :doc:`protocol` (Ordering and
-                               races), including WriteBack and Evict crossing SnpSharedFwd,
-                               SnpUniqueFwd and the SnpInv of a CleanUnique.
-retry and grant                For each QoS class, RetryAck sent, CreditGrant sent, reserved
-                               tracker used, grant at the grantable point, and a resend that
-                               waits for its tracker's release.
-memory side                    Read forwarded from a full buffered write, R out of ID order,
-                               RRESP error, BRESP error.
-errors                         Each error code 1 to 9, each request error cause, and
-                               each of CompData and Comp with the error flag.
-reset                          Reset during traffic, first APB access, first REQ flit.
-============================== =============================================================
+The bins and the build whose suite must hit each one are listed in
+``dv/coverage/cover_points.list``. The sharer format bins belong to the
+large build and every other bin to the small build. In the bin names,
+``<state>`` is the state of the entry as the lookup found it (I, S, E or O,
+where O without sharers counts as E), ``<request>`` a request opcode and
+``<class>`` a QoS class from 0 to 3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Group and bins
+     - A bin is hit by
+   * - request x state found (``row.<request>.<state>``,
+       ``row.CleanUnique.precise.<state>`` or ``other.<state>``,
+       ``row.WriteBack.owner.<state>`` or ``other``,
+       ``row.Evict.owner.<state>``, ``sharer.<state>`` or ``other``)
+     - A lookup of the request on the state found. CleanUnique counts as
+       ``precise`` when its requester is a precise sharer. WriteBack and
+       Evict count as ``owner`` when sent by the recorded owner of an E or O
+       entry, and Evict as ``sharer`` when sent by a precise sharer of an S
+       or O entry. A ReadShared, ReadUnique or CleanUnique from the recorded
+       owner of an E or O entry counts in the next group and not here.
+   * - recorded owner requesting (``owner.<request>.<state>``)
+     - A ReadShared, ReadUnique or CleanUnique from the recorded owner of an
+       E or O entry. An owner in O holds its line, so ``owner_rerequest``
+       drops a clean O copy to stand for a lost line, which breaks agent rule
+       5.
+   * - sharer format (``format.pointer.<state>``, ``format.coarse.<state>``,
+       ``format.enter_coarse``, ``format.leave_coarse``,
+       ``format.coarse_covers_owner``)
+     - A lookup on S or O in pointer or in coarse mode, a lookup that leaves
+       a pointer entry in coarse mode, an invalidating request that finds
+       coarse mode and leaves pointers, and a lookup on O whose coarse vector
+       has the owner's group bit set.
+   * - forwarding result (``fwd.<snoop>.<state>.with`` or ``without``)
+     - The answer to the snoop, for an entry found in E or O. With forwarding
+       is SnpResp with ``fwd`` set, and without is SnpResp with ``fwd`` clear
+       or SnpRespData.
+   * - race 1 (``race.1.same_line_waits``)
+     - A request that reaches the REQ port while a transaction on its line is
+       in progress.
+   * - race 2 (``race.2.unique_grant_after_acks``, ``race.2.two_phase``)
+     - A ReadUnique or CleanUnique that sent SnpInv completing, and a
+       ReadUnique on O that snoops in two phases.
+   * - race 3 (``race.3.request_waits_for_compack``)
+     - A request that reaches the REQ port after its line's transaction was
+       answered and before its CompAck arrived.
+   * - races 4 and 5 (``race.4.WriteBack.<snoop>``, ``race.5.Evict.<snoop>``)
+     - A snoop of a transaction that reaches an agent with a WriteBack or
+       Evict of the line outstanding. The snoops are SnpSharedFwd,
+       SnpUniqueFwd, SnpOnceFwd and SnpCleanInv for WriteBack, SnpSharedFwd
+       and SnpUniqueFwd for Evict, and for both the SnpInv of a CleanUnique
+       (``SnpInv_CleanUnique``).
+   * - race 6 (``race.6.cleanunique_converted``)
+     - A CleanUnique from a caching agent that is not recorded precisely.
+   * - race 7 (``race.7.cleanunique_dirty_owner``)
+     - A CleanUnique recorded precisely on O whose owner held the line dirty
+       when the request reached the REQ port.
+   * - race 8 (``race.8.silent_drop_fwd``)
+     - A forwarding snoop on E answered by SnpResp with ``fwd`` clear.
+   * - race 9 (``race.9.snoop_meets_own_request``)
+     - A snoop of a transaction that reaches an agent with another request of
+       its own outstanding on the line.
+   * - race 10 (``race.10.read_meets_write``)
+     - A read served by memory or the writeback buffer that reached the REQ
+       port before the B response of an earlier write of its line.
+   * - retry and grant (``retry.<class>.retryack``, ``creditgrant``,
+       ``reserved``, ``grant_early``, ``resend_waits``)
+     - RetryAck and CreditGrant of the class at the port. For ``reserved``, a
+       first send answered without RetryAck and without the error flag, while
+       another class had a waiting retry and its own class had none, from its
+       arrival until it or a later request of the slice was answered. For
+       ``grant_early`` and ``resend_waits``, a resend whose tracker (the
+       ``dbid`` or snoop ``txn`` of its first answer) received the CompAck of
+       its previous transaction after the CreditGrant, or after the resend
+       arrived.
+   * - memory side (``mem.read_from_buffer``, ``mem.r_out_of_order``,
+       ``mem.rresp_error``, ``mem.bresp_error``)
+     - A read from memory that completes without an AR, an R beat for another
+       ID than the oldest outstanding AR, and an R or B handshake whose
+       response is not OKAY.
+   * - errors (``err.code.<n>``, ``err.cause.<cause>``, ``err.compdata``,
+       ``err.comp``)
+     - Events of error code ``n`` (1 to 9), counted from the
+       ``SHN_ERR_COUNT`` reads of the test and from the reads of every
+       counter of both slices that each test makes at its end. A request with
+       the error flag, by the first cause of the request error table of
+       :doc:`interface` (Errors) that applies: ``slice``,
+       ``opcode_undefined``, ``opcode_io_caching``, ``atomic_aop``,
+       ``atomic_offset``, ``agent_undefined``, ``agent_inactive``,
+       ``agent_offboarding`` or ``resend_without_grant``. CompData and Comp
+       with ``err`` at the port.
+   * - reset (``reset.mid_traffic``, ``reset.first_apb``,
+       ``reset.first_req``)
+     - A reset asserted while traffic has not drained, an APB setup phase in
+       the cycle after the release edge, and a REQ flit in the cycle after
+       the home's first REQ credit.
 
 Backdoor
 --------

@@ -323,6 +323,11 @@ package shn_tb_pkg;
     longint t_snoop = -1;
     longint t_done = -1;
 
+    // cover sampling
+    bit cov_busy = 1'b0;
+    bit cov_dirty_owner = 1'b0;
+    bit cov_ar = 1'b0;
+
     // snoops still owed, for messages
     function automatic string missing();
       string s;
@@ -542,6 +547,7 @@ package shn_tb_pkg;
           )].status != StRetried)
         fail($sformatf("agent %0d reused txn %0d while outstanding", t.src, f.txn));
       by_key[key(t.src, f.txn)] = t;
+      cover_arrival(this, t);
       if (t.is_err) begin
         t.ack_due = is_caching(f.src) &&
             (f.op == ReqReadShared || f.op == ReqReadUnique || f.op == ReqCleanUnique);
@@ -659,6 +665,7 @@ package shn_tb_pkg;
       t.found = st;
       cov_rows[int'(t.req.op)][int'(st)]++;
       if (d.coarse) cov_coarse++;
+      cover_lookup(this, t, d, st, owner);
 
       // as if the recorded owner were absent
       if (t.req.op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique, ReqAtomic} &&
@@ -768,6 +775,7 @@ package shn_tb_pkg;
       endcase
       if (d.st == SfS && d.no_sharers()) d.clear();
       if (d.st == SfO && d.no_sharers()) d.st = SfE;
+      cover_lookup_end(this, t, d, was_coarse);
 
       // Each slice clears the departing agent's active bit at its own step 5, which the ports do
       // not show, so a coarse group bit may or may not snoop that agent until the end.
@@ -1074,6 +1082,7 @@ package shn_tb_pkg;
     endfunction
 
     function automatic void do_ar(tb_txn h, tb_event_t ev);
+      h.cov_ar = 1'b1;
       io_check_ar(h);
       if (is_io_op(h.req.op)) return;
       if (!(h.from_mem || h.fwd_missing))
@@ -1201,7 +1210,10 @@ package shn_tb_pkg;
         t.acked[int'(f.src)] = 1'b1;
         t.snp_acked++;
         if (t.sent_op[int'(f.src)] == SnpInv) t.inv_acked++;
-        if (is_fwd_snoop(t.sent_op[int'(f.src)])) cov_fwd[int'(t.sent_op[int'(f.src)])][f.fwd]++;
+        if (is_fwd_snoop(t.sent_op[int'(f.src)])) begin
+          cov_fwd[int'(t.sent_op[int'(f.src)])][f.fwd]++;
+          cover_forward(t, t.sent_op[int'(f.src)], f.fwd ? 0 : 1);
+        end
         if (is_fwd_snoop(t.sent_op[int'(f.src)]) && !f.fwd) begin
           t.fwd_missing = 1'b1;
           cov_fwd_missing++;
@@ -1260,6 +1272,7 @@ package shn_tb_pkg;
       t.fwd_missing = 1'b1;
       if (t.req.op == ReqReadUnique) t.grant_any = 1'b1;
       cov_fwd_data++;
+      cover_forward(t, t.sent_op[a], 2);
       w = new();
       w.line = t.line;
       w.src = a;
@@ -1309,6 +1322,7 @@ package shn_tb_pkg;
       if (!ok) return;
       t.done = 1'b1;
       completed++;
+      cover_done(t);
       if (!t.is_err && is_io_op(t.req.op)) io_done(t);
       if (env.verbose) note($sformatf("ref: done %s", t.name()));
       if (!t.is_err) advance(t.line);
@@ -2223,6 +2237,7 @@ package shn_tb_pkg;
       int slice;
       slice = int'(f.src) - HomeBase;
       in_wbuf = wbuf.exists(f.addr);
+      cover_snoop(this, f, in_wbuf);
       held = in_wbuf || cache.exists(f.addr);
       if (in_wbuf) c = wbuf[f.addr];
       else if (held) c = cache[f.addr];
@@ -3072,6 +3087,9 @@ package shn_tb_pkg;
     int link_errors = 0;
     longint last_snp_rsp[NumCaching];
 
+    // answers owed to requests sent from undefined nodes
+    int stray_answers = 0;
+
     function new();
       cfg = new();
       ref_model = new(this);
@@ -3218,6 +3236,7 @@ package shn_tb_pkg;
       n = int'(f.tgt);
       if (n < NumCaching) ag[n].on_rsp(f);
       else if (n == IoNode) io.on_rsp(f);
+      else if (stray_answers > 0) stray_answers--;
       else fail($sformatf("RSP to node %0d", n));
     endfunction
 
@@ -3226,6 +3245,7 @@ package shn_tb_pkg;
       n = int'(f.hdr.tgt);
       if (n < NumCaching) ag[n].on_dat(f);
       else if (n == IoNode) io.on_dat(f);
+      else if (stray_answers > 0) stray_answers--;
       else fail($sformatf("DAT to node %0d", n));
     endfunction
 
@@ -3534,5 +3554,7 @@ package shn_tb_pkg;
       end
     endfunction
   endclass
+
+`include "tb_shn_cover_pkg.svh"
 
 endpackage

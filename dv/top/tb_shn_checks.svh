@@ -334,6 +334,7 @@ task automatic measure(string what, real value, real target, bit at_least, strin
 endtask
 
 task automatic end_test();
+  cover_report();
   if (errors == 0 && completed > 0) begin
     $display("TEST PASSED");
     $finish;
@@ -352,6 +353,7 @@ task automatic finish_test();
   env.ref_model.check_drained();
   check_filter_covers(0);
   check_filter_matches();
+  cover_read_counters();
   env.ref_model.report_coverage();
   note($sformatf("done: %0d transactions completed, %0d errors", completed, errors));
   end_test();

@@ -795,6 +795,7 @@ initial begin
       run_evict_tests(test_name, found);
       if (!found) run_qos_tests(test_name, found);
       if (!found) run_kill_tests(test_name, found);
+      if (!found) run_cover_tests(test_name, found);
       if (!found) run_io_test(test_name);
     end
   endcase

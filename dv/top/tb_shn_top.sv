@@ -258,5 +258,7 @@ module tb_shn_top;
   `include "tb_shn_tests_maint.svh"
   `include "tb_shn_tests_qos.svh"
   `include "tb_shn_tests_kill.svh"
+  `include "tb_shn_cover.svh"
+  `include "tb_shn_tests_cover.svh"
 
 endmodule
