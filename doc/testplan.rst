@@ -274,6 +274,14 @@ Test                         What it shows
 ``snp_data_unexpected``      SnpRespData naming every tracker of a slice while a read miss
                              waits for memory. Every flit is dropped and logged as
                              ``ErrRspUnexpected``, and the read returns the memory line.
+``owner_rerequest``          ReadUnique and CleanUnique from an owner that dropped its E line,
+                             and ReadShared, ReadUnique and CleanUnique from an owner in O
+                             that lost its clean line. Then SnpSharedFwd and SnpOnceFwd to
+                             such an owner, answered without forwarding and logged as
+                             ``ErrFwdMissing``.
+``req_err_causes``           An Atomic whose operand is not aligned to its size, and a request
+                             from a node that is not defined, each answered with the error
+                             flag and counted, and the line served afterwards.
 ``case:<name>``              A case file of ``dv/tests/cases/``, described below.
 ============================ ================================================================
 
@@ -606,6 +614,34 @@ results. The testbench is excluded from the count. The report
 ``build/cov_small/report.txt`` gives line, branch and toggle coverage by
 module, and ``holes.txt`` beside it lists every point that was never hit.
 The run fails when line or branch coverage of the design is below 90%.
+
+The same run collects the cover points of the test plan from the logs of
+its tests. With the small build it also builds the large top-level
+testbench without coverage and runs the tests of
+``dv/coverage/cover_large.list`` in it, because only the large build has
+pointers and a coarse vector. ``scripts/cover_points.py`` adds up the hits
+of every passing test and writes ``build/cov_small/cover_points.txt``, with
+the hits of each bin in each build and the first test, in list order, that
+hit it. The run fails when any of these holds:
+
+* a bin of ``dv/coverage/cover_points.list`` has no hit in the build that
+  must reach it and is not excluded,
+* an excluded bin is hit,
+* a passing test prints a ``cover bin`` line that cannot be parsed or names
+  a bin that is not listed, or a bin count that differs from its ``cover
+  bins`` line,
+* the log of a listed test is missing.
+
+An exclusion in ``dv/coverage/cover_exclusions.list`` names the bin, says
+``unreachable`` or ``unhit``, and gives the reason. An unreachable bin says
+why no test can reach it. A bin that can be reached but that no test hits
+stays listed as ``unhit`` and is a known issue.
+
+The large top-level testbench is the one that ``make test`` uses, so the
+coverage run adds to CI only the runs of the tests in
+``dv/coverage/cover_large.list``.
+
+COVERAGE_RESULTS
 
 Results
 -------

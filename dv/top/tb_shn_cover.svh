@@ -16,6 +16,7 @@ bit cover_req_seen[Slices];
 int cover_waiting[Slices][NumQos];
 longint cover_grant_at[Slices][NumCaching+1][NumQos][$];
 longint cover_ack_at[Slices][256];
+int cover_answered[Slices][256];
 cover_req_t cover_reqs[Slices][int];
 int cover_ar_ids[Slices][$];
 int cover_err_base[Slices][10];
@@ -30,6 +31,7 @@ function automatic void cover_clear();
   foreach (cover_waiting[s, q]) cover_waiting[s][q] = 0;
   foreach (cover_grant_at[s, a, q]) cover_grant_at[s][a][q].delete();
   foreach (cover_ack_at[s, k]) cover_ack_at[s][k] = -1;
+  foreach (cover_answered[s, k]) cover_answered[s][k] = -1;
   foreach (cover_reqs[s]) cover_reqs[s].delete();
   foreach (cover_ar_ids[s]) cover_ar_ids[s].delete();
   foreach (cover_err_base[s, c]) cover_err_base[s][c] = 0;
@@ -56,6 +58,7 @@ function automatic void cover_answer(int s, int node, int txn, int tracker, bit 
   cover_req_t r;
   int k;
   string cls;
+  if (tracker < 256) cover_answered[s][tracker] = node;
   k = cover_key(node, txn);
   if (!cover_reqs[s].exists(k)) return;
   r = cover_reqs[s][k];
@@ -115,7 +118,10 @@ always @(posedge clk) begin
         entry.granted = cover_grant_at[s][int'(f.src)][entry.qos].pop_front();
       cover_reqs[s][cover_key(int'(f.src), int'(f.txn))] = entry;
     end
-    if (rsp_valid[s] && rsp_flit[s].op == RspCompAck) cover_ack_at[s][int'(rsp_flit[s].txn)] = cover_cycle;
+    // Take a CompAck only from the agent that its tracker answered, because tests send stray ones.
+    if (rsp_valid[s] && rsp_flit[s].op == RspCompAck &&
+        cover_answered[s][int'(rsp_flit[s].txn)] == int'(rsp_flit[s].src))
+      cover_ack_at[s][int'(rsp_flit[s].txn)] = cover_cycle;
 
     // answers, retries and grants from the home
     if (rspo_valid[s]) begin
