@@ -7,6 +7,7 @@ import sys
 
 BIN_LINE = re.compile(r"^cover bin (\S+) (\d+)$")
 COUNT_LINE = re.compile(r"^cover bins (\d+)$")
+ASSERTION = re.compile(r"^%Error|Assertion failed|assertion .* failed")
 KINDS = ("unreachable", "unhit")
 
 
@@ -29,11 +30,14 @@ def read_log(path, bins, problems):
     lines = 0
     total = None
     passed = False
+    asserted = False
     with open(path, errors="replace") as handle:
         for text in handle:
             text = text.rstrip("\n")
             if text.startswith("TEST PASSED"):
                 passed = True
+            if ASSERTION.search(text):
+                asserted = True
             if not text.startswith("cover bin"):
                 continue
             match = BIN_LINE.match(text)
@@ -47,7 +51,7 @@ def read_log(path, bins, problems):
                 problems.append(f"{path}: cannot parse '{text}'")
     if passed and total != lines:
         problems.append(f"{path}: {lines} bin lines, the log announces {total}")
-    return passed, hits
+    return passed and not asserted, hits
 
 
 def main():
@@ -104,16 +108,21 @@ def main():
                 if count and bin_name not in first:
                     first[bin_name] = f"{build} {name} {seed}"
 
-    # Judge every bin in the build that must reach it
+    # Judge every bin in the build that must reach it, if that build was run
+    builds = {run.split(":", 1)[0] for run in args.run}
     lines = [f"{'bin':44} {'build':6} {'small':>8} {'large':>8}  first hit"]
     unhit = []
     listed = []
     wrong = []
+    skipped = []
     for name in order:
         build = bins[name]
         count = hits[name][build]
         note = first.get(name, "-")
-        if name in excluded:
+        if build not in builds:
+            note = f"not checked, no {build} build run"
+            skipped.append(name)
+        elif name in excluded:
             kind, reason = excluded[name]
             note = f"excluded ({kind}): {reason}"
             if count:
@@ -122,10 +131,10 @@ def main():
         elif count == 0:
             unhit.append(name)
         lines.append(f"{name:44} {build:6} {hits[name]['small']:>8} {hits[name]['large']:>8}  {note}")
-    hit = sum(1 for name in order if hits[name][bins[name]])
+    hit = sum(1 for name in order if hits[name][bins[name]] and bins[name] in builds)
     lines.append("")
-    lines.append(f"cover points: {hit} of {len(order)} bins hit, {len(listed)} excluded, "
-                 f"{len(unhit)} unhit")
+    lines.append(f"cover points: {hit} of {len(order) - len(skipped)} bins hit, {len(listed)} "
+                 f"excluded, {len(unhit)} unhit, {len(skipped)} not checked")
     for test in failed:
         lines.append(f"failed, hits not counted: {test}")
     with open(args.report, "w") as handle:
