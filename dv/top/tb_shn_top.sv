@@ -259,5 +259,7 @@ module tb_shn_top;
   `include "tb_shn_tests_qos.svh"
   `include "tb_shn_tests_kill.svh"
   `include "tb_shn_tests_audit.svh"
+  `include "tb_shn_cover.svh"
+  `include "tb_shn_tests_cover.svh"
 
 endmodule
