@@ -233,6 +233,39 @@ module tb_shn_formal
     end
   end
 
+  // Record the choices of every edge as start states for the formal checks
+  string record_name;
+  int record_file;
+  int record_cycles;
+
+  initial begin
+    record_file   = 0;
+    record_cycles = 0;
+    if ($value$plusargs("record=%s", record_name)) record_file = $fopen(record_name, "w");
+    void'($value$plusargs("record_cycles=%d", record_cycles));
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && record_file != 0) begin
+      $fwrite(record_file, "%0d %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+              cycle + 1, req_try, req_agent, req_line, req_kind, req_qos, drop_try, drop_agent,
+              drop_line, store_try, rsp_hold, rsp_start, dat_hold, dat_start, credit_hold, ar_go,
+              r_go, r_pick, aw_go, w_go, b_go, data);
+      if (dut.snp_valid) begin
+        $display("record: cycle %0d, %s to node %0d for line %h", cycle + 1,
+                 dut.snp_flit.op.name(), dut.snp_flit.tgt, dut.snp_flit.addr);
+      end
+      if (cycle + 1 == record_cycles) begin
+        $display("record: cycle %0d, %0d snoops, trackers %b looked up %b, evictions %b",
+                 cycle + 1, snoops, dut.trk_active_q, dut.trk_looked_q, dut.evict_valid_q);
+        $display("record: caches %h, snoops owed %b, answers awaited %b", dut.cache, dut.snp_owed,
+                 dut.wait_answer);
+        $fclose(record_file);
+        $finish;
+      end
+    end
+  end
+
   initial begin
     repeat (Watchdog) @(posedge clk);
     $display("TEST FAILED");

@@ -11,6 +11,7 @@ PROPS=${PROPS:-"conform snoop filter credit grant tracker complete"}
 TASKS=${TASKS:-"bmc kind cover"}
 SEEDS=${SEEDS:-"1 2 3"}
 KNOWN=${KNOWN:-formal/known_failures.list}
+SEEDLIST=${SEEDLIST:-formal/seeds.list}
 mkdir -p "$OUT"
 OUT=$(cd "$OUT" && pwd)
 rm -f "$OUT"/*.result "$OUT"/*.pass
@@ -35,9 +36,11 @@ task_opt() {
 
 # Run one sby task and write its outcome to a result file
 run_task() {
-  local prop=$1 task=$2 dir=$OUT/${1}_$2 start elapsed status depth limit line reached pass=0
+  local prop=$1 task=$2 seed=${3:-} dir=$OUT/${1}_$2${3:+_$3} start elapsed status depth limit line reached
+  local from="" pass=0
+  [ -n "$seed" ] && from=" from $(seed_name "$prop" "$seed")"
   start=$(date +%s)
-  nice sby -f -d "$dir" "$OUT/shn_$prop.sby" "$task" >"$dir.log" 2>&1
+  nice sby -f -d "$dir" "$OUT/shn_$prop${seed:+_$seed}.sby" "$task" >"$dir.log" 2>&1
   elapsed=$(($(date +%s) - start))
   status=$(awk '{print $1}' "$dir/status" 2>/dev/null || echo ERROR)
   depth=$(task_opt "$prop" "$task" depth)
@@ -45,7 +48,7 @@ run_task() {
   reached=$(grep -o 'Checking assertions in step [0-9]*' "$dir.log" | tail -1 | awk '{print $NF}')
   case "$task/$status" in
     bmc/PASS | deep/PASS)
-      line="passed BMC to depth $depth"
+      line="passed BMC to depth $depth$from"
       pass=1
       if [ "$prop" = complete ] && [ "$depth" -le "$bound" ]; then
         line="undecided, passed BMC to depth $depth, below the bound of $bound cycles"
@@ -54,7 +57,7 @@ run_task() {
       ;;
     bmc/TIMEOUT | deep/TIMEOUT)
       line="undecided, stopped by the ${limit} s limit"
-      [ -n "$reached" ] && line="undecided, no failure in steps 0 to $((reached - 1)), stopped by the ${limit} s limit"
+      [ -n "$reached" ] && line="undecided, no failure in steps 0 to $((reached - 1))$from, stopped by the ${limit} s limit"
       ;;
     prove/PASS | kind/PASS)
       line="proved"
@@ -69,17 +72,18 @@ run_task() {
       fi
       ;;
     cover/PASS)
-      line="snoop reached, trace in $dir/engine_0"
+      reached=$(grep -o 'reached cover statement .* step [0-9]*' "$dir.log" | head -1 | awk '{print $NF}')
+      line="snoop reached in step $reached$from, trace in $dir/engine_0"
       pass=1
       ;;
-    cover/FAIL) line="undecided, no snoop can reach a port within depth $depth" ;;
+    cover/FAIL) line="undecided, no snoop can reach a port within depth $depth$from" ;;
     cover/TIMEOUT) line="undecided, stopped by the ${limit} s limit" ;;
     */FAIL) line="failed, trace in $dir/engine_0" ;;
     *) line="undecided ($status)" ;;
   esac
   printf '%-36s %-6s %s (%s s)\n' "${title[$prop]}" "$task" "$line" "$elapsed" >"$dir.result"
   [ "$pass" = 1 ] && touch "$dir.pass"
-  echo "formal: $prop $task: $line (${elapsed} s)"
+  echo "formal: $prop $task${seed:+ $seed}: $line (${elapsed} s)"
 }
 
 # Read and flatten the harness once with the checks of every property
@@ -92,6 +96,43 @@ if ! nice yosys -q -l "$OUT/flat.log" -p "read_slang --no-implicit-memories -D S
   echo "formal: the harness did not read, see $OUT/flat.log"
   exit 1
 fi
+
+# List the tasks of one property that TASKS selects
+selected_tasks() {
+  local task
+  for task in $(sed -n '/^\[tasks\]/,/^$/p' "formal/shn_$1.sby" | sed '1d'); do
+    [[ " $TASKS " == *" $task "* ]] && echo "$task"
+  done
+}
+
+# List the start states of one property, or nothing for a start from reset
+prop_seeds() {
+  awk -v p="$1" '$1 == p { print $2 }' "$SEEDLIST"
+}
+
+# Describe a start state in words
+seed_name() {
+  awk -v p="$1" -v s="$2" '$1 == p && $2 == s {
+    run = $4 == "+fast" ? "the fastest run" : "seed " substr($4, index($4, "seed+") + 5)
+    print "the state of " run " at edge " $3; exit }' "$SEEDLIST"
+}
+
+# Build the harness with its concurrent assertions in Verilator
+sim_built=""
+build_harness() {
+  [ -n "$sim_built" ] && return "$sim_built"
+  echo "formal: building the harness in Verilator"
+  if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    --x-assign unique --x-initial unique -j "$JOBS" -CFLAGS -O1 -Irtl/include \
+    -f rtl/shn_formal.f formal/shn_formal_agents.sv formal/shn_formal_mem.sv \
+    formal/shn_formal_top.sv formal/shn_formal_sva.sv formal/tb_shn_formal.sv \
+    --top-module tb_shn_formal -Mdir "$OUT/sim" -o Vtb >"$OUT/sim.build.log" 2>&1; then
+    sim_built=0
+  else
+    sim_built=1
+  fi
+  return "$sim_built"
+}
 
 # Give each property a copy of its sby file that starts from the flat
 # design and drops the checks of the other properties
@@ -110,10 +151,71 @@ $PWD/formal/shn_formal_reduce.ys
 EOF
 done
 
-# Start every task that its sby file defines, at most JOBS at a time
+# Prepare one start state: record the seed run up to its edge, replay the
+# choices on the flat design from reset and keep the last state as the
+# initial state. The replay fails if a check fails on the way.
+prepare_seed() {
+  local prop=$1 seed=$2 edge plusargs
+  read -r edge plusargs < <(awk -v p="$prop" -v s="$seed" \
+    '$1 == p && $2 == s { $1 = ""; $2 = ""; print; exit }' "$SEEDLIST")
+  # shellcheck disable=SC2086
+  "$OUT/sim/Vtb" $plusargs +record="$OUT/seed_$seed.rec" +record_cycles="$edge" \
+    >"$OUT/seed_$seed.log" 2>&1
+  python3 scripts/formal_seed.py "$OUT/seed_$seed.rec" "$OUT/seed_$seed.yw" --cycles "$edge" \
+    >>"$OUT/seed_$seed.log" 2>&1 || return 1
+  nice yosys -q -l "$OUT/seed_${prop}_$seed.ys.log" -p "read_rtlil $OUT/shn_formal_flat.il; \
+    chformal -lower; delete t:\$assert t:\$cover %u */*_$prop %d; \
+    sim -r $OUT/seed_$seed.yw -w -assert; script formal/shn_formal_reduce.ys; \
+    write_rtlil $OUT/seed_${prop}_$seed.il" >/dev/null 2>&1 || return 1
+  sed -e '/^\[script\]/,$d' "formal/shn_$prop.sby" >"$OUT/shn_${prop}_$seed.sby"
+  cat >>"$OUT/shn_${prop}_$seed.sby" <<EOF
+[script]
+read_rtlil seed_${prop}_$seed.il
+
+[files]
+$OUT/seed_${prop}_$seed.il
+EOF
+}
+
+# Run the tasks of one property from one start state, one after another
+run_seed() {
+  local prop=$1 seed=$2 task
+  echo "formal: preparing $prop from $(seed_name "$prop" "$seed")"
+  if ! prepare_seed "$prop" "$seed"; then
+    for task in $(selected_tasks "$prop"); do
+      printf '%-36s %-6s %s\n' "${title[$prop]}" "$task" "failed, the replay of $seed did not finish" \
+        >"$OUT/${prop}_${task}_$seed.result"
+    done
+    echo "formal: $prop $seed: the replay failed, see $OUT/seed_$seed.log and $OUT/seed_${prop}_$seed.ys.log"
+    return
+  fi
+  grep "^record:" "$OUT/seed_$seed.log" | sed "s/^record:/formal: $seed:/"
+  for task in $(selected_tasks "$prop"); do
+    echo "formal: starting $prop $task from $seed"
+    run_task "$prop" "$task" "$seed"
+  done
+}
+
+# Build the harness first when a selected property starts from recorded
+# states
 for prop in $PROPS; do
-  for task in $TASKS; do
-    grep -qx "$task" <(sed -n '/^\[tasks\]/,/^$/p' "formal/shn_$prop.sby") || continue
+  [ -n "$(selected_tasks "$prop")" ] && [ -n "$(prop_seeds "$prop")" ] || continue
+  if ! build_harness; then
+    echo "formal: the harness did not build, see $OUT/sim.build.log"
+    exit 1
+  fi
+done
+
+# Start every selected task, from reset or in one job for each start state,
+# at most JOBS jobs at a time
+for prop in $PROPS; do
+  [ -n "$(selected_tasks "$prop")" ] || continue
+  for seed in $(prop_seeds "$prop"); do
+    while [ "$(jobs -rp | wc -l)" -ge "$JOBS" ]; do wait -n; done
+    run_seed "$prop" "$seed" &
+  done
+  [ -n "$(prop_seeds "$prop")" ] && continue
+  for task in $(selected_tasks "$prop"); do
     while [ "$(jobs -rp | wc -l)" -ge "$JOBS" ]; do wait -n; done
     echo "formal: starting $prop $task"
     run_task "$prop" "$task" &
@@ -121,26 +223,23 @@ for prop in $PROPS; do
 done
 wait
 
-# A snoop property that no snoop reaches within the depth is undecided
-cover_depth=$(task_opt snoop cover depth)
-if [ -f "$OUT/snoop_bmc.pass" ] && grep -q "no snoop can reach" "$OUT/snoop_cover.result" 2>/dev/null &&
-  [ "$(task_opt snoop bmc depth)" -le "$cover_depth" ]; then
-  sed -i 's/ passed BMC to depth \([0-9]*\)/ undecided, passed BMC to depth \1, which no snoop reaches/' \
-    "$OUT/snoop_bmc.result"
-  rm -f "$OUT/snoop_bmc.pass"
-fi
+# A snoop check from a start state that reaches no snoop within the depth
+# is undecided
+for seed in $(prop_seeds snoop); do
+  if [ -f "$OUT/snoop_bmc_$seed.pass" ] && [ -f "$OUT/snoop_cover_$seed.result" ] &&
+    ! [ -f "$OUT/snoop_cover_$seed.pass" ]; then
+    sed -i 's/ passed BMC to depth \([0-9]*\)/ undecided, passed BMC to depth \1, which no snoop reaches/' \
+      "$OUT/snoop_bmc_$seed.result"
+    rm -f "$OUT/snoop_bmc_$seed.pass"
+  fi
+done
 
 # Run the concurrent forms in Verilator
 if [ "${SIM:-1}" = 1 ]; then
-  echo "formal: building the harness in Verilator"
   start=$(date +%s)
   sim_line="failed to build"
   sim_pass=0
-  if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    --x-assign unique --x-initial unique -j "$JOBS" -CFLAGS -O1 -Irtl/include \
-    -f rtl/shn_formal.f formal/shn_formal_agents.sv formal/shn_formal_mem.sv \
-    formal/shn_formal_top.sv formal/shn_formal_sva.sv formal/tb_shn_formal.sv \
-    --top-module tb_shn_formal -Mdir "$OUT/sim" -o Vtb >"$OUT/sim.build.log" 2>&1; then
+  if build_harness; then
     sim_line="passed on seeds $SEEDS"
     sim_pass=1
     for seed in $SEEDS; do
@@ -173,8 +272,8 @@ echo "formal results"
 failed=0
 for result in "$OUT"/*.result; do
   name=$(basename "$result" .result)
-  prop=${name%_*}
-  task=${name##*_}
+  prop=${name%%_*}
+  task=${name#*_}
   cat "$result"
   [ -f "$OUT/$name.pass" ] && continue
   reason=$(awk -v p="$prop" -v t="$task" '$1 == p && $2 == t { $1 = ""; $2 = ""; sub(/^ *#? */, ""); print; exit }' \
