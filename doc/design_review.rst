@@ -322,9 +322,11 @@ at its limit is undecided and counts as failed.
      - depth 16
      - passed BMC in 707 s with a 1,200 s limit, after a run stopped by
        the 600 s limit in step 15
-   * - Slice proof of the snoop property
-     - depth 16
-     - undecided, no snoop can leave the slice within 16 steps
+   * - Slice check of the snoop property from four start states recorded
+       a few cycles before a snoop in the harness runs (a bounded check
+       from named states, not a proof)
+     - depth 12 from each state
+     - passed BMC, 51 s to 103 s, and a snoop reached from every state
    * - Slice proof of completion within 128 cycles
      - depth 16
      - undecided, the bound lies beyond the depth

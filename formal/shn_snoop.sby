@@ -6,6 +6,7 @@ cover
 bmc: mode bmc
 bmc: depth 12
 bmc: timeout 900
+bmc: aigsmt none
 cover: mode cover
 cover: depth 12
 cover: timeout 600

@@ -78,7 +78,10 @@ run_task() {
       ;;
     cover/FAIL) line="undecided, no snoop can reach a port within depth $depth$from" ;;
     cover/TIMEOUT) line="undecided, stopped by the ${limit} s limit" ;;
-    */FAIL) line="failed, trace in $dir/engine_0" ;;
+    */FAIL)
+      line="failed, trace in $dir/engine_0"
+      compgen -G "$dir/engine_0/trace*.vcd" >/dev/null || line="failed, counterexample without a trace, see $dir.log"
+      ;;
     *) line="undecided ($status)" ;;
   esac
   printf '%-36s %-6s %s (%s s)\n' "${title[$prop]}" "$task" "$line" "$elapsed" >"$dir.result"
@@ -159,13 +162,13 @@ prepare_seed() {
   read -r edge plusargs < <(awk -v p="$prop" -v s="$seed" \
     '$1 == p && $2 == s { $1 = ""; $2 = ""; print; exit }' "$SEEDLIST")
   # shellcheck disable=SC2086
-  "$OUT/sim/Vtb" $plusargs +record="$OUT/seed_$seed.rec" +record_cycles="$edge" \
-    >"$OUT/seed_$seed.log" 2>&1
-  python3 scripts/formal_seed.py "$OUT/seed_$seed.rec" "$OUT/seed_$seed.yw" --cycles "$edge" \
-    >>"$OUT/seed_$seed.log" 2>&1 || return 1
+  "$OUT/sim/Vtb" $plusargs +record="$OUT/seed_${prop}_$seed.rec" +record_cycles="$edge" \
+    >"$OUT/seed_${prop}_$seed.log" 2>&1
+  python3 scripts/formal_seed.py "$OUT/seed_${prop}_$seed.rec" "$OUT/seed_${prop}_$seed.yw" --cycles "$edge" \
+    >>"$OUT/seed_${prop}_$seed.log" 2>&1 || return 1
   nice yosys -q -l "$OUT/seed_${prop}_$seed.ys.log" -p "read_rtlil $OUT/shn_formal_flat.il; \
     chformal -lower; delete t:\$assert t:\$cover %u */*_$prop %d; \
-    sim -r $OUT/seed_$seed.yw -w -assert; script formal/shn_formal_reduce.ys; \
+    sim -r $OUT/seed_${prop}_$seed.yw -w -assert; script formal/shn_formal_reduce.ys; \
     write_rtlil $OUT/seed_${prop}_$seed.il" >/dev/null 2>&1 || return 1
   sed -e '/^\[script\]/,$d' "formal/shn_$prop.sby" >"$OUT/shn_${prop}_$seed.sby"
   cat >>"$OUT/shn_${prop}_$seed.sby" <<EOF
@@ -186,10 +189,10 @@ run_seed() {
       printf '%-36s %-6s %s\n' "${title[$prop]}" "$task" "failed, the replay of $seed did not finish" \
         >"$OUT/${prop}_${task}_$seed.result"
     done
-    echo "formal: $prop $seed: the replay failed, see $OUT/seed_$seed.log and $OUT/seed_${prop}_$seed.ys.log"
+    echo "formal: $prop $seed: the replay failed, see $OUT/seed_${prop}_$seed.log and $OUT/seed_${prop}_$seed.ys.log"
     return
   fi
-  grep "^record:" "$OUT/seed_$seed.log" | sed "s/^record:/formal: $seed:/"
+  grep "^record:" "$OUT/seed_${prop}_$seed.log" | sed "s/^record:/formal: $seed:/"
   for task in $(selected_tasks "$prop"); do
     echo "formal: starting $prop $task from $seed"
     run_task "$prop" "$task" "$seed"
