@@ -274,7 +274,7 @@ Test                         What it shows
 ``snp_data_unexpected``      SnpRespData naming every tracker of a slice while a read miss
                              waits for memory. Every flit is dropped and logged as
                              ``ErrRspUnexpected``, and the read returns the memory line.
-``dr8_grant``                 Every tracker usable by class 0 waits on memory, one more read is
+``dr8_grant``                Every tracker usable by class 0 waits on memory, one more read is
                              retried and the requesters hold their CompAck for 300 cycles.
                              CreditGrant follows the first CompData by one cycle, before any
                              CompAck, and the resend takes that tracker. Without the held
