@@ -15,7 +15,7 @@ VJOBS ?= 0
 # in seconds.
 SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
              --x-assign unique --x-initial unique -j $(VJOBS) -CFLAGS -O0 \
-             -Irtl/include -Idv/include
+             -Irtl/include -Idv/include $(SIM_EXTRA_FLAGS)
 RTL_DEPS := $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/*.f)
 
 export TMPDIR := /tmp
@@ -79,24 +79,25 @@ top-build:
 test:
 	@bash scripts/run_tests.sh $(TESTS)
 
-# mutants of the units whose own unit tests pass; the rest run outside CI
-MUTANT_UNITS := shn_ingress shn_slice_hash shn_hazard shn_sf_ shn_secded shn_atomic shn_maint
-
+# Every mutant of the table, unit rows on their unit tests and top-level rows
+# on their own tests and then the smoke list. MUTANT_UNITS picks units by
+# file name, and MUTANT_JOBS=0 sizes the run by cores and free memory.
+MUTANT_UNITS ?=
+MUTANT_JOBS ?= 0
 mutants:
-	@python3 scripts/mutants.py run --units $(MUTANT_UNITS) --jobs 8
-
-# ---------------------------------------------------------------- outside CI
-MUTANT_JOBS ?= 2
-mutants-all:
 	@python3 scripts/mutants.py run --smoke dv/mutants/smoke.list --jobs $(MUTANT_JOBS) \
-	  --vjobs $(VJOBS)
+	  --vjobs $(VJOBS) --out $(OUT)/mutants $(if $(strip $(MUTANT_UNITS)),--units $(MUTANT_UNITS))
 
-coverage:
-	@bash scripts/run_coverage.sh
+mutants-all:
+	@$(MAKE) --no-print-directory mutants MUTANT_UNITS=
 
 mutants-equiv:
 	@python3 scripts/mutant_equiv.py $$(sed 's/#.*//' dv/mutants/equivalent.list)
 
+coverage:
+	@bash scripts/run_coverage.sh
+
+# ---------------------------------------------------------------- outside CI
 model:
 	@bash scripts/run_model.sh
 

@@ -6,10 +6,12 @@ import os
 import queue
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
 import time
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 
 TABLE = "dv/mutants/mutants.tsv"
 FIELDS = ["id", "file", "line", "class", "operator", "old", "new", "test"]
@@ -147,6 +149,13 @@ def read_list(path):
                 if len(line.split("#")[0].split()) == 4]
 
 
+def listed(path):
+    if not os.path.exists(path):
+        return set()
+    with open(path) as handle:
+        return {line.split("#")[0].strip() for line in handle if line.split("#")[0].strip()}
+
+
 def binary_for(test):
     build, kind, name, _ = test.split()
     return f"unit_{name}_{build}/Vtb" if kind == "unit" else f"top_{build}/Vtb"
@@ -180,106 +189,250 @@ def apply(row, work):
     return True
 
 
-def build(work, binary, env):
-    """Build one testbench of a copy; False on a compile error or time-out."""
+KNOWN = "dv/mutants/known_survivors.list"
+EQUIVALENT = "dv/mutants/equivalent.list"
+GIB = 2 ** 30
+
+# Keep Verilator's C++ files apart. Grouped files put the mutated module in
+# the same compile as most of the design and defeat the object cache.
+SPLIT_FLAGS = "--output-groups 0"
+
+# Memory held for one build with one compile job, and for each further job.
+# The top testbench peaks at 2.7 GiB with two jobs and an empty cache.
+BUILD_MEMORY = {"top": 2.5 * GIB, "unit": 1.0 * GIB}
+JOB_MEMORY = 0.5 * GIB
+SPARE_MEMORY = 3 * GIB
+
+SETTINGS = {"vjobs": 1, "smoke": [], "build_timeout": 3600, "test_timeout": 900}
+
+
+def available_memory():
+    with open("/proc/meminfo") as handle:
+        for line in handle:
+            if line.startswith("MemAvailable:"):
+                return int(line.split()[1]) * 1024
+    return 0
+
+
+def build_memory(binary, vjobs):
+    kind = "top" if binary.startswith("top_") else "unit"
+    return BUILD_MEMORY[kind] + JOB_MEMORY * (vjobs - 1)
+
+
+class MemoryBudget:
+    """Hold back builds while their memory would not fit."""
+
+    def __init__(self, total):
+        self.total = total
+        self.free = total
+        self.ready = threading.Condition()
+
+    def take(self, amount):
+        amount = min(amount, self.total)
+        with self.ready:
+            self.ready.wait_for(lambda: self.free >= amount)
+            self.free -= amount
+        return amount
+
+    def give(self, amount):
+        with self.ready:
+            self.free += amount
+            self.ready.notify_all()
+
+
+BUDGET = MemoryBudget(0)
+
+
+def run_limited(command, cwd, env, limit):
+    """Run a command in its own process group; None for the code on a time-out."""
+    process = subprocess.Popen(command, cwd=cwd, env=env, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
+    try:
+        text, _ = process.communicate(timeout=limit)
+        return process.returncode, text
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        text, _ = process.communicate()
+        return None, text
+
+
+def build(work, binary, env, vjobs, log):
+    """Build one testbench of a copy: built, error, killed or timeout."""
     build_name = binary.split("/")[0].rsplit("_", 1)[1]
     os.makedirs(os.path.join(work, "build"), exist_ok=True)
-    try:
-        result = subprocess.run(["make", "--no-print-directory", f"BUILD={build_name}", "OUT=build",
-                                 f"VJOBS={SETTINGS['vjobs']}", f"build/{binary}"], cwd=work, env=env,
-                                capture_output=True, text=True, timeout=SETTINGS["build_timeout"])
-    except subprocess.TimeoutExpired:
-        return False
-    if result.returncode != 0:
-        with open(work + ".build.log", "w") as handle:
-            handle.write(result.stdout + result.stderr)
-    return result.returncode == 0 and os.path.exists(os.path.join(work, "build", binary))
+    command = ["make", "--no-print-directory", f"BUILD={build_name}", "OUT=build",
+               f"VJOBS={vjobs}", f"SIM_EXTRA_FLAGS={SPLIT_FLAGS}", f"build/{binary}"]
+    outcome = "error"
+    for attempt in (1, 2):
+        # Retry a build killed for memory once, alone on the machine
+        need = build_memory(binary, vjobs) if attempt == 1 else BUDGET.total
+        held = BUDGET.take(need)
+        try:
+            code, text = run_limited(command, work, env, SETTINGS["build_timeout"])
+        finally:
+            BUDGET.give(held)
+        build_log = os.path.join(work, "build", binary.split("/")[0] + ".build.log")
+        if os.path.exists(build_log):
+            with open(build_log) as handle:
+                text += handle.read()
+        with open(log, "a") as handle:
+            handle.write(f"== build {binary}, attempt {attempt}, exit {code}\n{text}\n")
+        if code is None:
+            return "timeout"
+        if code == 0 and os.path.exists(os.path.join(work, "build", binary)):
+            return "built"
+        outcome = "killed" if re.search(r"Killed signal|\bKilled\b|signal 9", text) else "error"
+        if outcome != "killed":
+            return outcome
+    return outcome
 
 
-def run_test(work, test, env):
-    """Run one test of a copy: pass, fail or timeout."""
+FAILURE = re.compile(r"^%(Error|Fatal).*|.*Assertion failed.*|.*assertion .* failed.*|.*ERROR:.*|"
+                     r"^TEST FAILED.*", re.M)
+
+
+def run_test(work, test, env, log):
+    """Run one test of a copy: pass, fail, crash or timeout, and the line that decided it."""
     build_name, kind, name, seed = test.split()
     args = [f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
     if kind == "top":
         args = [f"+TEST={name}", f"+SEED={seed}"] + args
-    try:
-        result = subprocess.run([os.path.join("build", binary_for(test))] + args, cwd=work,
-                                env=env, capture_output=True, text=True,
-                                timeout=SETTINGS["test_timeout"])
-    except subprocess.TimeoutExpired:
-        return "timeout"
-    text = result.stdout + result.stderr
-    failed = re.search(r"^%Error|Assertion failed|assertion .* failed", text, re.M)
-    if "TEST PASSED" in text and not failed and result.returncode == 0:
-        return "pass"
-    return "fail"
+    code, text = run_limited([os.path.join("build", binary_for(test))] + args, work, env,
+                             SETTINGS["test_timeout"])
+    with open(log, "a") as handle:
+        handle.write(f"== test {test}, exit {code}\n{text}\n")
+    if code is None:
+        return "timeout", f"still running after {SETTINGS['test_timeout']} s"
+    failure = FAILURE.search(text)
+    if failure:
+        return "fail", failure.group(0).strip()[:160]
+    if code < 0:
+        return "crash", f"ended by signal {-code}"
+    if code != 0 or "TEST PASSED" not in text:
+        return "fail", f"exit {code} without TEST PASSED"
+    return "pass", ""
 
 
-def run_tests(work, tests, env):
-    """Run tests in order until one fails; return the verdict and the deciding test."""
+def run_tests(work, tests, env, log):
+    """Run tests in order until one fails: the verdict, the deciding test and its line."""
     built = {}
-    timed_out = None
     for test in tests:
         binary = binary_for(test)
         if binary not in built:
-            built[binary] = build(work, binary, env)
-        if not built[binary]:
-            return "not built", test
-        outcome = run_test(work, test, env)
+            built[binary] = build(work, binary, env, SETTINGS["vjobs"], log)
+        if built[binary] != "built":
+            reason = {"error": "build error", "killed": "build killed twice",
+                      "timeout": "build time-out"}[built[binary]]
+            return "not built", test, reason
+        outcome, line = run_test(work, test, env, log)
         if outcome == "fail":
-            return "killed", test
-        if outcome == "timeout" and timed_out is None:
-            timed_out = test
-    if timed_out:
-        return "timed out", timed_out
-    return "survived", ""
+            return "killed", test, line
+        if outcome == "timeout":
+            return "timed out", test, line
+        if outcome == "crash":
+            return "crashed", test, line
+    return "survived", "", ""
 
 
-def compile_env(work_root):
+def compile_env(out):
     env = dict(os.environ, OUT="build", TMPDIR="/tmp")
     if shutil.which("ccache"):
-        # Cache objects across copies; the copies differ in one source line only
-        cache = os.environ.get("CCACHE_DIR", os.path.join(work_root, "ccache"))
-        env.update(OBJCACHE="ccache", CCACHE_DIR=cache,
-                   CCACHE_BASEDIR=work_root, CCACHE_NOHASHDIR="true", CCACHE_MAXSIZE="20G")
+        # Every copy sits at the same depth below the base directory, so an
+        # object that the mutant does not touch hits in the cache. Generated
+        # headers are written before the compile starts, so their times are
+        # left out of the hash.
+        env.update(OBJCACHE="ccache", CCACHE_DIR=os.environ.get("CCACHE_DIR", os.path.join(out, "ccache")),
+                   CCACHE_BASEDIR=out, CCACHE_NOHASHDIR="true", CCACHE_MAXSIZE="20G",
+                   CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,include_file_ctime")
     return env
+
+
+def tests_for(row):
+    tests = split_tests(row["test"])
+    if any(test.split()[1] == "top" for test in tests):
+        tests += [test for test in SETTINGS["smoke"] if test not in tests]
+    return tests
+
+
+def kind_of(row):
+    return "top" if any(test.split()[1] == "top" for test in split_tests(row["test"])) else "unit"
 
 
 def run_one(row, out, slots):
     slot = slots.get()
     work = os.path.join(out, slot)
+    log = os.path.join(out, "logs", f"{row['id']}.log")
     start = time.time()
     try:
+        if os.path.exists(log):
+            os.remove(log)
         copy_tree(work, os.path.join(out, "source"))
-        if row is None:
-            verdict, test = run_tests(work, SETTINGS["smoke"], compile_env(out))
-        elif not apply(row, work):
-            verdict, test = "line gone", ""
+        if not apply(row, work):
+            verdict, test, line = "line gone", "", ""
         else:
-            tests = split_tests(row["test"])
-            tests += [test for test in SETTINGS["smoke"] if test not in tests]
-            verdict, test = run_tests(work, tests, compile_env(out))
+            verdict, test, line = run_tests(work, tests_for(row), compile_env(out), log)
     finally:
         shutil.rmtree(work, ignore_errors=True)
         slots.put(slot)
-    return row, verdict, test, time.time() - start
+    return row, verdict, test, line, time.time() - start
 
 
-KNOWN = "dv/mutants/known_survivors.list"
-EQUIVALENT = "dv/mutants/equivalent.list"
-SETTINGS = {"vjobs": 1, "smoke": [], "build_timeout": 3600, "test_timeout": 900}
+def check_baseline(rows, out, jobs, cores):
+    """Build every testbench the rows need from the unmutated copy and pass every test."""
+    work = os.path.join(out, "baseline")
+    log = os.path.join(out, "logs", "baseline.log")
+    copy_tree(work, os.path.join(out, "source"))
+    tests = []
+    for row in rows:
+        tests += [test for test in tests_for(row) if test not in tests]
+    binaries = sorted({binary_for(test) for test in tests}, key=lambda b: not b.startswith("top_"))
+    env = compile_env(out)
+    start = time.time()
+
+    # Build the testbenches, the top-level ones first with more compile jobs
+    def build_one(binary):
+        vjobs = max(1, cores // 2) if binary.startswith("top_") else 1
+        outcome = build(work, binary, env, vjobs, log)
+        print(f"mutants: unmutated {binary} {outcome} ({time.time() - start:.0f} s)", flush=True)
+        return outcome
+    with ThreadPoolExecutor(max_workers=max(1, min(jobs, len(binaries)))) as pool:
+        outcomes = dict(zip(binaries, pool.map(build_one, binaries)))
+    if any(outcome != "built" for outcome in outcomes.values()):
+        print(f"mutants: the unmutated design did not build (log {log})")
+        return False
+
+    # Run every test the rows name
+    def test_one(test):
+        outcome, line = run_test(work, test, env, log)
+        return test, outcome, line
+    failed = []
+    with ThreadPoolExecutor(max_workers=cores) as pool:
+        for test, outcome, line in pool.map(test_one, tests):
+            if outcome != "pass":
+                failed.append(test)
+                print(f"mutants: unmutated {test} {outcome}: {line}", flush=True)
+    print(f"mutants: unmutated design, {len(binaries)} testbenches and {len(tests)} tests, "
+          f"{len(tests) - len(failed)} passed ({time.time() - start:.0f} s)", flush=True)
+    shutil.rmtree(work, ignore_errors=True)
+    if failed:
+        print("mutants: every test must pass on the unmutated design")
+    return not failed
 
 
-def listed(path):
-    if not os.path.exists(path):
-        return set()
-    with open(path) as handle:
-        return {line.split("#")[0].strip() for line in handle if line.split("#")[0].strip()}
+def cache_summary(env):
+    if "OBJCACHE" not in env:
+        return "no object cache"
+    result = subprocess.run(["ccache", "--print-stats"], env=env, capture_output=True, text=True)
+    stats = dict(line.split("\t", 1) for line in result.stdout.splitlines() if "\t" in line)
+    hits = int(stats.get("direct_cache_hit", 0)) + int(stats.get("preprocessed_cache_hit", 0))
+    return f"object cache {hits} hits, {stats.get('cache_miss', '0').strip()} misses"
 
 
-def known_survivors():
-    """Mutants that survive today, each listed with its reason in the README."""
-    return listed(KNOWN)
+def write_results(out, lines, summary):
+    with open(os.path.join(out, "results.tsv"), "w") as results:
+        results.write("id\tunit\tkind\tverdict\ttest\tline\tseconds\n")
+        results.writelines(lines[ident] for ident in sorted(lines))
+        results.write(summary)
 
 
 def run(args):
@@ -287,59 +440,69 @@ def run(args):
     rows = [row for row in table
             if (not args.units or any(os.path.basename(row["file"]).startswith(u) for u in args.units))
             and (not args.only or row["id"] in args.only)]
-    known = known_survivors()
+    known = listed(KNOWN)
     equivalent = listed(EQUIVALENT)
     cores = os.cpu_count() or 2
-    SETTINGS["vjobs"] = args.vjobs or max(1, cores // args.jobs)
+    out = os.path.abspath(args.out)
+    os.makedirs(os.path.join(out, "logs"), exist_ok=True)
     SETTINGS["smoke"] = read_list(args.smoke)
     SETTINGS["test_timeout"] = args.test_timeout
-    out = os.path.abspath(args.out)
-    os.makedirs(out, exist_ok=True)
+    SETTINGS["build_timeout"] = args.build_timeout
+
+    # Size the run by cores and by the memory free now
+    free = available_memory()
+    BUDGET.total = BUDGET.free = max(free - SPARE_MEMORY, BUILD_MEMORY["top"])
+    jobs = args.jobs or max(1, min(cores, int(BUDGET.total // build_memory("top_", 1))))
+    SETTINGS["vjobs"] = args.vjobs or max(1, cores // jobs)
+
     # Take every copy from one snapshot, so that edits during the run do not leak in
     copy_tree(os.path.join(out, "source"))
-
-    slots = queue.Queue()
-    for number in range(args.jobs):
-        slots.put(f"slot{number}")
+    if shutil.which("ccache"):
+        subprocess.run(["ccache", "--zero-stats"], env=compile_env(out), capture_output=True)
     start = time.time()
-    print(f"mutants: running {len(rows)} of {len(table)}, {args.jobs} at a time, "
-          f"{SETTINGS['vjobs']} compile jobs each, {cores} cores", flush=True)
+    print(f"mutants: running {len(rows)} of {len(table)}, {jobs} at a time, "
+          f"{SETTINGS['vjobs']} compile jobs each, {cores} cores, "
+          f"{free / GIB:.1f} GiB free, {BUDGET.total / GIB:.1f} GiB for builds", flush=True)
 
-    # Check the unmutated design against the smoke list first
-    if SETTINGS["smoke"]:
-        _, verdict, test, seconds = run_one(None, out, slots)
-        outcome = "passed" if verdict == "survived" else f"{verdict} {test}"
-        print(f"mutants: smoke list on the unmutated design {outcome} ({seconds:.0f} s)", flush=True)
-        if verdict != "survived":
-            print("mutants: the smoke list must pass on the unmutated design")
-            return 1
+    if not check_baseline(rows, out, jobs, cores):
+        return 1
 
-    killed = survived = waived = proved = 0
-    with open(os.path.join(out, "results.tsv"), "w") as results, \
-            ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results.write("id\tverdict\ttest\tseconds\n")
-        for row, verdict, test, seconds in pool.map(lambda r: run_one(r, out, slots), rows):
+    # Start the top-level rows first, because their builds take longest
+    order = sorted(rows, key=lambda row: kind_of(row) != "top")
+    slots = queue.Queue()
+    for number in range(jobs):
+        slots.put(f"slot{number}")
+    counts = {}
+    lines = {}
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        running = [pool.submit(run_one, row, out, slots) for row in order]
+        for done in as_completed(running):
+            row, verdict, test, line, seconds = done.result()
             if verdict == "survived" and row["id"] in equivalent:
-                verdict = "survived, proved equivalent (make mutants-equiv)"
-                proved += 1
+                verdict = "equivalent"
             elif verdict == "survived" and row["id"] in known:
-                verdict = "survived (known issue, see README)"
-                waived += 1
-            elif verdict != "killed":
-                survived += 1
-            killed += verdict == "killed"
-            results.write(f"{row['id']}\t{verdict}\t{test}\t{seconds:.0f}\n")
-            results.flush()
+                verdict = "waived"
+            counts[verdict] = counts.get(verdict, 0) + 1
+            unit = os.path.basename(row["file"])[:-3]
+            lines[row["id"]] = f"{row['id']}\t{unit}\t{kind_of(row)}\t{verdict}\t{test}\t{line}\t{seconds:.0f}\n"
+            write_results(out, lines, "")
             by = f" by {test}" if test else ""
-            print(f"mutants: {row['id']} {row['file']}:{row['line']} {row['operator']} -> "
-                  f"{verdict}{by} ({seconds:.0f} s)", flush=True)
+            why = f": {line}" if line else ""
+            print(f"mutants: {row['id']} {unit} {row['operator']} -> {verdict}{by}{why} "
+                  f"({seconds:.0f} s, {len(lines)} of {len(rows)})", flush=True)
 
+    # Summarize the run
     minutes = (time.time() - start) / 60
-    print(f"mutants: {len(rows)} mutants in {minutes:.1f} minutes with {args.jobs} at a time "
-          f"on {cores} cores")
-    print(f"mutants: {killed} killed, {proved} proved equivalent, {waived} known survivors, "
-          f"{survived} not killed")
-    return 0 if survived == 0 else 1
+    summary = ", ".join(f"{counts.get(name, 0)} {name}" for name in
+                        ["killed", "equivalent", "waived", "survived", "not built", "timed out",
+                         "crashed", "line gone"])
+    write_results(out, lines, f"# {len(rows)} mutants: {summary}; {minutes:.1f} minutes, "
+                              f"{jobs} at a time, {cores} cores\n")
+    print(f"mutants: {cache_summary(compile_env(out))}")
+    print(f"mutants: {len(rows)} mutants in {minutes:.1f} minutes, {jobs} at a time on {cores} cores")
+    print(f"mutants: {summary}")
+    good = counts.get("killed", 0) + counts.get("equivalent", 0) + counts.get("waived", 0)
+    return 0 if good == len(rows) else 1
 
 
 def main():
@@ -353,9 +516,10 @@ def main():
     r.add_argument("--units", nargs="*", default=[])
     r.add_argument("--only", nargs="*", default=[])
     r.add_argument("--smoke", default="")
-    r.add_argument("--jobs", type=int, default=4)
+    r.add_argument("--jobs", type=int, default=0)
     r.add_argument("--vjobs", type=int, default=0)
     r.add_argument("--test-timeout", type=int, default=900)
+    r.add_argument("--build-timeout", type=int, default=3600)
     r.add_argument("--out", default="build/mutants")
     args = parser.parse_args()
     if args.cmd == "draw":
