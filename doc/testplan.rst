@@ -507,6 +507,27 @@ Unit             What its model checks
 ``maint``        Register reads and writes, refused commands, flush and
                  offboarding sequences against a filter model, with tracker,
                  eviction and snoop traffic around them.
+``axi_master``   The AXI master with its writeback buffer against a memory
+                 that reorders R by ID, stalls every valid and ready at random
+                 and returns RRESP and BRESP errors. Read data against the
+                 line as ordered by the posts, no AR to a line with a write
+                 before its B, AW and W in post order with the posted strobes,
+                 the compare result, bypass and slot writes, ``rd_done``,
+                 ``wr_posted`` and the error log.
+tracker_table    The tracker table with stand-ins for the hazard unit, the
+                 filter pipeline, the snoop unit, the AXI master and the
+                 response receiver, with random delays and back-pressure on
+                 every port. Reads from memory with and without snoops,
+                 forwarded reads, forwards that bring no line (with the
+                 second pass and ``ErrFwdMissing``) or bring it to the home,
+                 two-job ReadUnique, CleanUnique, Evict, WriteBack,
+                 WriteFull and WritePartial, and requests with errors, with
+                 chained trackers, retried and speculative lookups, bypassed
+                 memory data and RRESP errors. Each replay, job, read, post,
+                 DataReq, Comp and CompData against the decision, and every
+                 release and grantable report against what the tracker
+                 still owes. Atomics and the I/O stream holds are not
+                 driven.
 ================ ==============================================================
 
 Mutants
