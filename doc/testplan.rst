@@ -532,20 +532,73 @@ Mutants
 A mutant is a one-line fault planted in a copy of the repository, never in
 the product. The table ``dv/mutants/mutants.tsv`` gives each mutant's file,
 line, old and new text, and the tests that must catch it, separated by
-semicolons. ``make mutants`` runs the mutants of the units that have their
-own unit tests and is part of CI. ``make mutants-all`` runs every row.
+semicolons. Every row names a unit test first. A row can add top-level tests
+after it, and such a row also runs the smoke list ``dv/mutants/smoke.list``
+when its own tests do not catch the mutant. ``make mutants`` runs every row
+and is part of CI. You can limit a run to some units with
+``MUTANT_UNITS`` (prefixes of the file names, for example
+``MUTANT_UNITS=shn_snoop``).
 
-For each mutant the script copies the sources, changes the line, and builds
-only the testbench that the next test needs. It runs the tests named in the
-row and then the smoke list ``dv/mutants/smoke.list``, and stops at the
-first test that fails. A mutant counts as killed only when a test fails. A
-build error, a test still running at its wall-clock limit, or a line that can
-no longer be found is not a kill. The smoke list must first pass on the
-unchanged design. The verdicts are written to ``build/mutants/results.tsv``.
+For each mutant the script copies the sources from one snapshot taken at the
+start, changes the line, builds only the testbench that the next test needs,
+and stops at the first test that fails. A test judges a mutant only after it
+has passed on the unmutated design, which is built from the same snapshot
+the first time a row needs that test. A mutant is killed when its simulation
+ends by itself and reports a failure. A failed assertion, a ``$fatal`` and
+the testbench's own cycle watchdog all count. The following outcomes are not
+kills, and each of them fails the run:
 
-Builds go through ccache when it is installed, because the copies differ in
-one line and most objects are reused. ``MUTANT_JOBS`` sets how many mutants
-run at a time, and ``VJOBS`` the compile jobs of each.
+- a build error, or a build still running after 3,600 s,
+- a test still running at its wall-clock limit of 900 s,
+- a test ended by a signal without a failure message,
+- a test that fails on the unmutated design,
+- a line that can no longer be found in its file.
+
+A survivor fails the run too, unless it is listed in
+``dv/mutants/equivalent.list`` or ``dv/mutants/known_survivors.list``. The
+run writes one verdict per row to ``build/mutants/results.tsv``, with the
+deciding test and the first failure line it printed, and ends that file with
+a summary line. Each row's build and test output is kept in
+``build/mutants/logs``, and every build's time and peak memory in
+``build/mutants/builds.tsv``.
+
+Build cost
+~~~~~~~~~~
+
+Mutant builds pass ``--output-groups 0`` to Verilator, so every generated C++
+file is compiled on its own, and they compile through ccache when it is
+installed. A mutant then recompiles only the one or two files that hold the
+changed module. With the grouped files of ``make test``, the changed module
+shares a compile with half of the design, and the cache saves little. Every
+copy sits at the same depth below ``build/mutants``, which is the cache's
+base directory, so the copies hit each other's objects.
+
+The table gives one small top-level build of mutant M04 after the unmutated
+build, on the 8-core machine while other jobs kept its load average near 25.
+Memory is the peak resident size of the whole build, Verilator included.
+
+=============================================== ========= ============ ================
+Build, two compile jobs                         Wall time Peak memory  Objects compiled
+=============================================== ========= ============ ================
+Grouped files, empty cache                      394 s     2.8 GiB      11 of 11
+Grouped files, mutant after the unmutated build 190 s     1.4 GiB      1 of 11
+Split files, empty cache                        353 s     2.7 GiB      71 of 71
+Split files, mutant after the unmutated build   50 s      0.65 GiB     1 of 71
+=============================================== ========= ============ ================
+
+Verilator itself takes about 40 s of each mutant build and 0.37 GiB, and a
+file that holds much of the testbench needs 2.1 GiB alone. Each build
+therefore holds a share of the memory that was free when the run started, 3
+GiB less. A top-level build holds 2.5 GiB and a unit build 1 GiB, with 0.5
+GiB more for each further compile job, and a build waits until its share is
+free. ``MUTANT_JOBS`` sets how many mutants run at a time. The default of 0
+takes the number of cores, or fewer when the memory cannot hold that many
+unit builds. ``VJOBS`` sets the compile jobs of each build, and its default
+shares the cores among the mutants. A build killed for memory is retried
+once, alone.
+
+Survivors
+~~~~~~~~~
 
 A surviving mutant gets a test written from the specification, or is
 proved equivalent to the design. ``make mutants-equiv`` runs eqy on the

@@ -44,6 +44,16 @@ UNIT_TEST = {
     "shn_atomic_alu": "small unit atomic 1",
     "shn_maint": "small unit maint 1",
     "shn_maint_ctrl": "small unit maint 1",
+    "shn_snoop": "small unit snoop 1",
+    "shn_egress": "small unit egress 1",
+    "shn_axi_master": "small unit axi_master 1",
+    "shn_axi_wbb": "small unit axi_master 1",
+    "shn_databuf": "small unit databuf 1",
+    "shn_tracker": "small unit tracker_table 1",
+    "shn_tracker_arb": "small unit tracker_table 1",
+    "shn_tracker_fields": "small unit tracker_table 1",
+    "shn_tracker_rr": "small unit tracker_table 1",
+    "shn_tracker_table": "small unit tracker_table 1",
 }
 SF_TEST = "small unit sf_pipe 1"
 TOP_TEST = "small top random_mix 3"
@@ -243,17 +253,80 @@ class MemoryBudget:
 BUDGET = MemoryBudget(0)
 
 
-def run_limited(command, cwd, env, limit):
-    """Run a command in its own process group; None for the code on a time-out."""
+def group_memory(group):
+    """Resident memory of every process in a process group."""
+    total = 0
+    for name in os.listdir("/proc"):
+        if not name.isdigit():
+            continue
+        try:
+            with open(f"/proc/{name}/stat") as handle:
+                fields = handle.read().rsplit(")", 1)[1].split()
+            if int(fields[2]) == group:
+                with open(f"/proc/{name}/statm") as handle:
+                    total += int(handle.read().split()[1]) * os.sysconf("SC_PAGE_SIZE")
+        except (OSError, IndexError, ValueError):
+            continue
+    return total
+
+
+def run_limited(command, cwd, env, limit, peak=None):
+    """Run a command in its own process group: the exit code (None on a time-out) and output.
+
+    When peak is a list, its first item becomes the group's peak resident memory.
+    """
     process = subprocess.Popen(command, cwd=cwd, env=env, stdout=subprocess.PIPE,
                                stderr=subprocess.STDOUT, text=True, start_new_session=True)
+    finished = threading.Event()
+
+    # Sample the group's memory while it runs
+    def sample():
+        while not finished.wait(0.5):
+            peak[0] = max(peak[0], group_memory(process.pid))
+    sampler = None
+    if peak is not None:
+        peak[:] = [0]
+        sampler = threading.Thread(target=sample, daemon=True)
+        sampler.start()
+
     try:
         text, _ = process.communicate(timeout=limit)
-        return process.returncode, text
+        code = process.returncode
     except subprocess.TimeoutExpired:
         os.killpg(process.pid, signal.SIGKILL)
         text, _ = process.communicate()
-        return None, text
+        code = None
+    finished.set()
+    if sampler:
+        sampler.join()
+    return code, text
+
+
+BUILDS = []
+BUILDS_LOCK = threading.Lock()
+
+
+def record_build(*entry):
+    with BUILDS_LOCK:
+        BUILDS.append(entry)
+
+
+def build_summary(out):
+    """Write every build to builds.tsv and return a line per testbench kind and role."""
+    with open(os.path.join(out, "builds.tsv"), "w") as handle:
+        handle.write("role\ttestbench\tcompile jobs\tseconds\tpeak GiB\texit\n")
+        for role, binary, vjobs, seconds, peak, code in BUILDS:
+            handle.write(f"{role}\t{binary}\t{vjobs}\t{seconds:.0f}\t{peak / GIB:.2f}\t{code}\n")
+    lines = []
+    for role in ["unmutated", "mutant"]:
+        for kind in ["top", "unit"]:
+            chosen = [entry for entry in BUILDS if entry[0] == role and entry[1].startswith(kind + "_")]
+            if not chosen:
+                continue
+            times = sorted(entry[3] for entry in chosen)
+            lines.append(f"{len(chosen)} {role} {kind}-level builds, median {times[len(times) // 2]:.0f} s, "
+                         f"longest {times[-1]:.0f} s, peak {max(entry[4] for entry in chosen) / GIB:.2f} GiB")
+    return lines
 
 
 def build(work, binary, env, vjobs, log):
@@ -267,10 +340,14 @@ def build(work, binary, env, vjobs, log):
         # Retry a build killed for memory once, alone on the machine
         need = build_memory(binary, vjobs) if attempt == 1 else BUDGET.total
         held = BUDGET.take(need)
+        peak = []
+        start = time.time()
         try:
-            code, text = run_limited(command, work, env, SETTINGS["build_timeout"])
+            code, text = run_limited(command, work, env, SETTINGS["build_timeout"], peak)
         finally:
             BUDGET.give(held)
+        role = "unmutated" if os.path.basename(work) == "baseline" else "mutant"
+        record_build(role, binary, vjobs, time.time() - start, peak[0], code)
         build_log = os.path.join(work, "build", binary.split("/")[0] + ".build.log")
         if os.path.exists(build_log):
             with open(build_log) as handle:
@@ -313,11 +390,17 @@ def run_test(work, test, env, log):
     return "pass", ""
 
 
-def run_tests(work, tests, env, log):
+def run_tests(work, tests, env, log, baseline):
     """Run tests in order until one fails: the verdict, the deciding test and its line."""
     built = {}
     for test in tests:
         binary = binary_for(test)
+
+        # Judge a test only once it passes on the unmutated design
+        outcome, line = baseline.result(test)
+        if outcome != "pass":
+            return "baseline fails", test, line
+
         if binary not in built:
             built[binary] = build(work, binary, env, SETTINGS["vjobs"], log)
         if built[binary] != "built":
@@ -358,7 +441,7 @@ def kind_of(row):
     return "top" if any(test.split()[1] == "top" for test in split_tests(row["test"])) else "unit"
 
 
-def run_one(row, out, slots):
+def run_one(row, out, slots, baseline):
     slot = slots.get()
     work = os.path.join(out, slot)
     log = os.path.join(out, "logs", f"{row['id']}.log")
@@ -370,53 +453,56 @@ def run_one(row, out, slots):
         if not apply(row, work):
             verdict, test, line = "line gone", "", ""
         else:
-            verdict, test, line = run_tests(work, tests_for(row), compile_env(out), log)
+            verdict, test, line = run_tests(work, tests_for(row), compile_env(out), log, baseline)
     finally:
         shutil.rmtree(work, ignore_errors=True)
         slots.put(slot)
     return row, verdict, test, line, time.time() - start
 
 
-def check_baseline(rows, out, jobs, cores):
-    """Build every testbench the rows need from the unmutated copy and pass every test."""
-    work = os.path.join(out, "baseline")
-    log = os.path.join(out, "logs", "baseline.log")
-    copy_tree(work, os.path.join(out, "source"))
-    tests = []
-    for row in rows:
-        tests += [test for test in tests_for(row) if test not in tests]
-    binaries = sorted({binary_for(test) for test in tests}, key=lambda b: not b.startswith("top_"))
-    env = compile_env(out)
-    start = time.time()
+class Baseline:
+    """Build and run each test on the unmutated design once, when a row first needs it."""
 
-    # Build the testbenches, the top-level ones first with more compile jobs
-    def build_one(binary):
-        vjobs = max(1, cores // 2) if binary.startswith("top_") else 1
-        outcome = build(work, binary, env, vjobs, log)
-        print(f"mutants: unmutated {binary} {outcome} ({time.time() - start:.0f} s)", flush=True)
-        return outcome
-    with ThreadPoolExecutor(max_workers=max(1, min(jobs, len(binaries)))) as pool:
-        outcomes = dict(zip(binaries, pool.map(build_one, binaries)))
-    if any(outcome != "built" for outcome in outcomes.values()):
-        print(f"mutants: the unmutated design did not build (log {log})")
-        return False
+    def __init__(self, out, cores):
+        self.work = os.path.join(out, "baseline")
+        self.log = os.path.join(out, "logs", "baseline.log")
+        self.env = compile_env(out)
+        self.cores = cores
+        self.guard = threading.Lock()
+        self.locks = {}
+        self.binaries = {}
+        self.tests = {}
+        copy_tree(self.work, os.path.join(out, "source"))
+        if os.path.exists(self.log):
+            os.remove(self.log)
 
-    # Run every test the rows name
-    def test_one(test):
-        outcome, line = run_test(work, test, env, log)
-        return test, outcome, line
-    failed = []
-    with ThreadPoolExecutor(max_workers=cores) as pool:
-        for test, outcome, line in pool.map(test_one, tests):
-            if outcome != "pass":
-                failed.append(test)
-                print(f"mutants: unmutated {test} {outcome}: {line}", flush=True)
-    print(f"mutants: unmutated design, {len(binaries)} testbenches and {len(tests)} tests, "
-          f"{len(tests) - len(failed)} passed ({time.time() - start:.0f} s)", flush=True)
-    shutil.rmtree(work, ignore_errors=True)
-    if failed:
-        print("mutants: every test must pass on the unmutated design")
-    return not failed
+    def lock(self, key):
+        with self.guard:
+            return self.locks.setdefault(key, threading.Lock())
+
+    def binary(self, binary):
+        with self.lock(binary):
+            if binary not in self.binaries:
+                # Give the first top-level build more compile jobs, because it starts with an empty cache
+                vjobs = max(SETTINGS["vjobs"], self.cores // 2) if binary.startswith("top_") \
+                    else SETTINGS["vjobs"]
+                start = time.time()
+                self.binaries[binary] = build(self.work, binary, self.env, vjobs, self.log)
+                print(f"mutants: unmutated {binary} {self.binaries[binary]} "
+                      f"({time.time() - start:.0f} s)", flush=True)
+            return self.binaries[binary]
+
+    def result(self, test):
+        """The outcome of a test on the unmutated design and its deciding line."""
+        with self.lock(test):
+            if test not in self.tests:
+                if self.binary(binary_for(test)) != "built":
+                    self.tests[test] = ("not built", f"log {self.log}")
+                else:
+                    self.tests[test] = run_test(self.work, test, self.env, self.log)
+                outcome, line = self.tests[test]
+                print(f"mutants: unmutated {test} {outcome}{': ' + line if line else ''}", flush=True)
+            return self.tests[test]
 
 
 def cache_summary(env):
@@ -452,7 +538,7 @@ def run(args):
     # Size the run by cores and by the memory free now
     free = available_memory()
     BUDGET.total = BUDGET.free = max(free - SPARE_MEMORY, BUILD_MEMORY["top"])
-    jobs = args.jobs or max(1, min(cores, int(BUDGET.total // build_memory("top_", 1))))
+    jobs = args.jobs or max(1, min(cores, int(BUDGET.total // build_memory("unit_", 1))))
     SETTINGS["vjobs"] = args.vjobs or max(1, cores // jobs)
 
     # Take every copy from one snapshot, so that edits during the run do not leak in
@@ -464,8 +550,7 @@ def run(args):
           f"{SETTINGS['vjobs']} compile jobs each, {cores} cores, "
           f"{free / GIB:.1f} GiB free, {BUDGET.total / GIB:.1f} GiB for builds", flush=True)
 
-    if not check_baseline(rows, out, jobs, cores):
-        return 1
+    baseline = Baseline(out, cores)
 
     # Start the top-level rows first, because their builds take longest
     order = sorted(rows, key=lambda row: kind_of(row) != "top")
@@ -475,7 +560,7 @@ def run(args):
     counts = {}
     lines = {}
     with ThreadPoolExecutor(max_workers=jobs) as pool:
-        running = [pool.submit(run_one, row, out, slots) for row in order]
+        running = [pool.submit(run_one, row, out, slots, baseline) for row in order]
         for done in as_completed(running):
             row, verdict, test, line, seconds = done.result()
             if verdict == "survived" and row["id"] in equivalent:
@@ -495,9 +580,15 @@ def run(args):
     minutes = (time.time() - start) / 60
     summary = ", ".join(f"{counts.get(name, 0)} {name}" for name in
                         ["killed", "equivalent", "waived", "survived", "not built", "timed out",
-                         "crashed", "line gone"])
+                         "crashed", "baseline fails", "line gone"])
     write_results(out, lines, f"# {len(rows)} mutants: {summary}; {minutes:.1f} minutes, "
                               f"{jobs} at a time, {cores} cores\n")
+    passed = sum(outcome == "pass" for outcome, _ in baseline.tests.values())
+    print(f"mutants: unmutated design, {len(baseline.binaries)} testbenches, "
+          f"{passed} of {len(baseline.tests)} tests passed")
+    shutil.rmtree(baseline.work, ignore_errors=True)
+    for line in build_summary(out):
+        print(f"mutants: {line}")
     print(f"mutants: {cache_summary(compile_env(out))}")
     print(f"mutants: {len(rows)} mutants in {minutes:.1f} minutes, {jobs} at a time on {cores} cores")
     print(f"mutants: {summary}")
