@@ -565,37 +565,105 @@ a summary line. Each row's build and test output is kept in
 Build cost
 ~~~~~~~~~~
 
-Mutant builds pass ``--output-groups 0`` to Verilator, so every generated C++
-file is compiled on its own, and they compile through ccache when it is
-installed. A mutant then recompiles only the one or two files that hold the
-changed module. With the grouped files of ``make test``, the changed module
-shares a compile with half of the design, and the cache saves little. Every
-copy sits at the same depth below ``build/mutants``, which is the cache's
-base directory, so the copies hit each other's objects.
+Mutant builds pass ``--output-groups 0 -fno-dfg`` to Verilator (through
+``SIM_EXTRA_FLAGS``) and compile through ccache when it is installed. Every
+generated C++ file is then compiled on its own, and Verilator's data-flow
+optimizer is left out, so a mutant recompiles only the few files that hold
+the changed code. With the grouped files of ``make test``, the changed module
+shares a compile with half of the design. The optimizer numbers its
+temporaries across the whole model, so a mutant that adds or removes one
+changes most files. With the optimizer on, the filter pipeline's mutants
+(M01, M06 and M30) rebuilt their unit testbench in 303 s to 306 s, as long as
+from an empty cache, and with it off the longest mutant build took 46 s
+(``make mutants``, ``build/mutants/builds.tsv``). Every copy sits at the same
+depth below ``build/mutants``, which is the cache's base directory, so the
+copies hit each other's objects.
 
-The table gives one small top-level build of mutant M04 after the unmutated
-build, on the 8-core machine while other jobs kept its load average near 25.
-Memory is the peak resident size of the whole build, Verilator included.
+The table gives the small top-level build of mutant M04 after the unmutated
+build, with the optimizer still on. It was measured by hand with the rule of
+``make top-build BUILD=small VJOBS=2`` and the cache set as ``make mutants``
+sets it, on 8 cores while other jobs kept the load average near 25. Memory
+is the peak resident size of the whole build, Verilator included.
 
-=============================================== ========= ============ ================
-Build, two compile jobs                         Wall time Peak memory  Objects compiled
-=============================================== ========= ============ ================
-Grouped files, empty cache                      394 s     2.8 GiB      11 of 11
-Grouped files, mutant after the unmutated build 190 s     1.4 GiB      1 of 11
-Split files, empty cache                        353 s     2.7 GiB      71 of 71
-Split files, mutant after the unmutated build   50 s      0.65 GiB     1 of 71
-=============================================== ========= ============ ================
+=============================================== ========= =========== ================
+Build, two compile jobs                         Wall time Peak memory Objects compiled
+=============================================== ========= =========== ================
+Grouped files, empty cache                      394 s     2.8 GiB     11 of 11
+Grouped files, mutant after the unmutated build 190 s     1.4 GiB     1 of 11
+Split files, empty cache                        353 s     2.7 GiB     71 of 71
+Split files, mutant after the unmutated build   50 s      0.65 GiB    1 of 71
+=============================================== ========= =========== ================
 
-Verilator itself takes about 40 s of each mutant build and 0.37 GiB, and a
-file that holds much of the testbench needs 2.1 GiB alone. Each build
-therefore holds a share of the memory that was free when the run started, 3
-GiB less. A top-level build holds 2.5 GiB and a unit build 1 GiB, with 0.5
-GiB more for each further compile job, and a build waits until its share is
-free. ``MUTANT_JOBS`` sets how many mutants run at a time. The default of 0
-takes the number of cores, or fewer when the memory cannot hold that many
+Verilator itself takes about 40 s of each top-level build and 0.37 GiB, and
+one file of the testbench needs 2.1 GiB to compile. A mutant in the snoop
+unit's loop bounds (M19) still changed 12 of the 69 files of the top-level
+build with the optimizer off, so a top-level mutant build can cost almost as
+much as an empty cache.
+
+Each build holds a share of the memory that was free when the run started,
+less 3 GiB. A top-level build holds 2.5 GiB and a unit build 1.5 GiB, with
+0.5 GiB more for each further compile job, and a build waits until its share
+is free. ``MUTANT_JOBS`` sets how many mutants run at a time. Its default of
+0 takes the number of cores, or fewer when the memory cannot hold that many
 unit builds. ``VJOBS`` sets the compile jobs of each build, and its default
-shares the cores among the mutants. A build killed for memory is retried
-once, alone.
+shares the cores among the mutants. The first top-level build of the
+unmutated design gets half of the cores. A build killed for memory is
+retried once, alone.
+
+Results
+~~~~~~~
+
+``make mutants`` ran every row of the table in 6.5 minutes on 8 cores, 8
+mutants at a time with one compile job each and an empty cache, while other
+jobs kept the load average above 20. Every row was caught by its unit test
+or is one of the four mutants that ``make mutants-equiv`` proves equivalent,
+so no top-level testbench was built. The unmutated unit testbenches took
+from 25 s to 257 s to build (the filter pipeline's is the longest), and the
+37 mutant builds a median of 16 s, at most 0.62 GiB each. ``make
+mutants-equiv`` proved M18, M19, M21 and M25 in 28 minutes on the same
+machine.
+
+==== ====================== ========== ============================
+Row  Unit                   Verdict    Deciding test
+==== ====================== ========== ============================
+M01  ``shn_secded_enc``     killed     small unit sf_pipe 1
+M02  ``shn_axi_wbb``        killed     small unit axi_master 1
+M03  ``shn_axi_master``     killed     small unit axi_master 1
+M04  ``shn_snoop``          killed     small unit snoop 1
+M05  ``shn_axi_master``     killed     small unit axi_master 1
+M06  ``shn_sf_pipe``        killed     small unit sf_pipe 1
+M07  ``shn_egress``         killed     small unit egress 1
+M08  ``shn_databuf``        killed     small unit databuf 1
+M09  ``shn_snoop``          killed     small unit snoop 1
+M10  ``shn_axi_master``     killed     small unit axi_master 1
+M11  ``shn_snoop``          killed     small unit snoop 1
+M12  ``shn_hazard``         killed     small unit hazard 1
+M13  ``shn_egress``         killed     small unit egress 1
+M14  ``shn_snoop``          killed     small unit snoop 1
+M15  ``shn_axi_master``     killed     small unit axi_master 1
+M16  ``shn_tracker_arb``    killed     small unit tracker_table 1
+M17  ``shn_hazard``         killed     small unit hazard 1
+M18  ``shn_hazard``         equivalent none, proved equivalent
+M19  ``shn_snoop``          equivalent none, proved equivalent
+M20  ``shn_axi_master``     killed     small unit axi_master 1
+M21  ``shn_snoop``          equivalent none, proved equivalent
+M22  ``shn_axi_master``     killed     small unit axi_master 1
+M23  ``shn_sf_decide``      killed     small unit sf_pipe 1
+M24  ``shn_ingress``        killed     small unit ingress 1
+M25  ``shn_sf_victim``      equivalent none, proved equivalent
+M27  ``shn_snoop``          killed     small unit snoop 1
+M28  ``shn_sf_decide``      killed     small unit sf_pipe 1
+M29  ``shn_snoop``          killed     small unit snoop 1
+M30  ``shn_sf_pipe``        killed     small unit sf_pipe 1
+M31  ``shn_sf_evict``       killed     small unit sf_evict 1
+M32  ``shn_sf_evict``       killed     small unit sf_evict 1
+M33  ``shn_atomic``         killed     small unit atomic 1
+M34  ``shn_atomic_alu``     killed     small unit atomic 1
+M35  ``shn_maint_ctrl``     killed     small unit maint 1
+M36  ``shn_maint``          killed     small unit maint 1
+M37  ``shn_hazard_stream``  killed     small unit hazard 1
+M38  ``shn_hazard_stream``  killed     small unit hazard 1
+==== ====================== ========== ============================
 
 Survivors
 ~~~~~~~~~

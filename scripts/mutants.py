@@ -203,13 +203,16 @@ KNOWN = "dv/mutants/known_survivors.list"
 EQUIVALENT = "dv/mutants/equivalent.list"
 GIB = 2 ** 30
 
-# Keep Verilator's C++ files apart. Grouped files put the mutated module in
-# the same compile as most of the design and defeat the object cache.
-SPLIT_FLAGS = "--output-groups 0"
+# Keep Verilator's C++ files apart and leave out its data-flow optimizer, so
+# that a mutant changes few of them. Grouped files put the mutated module in
+# one compile with most of the design, and the optimizer numbers its
+# temporaries across the whole model, so one more of them changes every file.
+SPLIT_FLAGS = "--output-groups 0 -fno-dfg"
 
 # Memory held for one build with one compile job, and for each further job.
-# The top testbench peaks at 2.7 GiB with two jobs and an empty cache.
-BUILD_MEMORY = {"top": 2.5 * GIB, "unit": 1.0 * GIB}
+# The top testbench peaks at 2.7 GiB with two jobs and an empty cache, and
+# the filter pipeline's unit testbench at 1.1 GiB with one.
+BUILD_MEMORY = {"top": 2.5 * GIB, "unit": 1.5 * GIB}
 JOB_MEMORY = 0.5 * GIB
 SPARE_MEMORY = 3 * GIB
 
