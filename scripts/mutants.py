@@ -385,7 +385,7 @@ def run_test(work, test, env, log):
         return "timeout", f"still running after {SETTINGS['test_timeout']} s"
     failure = FAILURE.search(text)
     if failure:
-        return "fail", failure.group(0).strip()[:160]
+        return "fail", failure.group(0).strip().replace("\t", " ")[:160]
     if code < 0:
         return "crash", f"ended by signal {-code}"
     if code != 0 or "TEST PASSED" not in text:
@@ -572,7 +572,8 @@ def run(args):
                 verdict = "waived"
             counts[verdict] = counts.get(verdict, 0) + 1
             unit = os.path.basename(row["file"])[:-3]
-            lines[row["id"]] = f"{row['id']}\t{unit}\t{kind_of(row)}\t{verdict}\t{test}\t{line}\t{seconds:.0f}\n"
+            fields = [row["id"], unit, kind_of(row), verdict, test, line, f"{seconds:.0f}"]
+            lines[row["id"]] = "\t".join(fields) + "\n"
             write_results(out, lines, "")
             by = f" by {test}" if test else ""
             why = f": {line}" if line else ""
