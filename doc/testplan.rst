@@ -595,10 +595,14 @@ Split files, mutant after the unmutated build   50 s      0.65 GiB    1 of 71
 =============================================== ========= =========== ================
 
 Verilator itself takes about 40 s of each top-level build and 0.37 GiB, and
-one file of the testbench needs 2.1 GiB to compile. A mutant in the snoop
-unit's loop bounds (M19) still changed 12 of the 69 files of the top-level
-build with the optimizer off, so a top-level mutant build can cost almost as
-much as an empty cache.
+one file of the testbench needs 2.1 GiB to compile. In a trial run of
+``scripts/mutants.py`` on a copy whose rows M04, M13 and M19 named only
+top-level tests, with the optimizer off, the unmutated small top-level
+testbench built in 209 s with 4 compile jobs. The mutant builds of M04 and
+M13 then took 33 s and 30 s with at most 0.67 GiB, but M19 (a loop bound in
+the snoop unit) still changed 12 of the 69 files and took 257 s and 2.45
+GiB, about as much as an empty cache. The smoke list passed on the
+unmutated build with these options.
 
 Each build holds a share of the memory that was free when the run started,
 less 3 GiB. A top-level build holds 2.5 GiB and a unit build 1.5 GiB, with
