@@ -574,7 +574,7 @@ shares a compile with half of the design. The optimizer numbers its
 temporaries across the whole model, so a mutant that adds or removes one
 changes most files. With the optimizer on, the filter pipeline's mutants
 (M01, M06 and M30) rebuilt their unit testbench in 303 s to 306 s, as long as
-from an empty cache, and with it off the longest mutant build took 45 s
+from an empty cache, and with it off the longest mutant build took 40 s
 (``make mutants``, ``build/mutants/builds.tsv``). Every copy sits at the same
 depth below ``build/mutants``, which is the cache's base directory, so the
 copies hit each other's objects.
@@ -610,20 +610,21 @@ less 3 GiB. A top-level build holds 2.5 GiB and a unit build 1.5 GiB, with
 is free. ``MUTANT_JOBS`` sets how many mutants run at a time. Its default of
 0 takes the number of cores, or fewer when the memory cannot hold that many
 unit builds. ``VJOBS`` sets the compile jobs of each build, and its default
-shares the cores among the mutants. The first top-level build of the
-unmutated design gets half of the cores. A build killed for memory is
+shares the cores among the mutants. Each build of the unmutated design
+gets half of the cores, because every mutant of its unit waits for it. A build killed for memory is
 retried once, alone.
 
 Results
 ~~~~~~~
 
-``make mutants`` ran every row of the table in 5.6 minutes on 8 cores, 8
+``make mutants`` ran every row of the table in 3.9 minutes on 8 cores, 8
 mutants at a time with one compile job each and an empty cache, while other
-jobs kept the load average near 20. Every row was caught by its unit test
+jobs kept the load average between 8 and 16. Every row was caught by its unit test
 or is one of the four mutants that ``make mutants-equiv`` proves equivalent,
 so no top-level testbench was built. The unmutated unit testbenches took
-from 22 s to 212 s to build (the filter pipeline's is the longest), and the
-37 mutant builds a median of 15 s and at most 45 s, with 0.63 GiB at most. ``make
+from 14 s to 139 s to build with 4 compile jobs (the filter pipeline's is the
+longest, at 1.41 GiB), and the 37 mutant builds a median of 13 s and at most
+40 s, with 0.65 GiB at most. ``make
 mutants-equiv`` proved M18, M19, M21 and M25 in 28 minutes on the same
 machine.
 

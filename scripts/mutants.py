@@ -486,9 +486,9 @@ class Baseline:
     def binary(self, binary):
         with self.lock(binary):
             if binary not in self.binaries:
-                # Give the first top-level build more compile jobs, because it starts with an empty cache
-                vjobs = max(SETTINGS["vjobs"], self.cores // 2) if binary.startswith("top_") \
-                    else SETTINGS["vjobs"]
+                # Give the unmutated builds more compile jobs, because they start with an
+                # empty cache and every mutant of their unit waits for them
+                vjobs = max(SETTINGS["vjobs"], self.cores // 2)
                 start = time.time()
                 self.binaries[binary] = build(self.work, binary, self.env, vjobs, self.log)
                 print(f"mutants: unmutated {binary} {self.binaries[binary]} "
