@@ -579,8 +579,9 @@ from an empty cache, and with it off the longest mutant build took 40 s
 depth below ``build/mutants``, which is the cache's base directory, so the
 copies hit each other's objects.
 
-The table gives the small top-level build of mutant M04 after the unmutated
-build, with the optimizer still on. It was measured by hand with the rule of
+The table compares the small top-level build of the unmutated design, with
+an empty cache, and that of mutant M04 after it, with the optimizer still
+on. It was measured by hand with the rule of
 ``make top-build BUILD=small VJOBS=2`` and the cache set as ``make mutants``
 sets it, on 8 cores while other jobs kept the load average near 25. Memory
 is the peak resident size of the whole build, Verilator included.
@@ -610,9 +611,9 @@ less 3 GiB. A top-level build holds 2.5 GiB and a unit build 1.5 GiB, with
 is free. ``MUTANT_JOBS`` sets how many mutants run at a time. Its default of
 0 takes the number of cores, or fewer when the memory cannot hold that many
 unit builds. ``VJOBS`` sets the compile jobs of each build, and its default
-shares the cores among the mutants. Each build of the unmutated design
-gets half of the cores, because every mutant of its unit waits for it. A build killed for memory is
-retried once, alone.
+shares the cores among the mutants. Each build of the unmutated design gets
+half of the cores, because every mutant of its unit waits for it. A build
+killed for memory is retried once, alone.
 
 Results
 ~~~~~~~
