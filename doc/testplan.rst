@@ -652,20 +652,147 @@ Mutants
 A mutant is a one-line fault planted in a copy of the repository, never in
 the product. The table ``dv/mutants/mutants.tsv`` gives each mutant's file,
 line, old and new text, and the tests that must catch it, separated by
-semicolons. ``make mutants`` runs the mutants of the units that have their
-own unit tests and is part of CI. ``make mutants-all`` runs every row.
+semicolons. Every row names a unit test first. A row can add top-level tests
+after it, and such a row also runs the smoke list ``dv/mutants/smoke.list``
+when its own tests do not catch the mutant. ``make mutants`` runs every row
+and is part of CI. You can limit a run to some units with
+``MUTANT_UNITS`` (prefixes of the file names, for example
+``MUTANT_UNITS=shn_snoop``).
 
-For each mutant the script copies the sources, changes the line, and builds
-only the testbench that the next test needs. It runs the tests named in the
-row and then the smoke list ``dv/mutants/smoke.list``, and stops at the
-first test that fails. A mutant counts as killed only when a test fails. A
-build error, a test still running at its wall-clock limit, or a line that can
-no longer be found is not a kill. The smoke list must first pass on the
-unchanged design. The verdicts are written to ``build/mutants/results.tsv``.
+For each mutant the script copies the sources from one snapshot taken at the
+start, changes the line, builds only the testbench that the next test needs,
+and stops at the first test that fails. A test judges a mutant only after it
+has passed on the unmutated design, which is built from the same snapshot
+the first time a row needs that test. A mutant is killed when its simulation
+ends by itself and reports a failure. A failed assertion, a ``$fatal`` and
+the testbench's own cycle watchdog all count. The following outcomes are not
+kills, and each of them fails the run:
 
-Builds go through ccache when it is installed, because the copies differ in
-one line and most objects are reused. ``MUTANT_JOBS`` sets how many mutants
-run at a time, and ``VJOBS`` the compile jobs of each.
+- a build error, or a build still running after 3,600 s,
+- a test still running at its wall-clock limit of 900 s,
+- a test ended by a signal without a failure message,
+- a test that fails on the unmutated design,
+- a line that can no longer be found in its file.
+
+A survivor fails the run too, unless it is listed in
+``dv/mutants/equivalent.list`` or ``dv/mutants/known_survivors.list``. The
+run writes one verdict per row to ``build/mutants/results.tsv``, with the
+deciding test and the first failure line it printed, and ends that file with
+a summary line. Each row's build and test output is kept in
+``build/mutants/logs``, and every build's time and peak memory in
+``build/mutants/builds.tsv``.
+
+Build cost
+~~~~~~~~~~
+
+Mutant builds pass ``--output-groups 0 -fno-dfg`` to Verilator (through
+``SIM_EXTRA_FLAGS``) and compile through ccache when it is installed. Every
+generated C++ file is then compiled on its own, and Verilator's data-flow
+optimizer is left out, so a mutant recompiles only the few files that hold
+the changed code. With the grouped files of ``make test``, the changed module
+shares a compile with half of the design. The optimizer numbers its
+temporaries across the whole model, so a mutant that adds or removes one
+changes most files. With the optimizer on, the filter pipeline's mutants
+(M01, M06 and M30) rebuilt their unit testbench in 303 s to 306 s, as long as
+from an empty cache, and with it off the longest mutant build took 40 s
+(``make mutants``, ``build/mutants/builds.tsv``). Every copy sits at the same
+depth below ``build/mutants``, which is the cache's base directory, so the
+copies hit each other's objects.
+
+The table compares the small top-level build of the unmutated design, with
+an empty cache, and that of mutant M04 after it, with the optimizer still
+on. It was measured by hand with the rule of
+``make top-build BUILD=small VJOBS=2`` and the cache set as ``make mutants``
+sets it, on 8 cores while other jobs kept the load average near 25. Memory
+is the peak resident size of the whole build, Verilator included.
+
+=============================================== ========= =========== ================
+Build, two compile jobs                         Wall time Peak memory Objects compiled
+=============================================== ========= =========== ================
+Grouped files, empty cache                      394 s     2.8 GiB     11 of 11
+Grouped files, mutant after the unmutated build 190 s     1.4 GiB     1 of 11
+Split files, empty cache                        353 s     2.7 GiB     71 of 71
+Split files, mutant after the unmutated build   50 s      0.65 GiB    1 of 71
+=============================================== ========= =========== ================
+
+Verilator itself takes about 40 s of each top-level build and 0.37 GiB, and
+one file of the testbench needs 2.1 GiB to compile. In a trial run of
+``scripts/mutants.py`` on a copy whose rows M04, M13 and M19 named only
+top-level tests, with the optimizer off, the unmutated small top-level
+testbench built in 209 s with 4 compile jobs. The mutant builds of M04 and
+M13 then took 33 s and 30 s with at most 0.67 GiB, but M19 (a loop bound in
+the snoop unit) still changed 12 of the 69 files and took 257 s and 2.45
+GiB, about as much as an empty cache. The smoke list passed on the
+unmutated build with these options.
+
+Each build holds a share of the memory that was free when the run started,
+less 3 GiB. A top-level build holds 2.5 GiB and a unit build 1.5 GiB, with
+0.5 GiB more for each further compile job, and a build waits until its share
+is free. ``MUTANT_JOBS`` sets how many mutants run at a time. Its default of
+0 takes the number of cores, or fewer when the memory cannot hold that many
+unit builds. ``VJOBS`` sets the compile jobs of each build, and its default
+shares the cores among the mutants. Each build of the unmutated design gets
+half of the cores, because every mutant of its unit waits for it. A build
+killed for memory is retried once, alone.
+
+Results
+~~~~~~~
+
+``make mutants`` ran every row of the table in 3.9 minutes on 8 cores, 8
+mutants at a time with one compile job each and an empty cache, while other
+jobs kept the load average between 8 and 16. Every row was caught by its unit test
+or is one of the four mutants that ``make mutants-equiv`` proves equivalent,
+so no top-level testbench was built. The unmutated unit testbenches took
+from 14 s to 139 s to build with 4 compile jobs (the filter pipeline's is the
+longest, at 1.41 GiB), and the 37 mutant builds a median of 13 s and at most
+40 s, with 0.65 GiB at most. ``make
+mutants-equiv`` proved M18, M19, M21 and M25 in 28 minutes on the same
+machine.
+
+==== ====================== ========== ============================
+Row  Unit                   Verdict    Deciding test
+==== ====================== ========== ============================
+M01  ``shn_secded_enc``     killed     small unit sf_pipe 1
+M02  ``shn_axi_wbb``        killed     small unit axi_master 1
+M03  ``shn_axi_master``     killed     small unit axi_master 1
+M04  ``shn_snoop``          killed     small unit snoop 1
+M05  ``shn_axi_master``     killed     small unit axi_master 1
+M06  ``shn_sf_pipe``        killed     small unit sf_pipe 1
+M07  ``shn_egress``         killed     small unit egress 1
+M08  ``shn_databuf``        killed     small unit databuf 1
+M09  ``shn_snoop``          killed     small unit snoop 1
+M10  ``shn_axi_master``     killed     small unit axi_master 1
+M11  ``shn_snoop``          killed     small unit snoop 1
+M12  ``shn_hazard``         killed     small unit hazard 1
+M13  ``shn_egress``         killed     small unit egress 1
+M14  ``shn_snoop``          killed     small unit snoop 1
+M15  ``shn_axi_master``     killed     small unit axi_master 1
+M16  ``shn_tracker_arb``    killed     small unit tracker_table 1
+M17  ``shn_hazard``         killed     small unit hazard 1
+M18  ``shn_hazard``         equivalent none, proved equivalent
+M19  ``shn_snoop``          equivalent none, proved equivalent
+M20  ``shn_axi_master``     killed     small unit axi_master 1
+M21  ``shn_snoop``          equivalent none, proved equivalent
+M22  ``shn_axi_master``     killed     small unit axi_master 1
+M23  ``shn_sf_decide``      killed     small unit sf_pipe 1
+M24  ``shn_ingress``        killed     small unit ingress 1
+M25  ``shn_sf_victim``      equivalent none, proved equivalent
+M27  ``shn_snoop``          killed     small unit snoop 1
+M28  ``shn_sf_decide``      killed     small unit sf_pipe 1
+M29  ``shn_snoop``          killed     small unit snoop 1
+M30  ``shn_sf_pipe``        killed     small unit sf_pipe 1
+M31  ``shn_sf_evict``       killed     small unit sf_evict 1
+M32  ``shn_sf_evict``       killed     small unit sf_evict 1
+M33  ``shn_atomic``         killed     small unit atomic 1
+M34  ``shn_atomic_alu``     killed     small unit atomic 1
+M35  ``shn_maint_ctrl``     killed     small unit maint 1
+M36  ``shn_maint``          killed     small unit maint 1
+M37  ``shn_hazard_stream``  killed     small unit hazard 1
+M38  ``shn_hazard_stream``  killed     small unit hazard 1
+==== ====================== ========== ============================
+
+Survivors
+~~~~~~~~~
 
 A surviving mutant gets a test written from the specification, or is
 proved equivalent to the design. ``make mutants-equiv`` runs eqy on the
