@@ -326,7 +326,7 @@ at its limit is undecided and counts as failed.
        a few cycles before a snoop in the harness runs (a bounded check
        from named states, not a proof)
      - depth 12 from each state
-     - passed BMC, 51 s to 103 s, and a snoop reached from every state
+     - passed BMC, 70 s to 109 s, and a snoop reached from every state
    * - Slice proof of completion within 128 cycles
      - depth 16
      - undecided, the bound lies beyond the depth
