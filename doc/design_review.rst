@@ -322,11 +322,12 @@ at its limit is undecided and counts as failed.
      - depth 16
      - passed BMC in 707 s with a 1,200 s limit, after a run stopped by
        the 600 s limit in step 15
-   * - Slice check of the snoop property from four start states recorded
-       a few cycles before a snoop in the harness runs (a bounded check
-       from named states, not a proof)
+   * - Slice check of the snoop property from five start states recorded
+       in the harness runs, four a few cycles before a snoop and one with
+       a snoop unanswered (a bounded check from named states, not a proof)
      - depth 12 from each state
-     - passed BMC, 70 s to 109 s, and a snoop reached from every state
+     - passed BMC, 33 s to 85 s, and a snoop sent or unanswered in every
+       window
    * - Slice proof of completion within 128 cycles
      - depth 16
      - undecided, the bound lies beyond the depth

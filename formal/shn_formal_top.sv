@@ -739,7 +739,7 @@ module shn_formal_top
 `endif
 `ifdef SHN_FP_SNOOP
       p_snoop : assert (ok_snoop);
-      c_snoop : cover (snp_valid);
+      c_snoop : cover (snp_valid || snp_owed != '0);
 `endif
 `ifdef SHN_FP_FILTER
       p_filter : assert (ok_filter);

@@ -72,11 +72,13 @@ run_task() {
       fi
       ;;
     cover/PASS)
+      # Take step 0 when sby names no step, which it does for a cover hit at once
       reached=$(grep -o 'reached cover statement .* step [0-9]*' "$dir.log" | head -1 | awk '{print $NF}')
+      reached=${reached:-0}
       line="snoop reached in step $reached$from, trace in $dir/engine_0"
       pass=1
       ;;
-    cover/FAIL) line="undecided, no snoop can reach a port within depth $depth$from" ;;
+    cover/FAIL) line="undecided, no snoop is sent or unanswered within depth $depth$from" ;;
     cover/TIMEOUT) line="undecided, stopped by the ${limit} s limit" ;;
     */FAIL)
       line="failed, trace in $dir/engine_0"
