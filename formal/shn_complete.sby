@@ -1,13 +1,17 @@
 [tasks]
 bmc
+pdr
 
 [options]
 bmc: mode bmc
 bmc: depth 16
 bmc: timeout 600
+pdr: mode prove
+pdr: timeout 2700
 
 [engines]
-smtbmc yices
+bmc: smtbmc yices
+pdr: abc pdr
 
 [script]
 read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL -D SHN_FP_COMPLETE -f rtl/shn_formal.f formal/shn_formal_agents.sv formal/shn_formal_mem.sv formal/shn_formal_top.sv --top shn_formal_top

@@ -1,6 +1,7 @@
 [tasks]
 bmc
 deep
+pdr
 
 [options]
 bmc: mode bmc
@@ -9,9 +10,13 @@ bmc: timeout 600
 deep: mode bmc
 deep: depth 20
 deep: timeout 3600
+pdr: mode prove
+pdr: timeout 2700
 
 [engines]
-smtbmc yices
+bmc: smtbmc yices
+deep: smtbmc yices
+pdr: abc pdr
 
 [script]
 read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL -D SHN_FP_TRACKER -f rtl/shn_formal.f formal/shn_formal_agents.sv formal/shn_formal_mem.sv formal/shn_formal_top.sv --top shn_formal_top

@@ -56,11 +56,11 @@ run_task() {
       line="undecided, stopped by the ${limit} s limit"
       [ -n "$reached" ] && line="undecided, no failure in steps 0 to $((reached - 1)), stopped by the ${limit} s limit"
       ;;
-    prove/PASS | kind/PASS)
+    prove/PASS | kind/PASS | pdr/PASS)
       line="proved"
       pass=1
       ;;
-    prove/TIMEOUT | kind/TIMEOUT) line="undecided, stopped by the ${limit} s limit" ;;
+    prove/TIMEOUT | kind/TIMEOUT | pdr/TIMEOUT) line="undecided, stopped by the ${limit} s limit" ;;
     kind/FAIL | kind/UNKNOWN | kind/ERROR)
       if grep -q "trace_induct\|induction" "$dir.log" && grep -q "pass for basecase" "$dir.log"; then
         line="undecided, the induction step fails at depth $depth"
