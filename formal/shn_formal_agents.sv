@@ -7,6 +7,7 @@ module shn_formal_agents
     parameter line_t Line1 = line_t'(8),
     parameter int OutDepth = 2,
     parameter int MaxHold = 2,
+    parameter bit Atomics = 1'b0,
     localparam int NumAgents = NumCaching + 1,
     localparam int NumLines = 2
 ) (
@@ -19,6 +20,10 @@ module shn_formal_agents
     input logic        req_line_i,
     input logic  [2:0] req_kind_i,
     input logic        req_qos_i,
+    input logic        req_atomic_i,
+    input logic  [2:0] atomic_op_i,
+    input logic        atomic_size_i,
+    input logic  [3:0] atomic_slot_i,
     input logic        drop_try_i,
     input logic        drop_agent_i,
     input logic        drop_line_i,
@@ -29,6 +34,10 @@ module shn_formal_agents
     input logic  [3:0] dat_start_i,
     input logic  [2:0] credit_hold_i,
     input data_t       data_i,
+
+    // agents whose requests the home may refuse, and agents held back
+    input logic [NumCaching-1:0] barred_i,
+    input logic [NumCaching-1:0] pause_i,
 
     // agent to home
     output logic      req_valid_o,
@@ -61,6 +70,8 @@ module shn_formal_agents
     output logic    [NumAgents-1:0][NumLines-1:0] snp_owed_o,
     output txn_t    [NumAgents-1:0][NumLines-1:0] snp_txn_o,
     output logic    [NumAgents-1:0][NumLines-1:0] answer_o,
+    output logic    [NumAgents-1:0]               idle_o,
+    output logic                                  atomic_done_o,
     output logic    [          4:0]               in_credit_req_o,
     output logic    [          4:0]               in_credit_rsp_o,
     output logic    [          4:0]               in_credit_dat_o,
@@ -93,6 +104,10 @@ module shn_formal_agents
     req_op_e op;
     logic qos;
     logic resend;
+    logic barred;
+    atomic_op_e aop;
+    logic asize;
+    logic [OffsetW-1:0] offset;
     cstate_e wb_state;
     logic data_req;
     logic wdata_owed;
@@ -130,6 +145,21 @@ module shn_formal_agents
     return op == ReqWriteBack || is_write(op);
   endfunction
 
+  // requests that an offboarding agent gets refused
+  function automatic logic refused_op(input req_op_e op);
+    return op == ReqReadShared || op == ReqReadUnique || op == ReqCleanUnique ||
+        op == ReqReadOnce || op == ReqAtomic;
+  endfunction
+
+  // bytes of an atomic operand, the compare value included
+  function automatic be_t operand_be(input atomic_op_e aop, input logic asize,
+                                     input logic [OffsetW-1:0] offset);
+    be_t mask;
+    mask = be_t'(asize ? 64'hff : 64'hf) << offset;
+    if (aop == AtoCas) mask = mask | (mask << 32) | (mask >> 32);
+    return mask;
+  endfunction
+
   // ------------------------------------------------------------------
   // State
   // ------------------------------------------------------------------
@@ -156,6 +186,7 @@ module shn_formal_agents
   logic viol_snp_dup;
   logic viol_snp_ack;
   logic viol_snp_bad;
+  logic atomic_done;
 
   // ------------------------------------------------------------------
   // Request choice: a granted resend goes first
@@ -166,6 +197,8 @@ module shn_formal_agents
   logic resend_line;
   logic new_legal;
   req_op_e new_op;
+  atomic_op_e new_aop;
+  logic [OffsetW-1:0] new_offset;
   logic req_send;
   logic [1:0] send_agent;
   logic send_line;
@@ -197,7 +230,10 @@ module shn_formal_agents
     if (int'(req_agent_i) < NumAgents) begin
       state = cache_q[req_agent_i][req_line_i];
       if (rq_q[req_agent_i][req_line_i].phase == RqIdle) begin
-        if (int'(req_agent_i) == IoNode) begin
+        if (Atomics && req_atomic_i) begin
+          new_op = ReqAtomic;
+          new_legal = state == CsI;
+        end else if (int'(req_agent_i) == IoNode) begin
           case (req_kind_i)
             3'd1: new_op = ReqWriteFull;
             3'd2: new_op = ReqWritePartial;
@@ -245,12 +281,18 @@ module shn_formal_agents
     end
   end
 
-  assign req_send = req_credit_q != '0 && (resend_found || (req_try_i && new_legal));
+  assign req_send = req_credit_q != '0 &&
+      (resend_found || (req_try_i && new_legal &&
+                        !(int'(req_agent_i) < NumCaching && pause_i[req_agent_i[0]])));
   assign send_agent = resend_found ? resend_agent : req_agent_i;
   assign send_line = resend_found ? resend_line : req_line_i;
   assign send_op = resend_found ? rq_q[resend_agent][resend_line].op : new_op;
   assign send_qos = resend_found ? rq_q[resend_agent][resend_line].qos : req_qos_i;
   assign send_resend = resend_found;
+
+  // Keep the operation defined and the operand aligned to its size
+  assign new_aop = atomic_op_i == 3'd7 ? AtoAdd : atomic_op_e'(atomic_op_i);
+  assign new_offset = {atomic_slot_i[3:1], atomic_slot_i[0] && !atomic_size_i, 2'b00};
 
   always_comb begin
     req_flit_o             = '0;
@@ -261,6 +303,11 @@ module shn_formal_agents
     req_flit_o.addr        = line_addr(send_line);
     req_flit_o.qos         = qos_t'(send_qos);
     req_flit_o.allow_retry = !send_resend;
+    if (send_op == ReqAtomic) begin
+      req_flit_o.aop    = resend_found ? rq_q[resend_agent][resend_line].aop : new_aop;
+      req_flit_o.asize  = resend_found ? rq_q[resend_agent][resend_line].asize : atomic_size_i;
+      req_flit_o.offset = resend_found ? rq_q[resend_agent][resend_line].offset : new_offset;
+    end
 
     // Give each line its own I/O stream, so a stream never has two writes
     if (int'(send_agent) == IoNode && is_write(send_op)) req_flit_o.stream = stream_t'(send_line);
@@ -354,6 +401,10 @@ module shn_formal_agents
       dat_flit_o.hdr.op  = DatWriteData;
       dat_flit_o.hdr.txn = rq_q[agent][line].dbid;
       if (rq_q[agent][line].op == ReqWritePartial) dat_flit_o.be = be_t'(data_i);
+      if (rq_q[agent][line].op == ReqAtomic) begin
+        dat_flit_o.be =
+            operand_be(rq_q[agent][line].aop, rq_q[agent][line].asize, rq_q[agent][line].offset);
+      end
     end
   end
 
@@ -374,6 +425,7 @@ module shn_formal_agents
     logic fwd;
     cstate_e fwd_state;
     logic found;
+    logic err_ok;
     node_t requester;
 
     agent = '0;
@@ -385,7 +437,9 @@ module shn_formal_agents
     fwd = 1'b0;
     fwd_state = CsI;
     found = 1'b0;
+    err_ok = 1'b0;
     requester = '0;
+    atomic_done = 1'b0;
     cache_d = cache_q;
     rq_d = rq_q;
     snp_d = snp_q;
@@ -413,11 +467,15 @@ module shn_formal_agents
 
     // Issue a request; an evicted line is kept for snoops until Comp
     if (req_send) begin
-      rq_d[send_agent][send_line].phase  = RqSent;
+      rq_d[send_agent][send_line].phase = RqSent;
       rq_d[send_agent][send_line].resend = send_resend;
+      rq_d[send_agent][send_line].barred = int'(send_agent) < NumCaching && barred_i[send_agent[0]];
       if (!send_resend) begin
-        rq_d[send_agent][send_line].op  = send_op;
-        rq_d[send_agent][send_line].qos = send_qos;
+        rq_d[send_agent][send_line].op     = send_op;
+        rq_d[send_agent][send_line].qos    = send_qos;
+        rq_d[send_agent][send_line].aop    = req_flit_o.aop;
+        rq_d[send_agent][send_line].asize  = req_flit_o.asize;
+        rq_d[send_agent][send_line].offset = req_flit_o.offset;
         if (send_op == ReqWriteBack || send_op == ReqEvict) begin
           rq_d[send_agent][send_line].wb_state = cache_d[send_agent][send_line];
           cache_d[send_agent][send_line] = CsI;
@@ -427,8 +485,9 @@ module shn_formal_agents
 
     // Take a home response
     if (rsp_valid_i) begin
-      agent = 2'(rsp_flit_i.tgt);
-      line  = rsp_flit_i.txn[0];
+      agent  = 2'(rsp_flit_i.tgt);
+      line   = rsp_flit_i.txn[0];
+      err_ok = int'(agent) < NumCaching && barred_i[agent[0]];
       if (int'(rsp_flit_i.tgt) >= NumAgents || rsp_flit_i.txn[TxnW-1:1] != '0) begin
         if (rsp_flit_i.op != RspCreditGrant || int'(rsp_flit_i.tgt) >= NumAgents)
           viol_unexpected = 1'b1;
@@ -438,6 +497,7 @@ module shn_formal_agents
           RspRetryAck: begin
             if (rq_d[agent][line].phase != RqSent) viol_unexpected = 1'b1;
             else if (rq_d[agent][line].resend) viol_retry = 1'b1;
+            else if (rq_d[agent][line].barred) viol_unexpected = 1'b1;
             else if (rsp_flit_i.qos != qos_t'(rq_d[agent][line].qos)) viol_unexpected = 1'b1;
             else rq_d[agent][line].phase = RqRetried;
           end
@@ -453,9 +513,12 @@ module shn_formal_agents
             if (!found) viol_grant = 1'b1;
           end
           RspDataReq: begin
-            if (rq_d[agent][line].phase != RqSent || !sends_data(
+            if (rq_d[agent][line].phase != RqSent || !(sends_data(
                     rq_d[agent][line].op
-                ) || rq_d[agent][line].data_req) begin
+                ) || rq_d[agent][line].op == ReqAtomic) || rq_d[agent][line].data_req ||
+                    (rq_d[agent][line].barred && refused_op(
+                    rq_d[agent][line].op
+                ))) begin
               viol_unexpected = 1'b1;
             end else begin
               rq_d[agent][line].data_req = 1'b1;
@@ -464,16 +527,19 @@ module shn_formal_agents
             end
           end
           RspComp: begin
-            if (rsp_flit_i.err) viol_err = 1'b1;
+            if (rsp_flit_i.err && !err_ok) viol_err = 1'b1;
             if (rq_d[agent][line].phase != RqSent) begin
               viol_unexpected = 1'b1;
             end else if (sends_data(rq_d[agent][line].op)) begin
-              if (!rq_d[agent][line].data_req || rq_d[agent][line].wdata_owed)
+              // A refused write gets Comp with err and no DataReq
+              if (rsp_flit_i.err ? rq_d[agent][line].data_req :
+                  !rq_d[agent][line].data_req || rq_d[agent][line].wdata_owed)
                 viol_unexpected = 1'b1;
               rq_d[agent][line] = '0;
             end else if (rq_d[agent][line].op == ReqEvict) begin
               rq_d[agent][line] = '0;
             end else if (rq_d[agent][line].op == ReqCleanUnique) begin
+              if (rq_d[agent][line].barred && !rsp_flit_i.err) viol_unexpected = 1'b1;
               cache_d[agent][line] = rsp_flit_i.err ? CsI : rsp_flit_i.state;
               rq_d[agent][line].phase = RqAck;
               rq_d[agent][line].dbid = rsp_flit_i.dbid;
@@ -488,9 +554,10 @@ module shn_formal_agents
 
     // Take home data
     if (dat_valid_i) begin
-      agent = 2'(dat_flit_i.hdr.tgt);
-      line  = dat_flit_i.hdr.txn[0];
-      if (dat_flit_i.hdr.err) viol_err = 1'b1;
+      agent  = 2'(dat_flit_i.hdr.tgt);
+      line   = dat_flit_i.hdr.txn[0];
+      err_ok = int'(agent) < NumCaching && barred_i[agent[0]];
+      if (dat_flit_i.hdr.err && !err_ok) viol_err = 1'b1;
       if (int'(dat_flit_i.hdr.tgt) >= NumAgents || dat_flit_i.hdr.txn[TxnW-1:1] != '0 ||
           dat_flit_i.hdr.op != DatCompData) begin
         viol_unexpected = 1'b1;
@@ -498,6 +565,16 @@ module shn_formal_agents
               rq_d[agent][line].op
           ) || rq_d[agent][line].op == ReqEvict) begin
         viol_unexpected = 1'b1;
+      end else if (rq_d[agent][line].barred && !dat_flit_i.hdr.err) begin
+        viol_unexpected = 1'b1;
+      end else if (rq_d[agent][line].op == ReqAtomic) begin
+        // An Atomic is answered after its WriteData, or refused before DataReq
+        if (dat_flit_i.hdr.err ? rq_d[agent][line].data_req :
+            !rq_d[agent][line].data_req || rq_d[agent][line].wdata_owed ||
+            dat_flit_i.hdr.state != CsI)
+          viol_unexpected = 1'b1;
+        atomic_done = !dat_flit_i.hdr.err;
+        rq_d[agent][line] = '0;
       end else if (int'(agent) == IoNode || rq_d[agent][line].op == ReqReadOnce) begin
         rq_d[agent][line] = '0;
       end else begin
@@ -568,7 +645,8 @@ module shn_formal_agents
               rq_d[requester[1:0]][line].phase != RqSent ||
               sends_data(
                   rq_d[requester[1:0]][line].op
-              ) || rq_d[requester[1:0]][line].op == ReqEvict) begin
+              ) || rq_d[requester[1:0]][line].op == ReqEvict || rq_d[requester[1:0]][line].op ==
+                  ReqAtomic || rq_d[requester[1:0]][line].barred) begin
             viol_snp_bad = 1'b1;
           end else if (int'(requester) == IoNode ||
                        rq_d[requester[1:0]][line].op == ReqReadOnce) begin
@@ -655,20 +733,27 @@ module shn_formal_agents
   assign dat_credit_o = out_credit[ChDat];
 
   // Register the violations so that checks see registered state
-  logic [6:0] viol_q;
+  logic [7:0] viol_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       viol_q <= '0;
     end else begin
       viol_q <= {
-        viol_snp_bad, viol_snp_ack, viol_snp_dup, viol_unexpected, viol_err, viol_grant, viol_retry
+        atomic_done,
+        viol_snp_bad,
+        viol_snp_ack,
+        viol_snp_dup,
+        viol_unexpected,
+        viol_err,
+        viol_grant,
+        viol_retry
       };
     end
   end
 
-  assign {viol_snp_bad_o, viol_snp_ack_o, viol_snp_dup_o, viol_unexpected_o, viol_err_o,
-          viol_grant_o, viol_retry_o} = viol_q;
+  assign {atomic_done_o, viol_snp_bad_o, viol_snp_ack_o, viol_snp_dup_o, viol_unexpected_o,
+          viol_err_o, viol_grant_o, viol_retry_o} = viol_q;
 
   // ------------------------------------------------------------------
   // Observation
@@ -676,7 +761,10 @@ module shn_formal_agents
 
   always_comb begin
     for (int a = 0; a < NumAgents; a++) begin
+      idle_o[a] = 1'b1;
       for (int l = 0; l < NumLines; l++) begin
+        if (cache_q[a][l] != CsI || rq_q[a][l].phase != RqIdle) idle_o[a] = 1'b0;
+        if (a < NumCaching && snp_q[a][l].valid) idle_o[a] = 1'b0;
         cache_o[a][l] = cache_q[a][l];
         wb_held_o[a][l] = rq_q[a][l].phase != RqIdle &&
                           (rq_q[a][l].op == ReqWriteBack || rq_q[a][l].op == ReqEvict);

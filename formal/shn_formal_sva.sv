@@ -62,7 +62,9 @@ module shn_formal_sva
     input logic [NumAgents-1:0][NumLines-1:0] recorded,
     input logic [NumAgents-1:0][NumLines-1:0] recorded_owner,
 
-    input logic [NumAgents-1:0][NumLines-1:0][CountW-1:0] wait_count_q
+    input logic [NumAgents-1:0][NumLines-1:0][CountW-1:0] wait_count_q,
+
+    input logic [NumCaching-1:0] barred
 );
 
   `include "shn_assert.svh"
@@ -176,8 +178,13 @@ module shn_formal_sva
     end
   end
 
-  // Error flags
-  `SHN_ASSERT(rsp_no_error_a, rsp_out_valid |-> !rsp_out_flit.err)
-  `SHN_ASSERT(dat_no_error_a, dat_out_valid |-> !dat_out_flit.hdr.err)
+  // Error flags, expected only by an agent in or after its offboarding
+  function automatic logic may_refuse(input node_t node);
+    return is_caching(node) && barred[node[AgentW-1:0]];
+  endfunction
+
+  `SHN_ASSERT(rsp_no_error_a, rsp_out_valid && !may_refuse(rsp_out_flit.tgt) |-> !rsp_out_flit.err)
+  `SHN_ASSERT(dat_no_error_a, dat_out_valid && !may_refuse(dat_out_flit.hdr.tgt
+                              ) |-> !dat_out_flit.hdr.err)
 
 endmodule

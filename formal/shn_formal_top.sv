@@ -14,6 +14,10 @@ module shn_formal_top
     input logic       req_line_i,
     input logic [2:0] req_kind_i,
     input logic       req_qos_i,
+    input logic       req_atomic_i,
+    input logic [2:0] atomic_op_i,
+    input logic       atomic_size_i,
+    input logic [3:0] atomic_slot_i,
     input logic       drop_try_i,
     input logic       drop_agent_i,
     input logic       drop_line_i,
@@ -32,6 +36,12 @@ module shn_formal_top
     input logic       w_go_i,
     input logic       b_go_i,
 
+    // APB choices
+    input logic       apb_go_i,
+    input logic       apb_write_i,
+    input logic [2:0] apb_reg_i,
+    input logic [3:0] apb_value_i,
+
     input data_t data_i
 );
 
@@ -41,6 +51,14 @@ module shn_formal_top
   localparam line_t Line1 = line_t'(8);
   localparam int OutDepth = 2;
   localparam int CountW = $clog2(CompleteBound + 2);
+
+  // Atomics and APB accesses widen every proof, so only the extended
+  // harness drives them
+`ifdef SHN_FORMAL_EXT
+  localparam bit Extended = 1'b1;
+`else
+  localparam bit Extended = 1'b0;
+`endif
 
   // ------------------------------------------------------------------
   // Slice, agents and memory
@@ -79,6 +97,14 @@ module shn_formal_top
   logic r_valid;
   axi_r_t r;
   logic r_ready;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [11:0] paddr;
+  logic [31:0] pwdata;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
 
   shn_slice #(
       .NumSlices(1),
@@ -119,14 +145,14 @@ module shn_formal_top
       .r_valid_i   (r_valid),
       .r_i         (r),
       .r_ready_o   (r_ready),
-      .psel_i      (1'b0),
-      .penable_i   (1'b0),
-      .pwrite_i    (1'b0),
-      .paddr_i     ('0),
-      .pwdata_i    ('0),
-      .prdata_o    (),
-      .pready_o    (),
-      .pslverr_o   (),
+      .psel_i      (psel),
+      .penable_i   (penable),
+      .pwrite_i    (pwrite),
+      .paddr_i     (paddr),
+      .pwdata_i    (pwdata),
+      .prdata_o    (prdata),
+      .pready_o    (pready),
+      .pslverr_o   (pslverr),
       .irq_o       ()
   );
 
@@ -150,11 +176,16 @@ module shn_formal_top
   logic viol_snp_dup;
   logic viol_snp_ack;
   logic viol_snp_bad;
+  logic [NumAgents-1:0] agent_idle;
+  logic atomic_done;
+  logic [NumCaching-1:0] barred;
+  logic [NumCaching-1:0] pause;
 
   shn_formal_agents #(
       .Line0   (Line0),
       .Line1   (Line1),
-      .OutDepth(OutDepth)
+      .OutDepth(OutDepth),
+      .Atomics (Extended)
   ) u_agents (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -163,6 +194,10 @@ module shn_formal_top
       .req_line_i       (req_line_i),
       .req_kind_i       (req_kind_i),
       .req_qos_i        (req_qos_i),
+      .req_atomic_i     (req_atomic_i),
+      .atomic_op_i      (atomic_op_i),
+      .atomic_size_i    (atomic_size_i),
+      .atomic_slot_i    (atomic_slot_i),
       .drop_try_i       (drop_try_i),
       .drop_agent_i     (drop_agent_i),
       .drop_line_i      (drop_line_i),
@@ -173,6 +208,8 @@ module shn_formal_top
       .dat_start_i      (dat_start_i),
       .credit_hold_i    (credit_hold_i),
       .data_i           (data_i),
+      .barred_i         (barred),
+      .pause_i          (pause),
       .req_valid_o      (req_valid),
       .req_flit_o       (req_flit),
       .req_credit_i     (req_credit),
@@ -199,6 +236,8 @@ module shn_formal_top
       .snp_owed_o       (snp_owed),
       .snp_txn_o        (snp_txn),
       .answer_o         (answer),
+      .idle_o           (agent_idle),
+      .atomic_done_o    (atomic_done),
       .in_credit_req_o  (in_credit_req),
       .in_credit_rsp_o  (in_credit_rsp),
       .in_credit_dat_o  (in_credit_dat),
@@ -239,6 +278,58 @@ module shn_formal_top
       .r_o       (r),
       .r_ready_i (r_ready)
   );
+
+  logic flush_started;
+  logic flush_done;
+  logic offb_started;
+  logic offb_done;
+  logic viol_apb_wait;
+  logic viol_apb_slverr;
+  logic viol_apb_data;
+
+  if (Extended) begin : g_apb
+    shn_formal_apb u_apb (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .go_i           (apb_go_i),
+        .write_i        (apb_write_i),
+        .reg_i          (apb_reg_i),
+        .value_i        (apb_value_i),
+        .idle_i         (agent_idle[NumCaching-1:0]),
+        .psel_o         (psel),
+        .penable_o      (penable),
+        .pwrite_o       (pwrite),
+        .paddr_o        (paddr),
+        .pwdata_o       (pwdata),
+        .prdata_i       (prdata),
+        .pready_i       (pready),
+        .pslverr_i      (pslverr),
+        .barred_o       (barred),
+        .pause_o        (pause),
+        .flush_started_o(flush_started),
+        .flush_done_o   (flush_done),
+        .offb_started_o (offb_started),
+        .offb_done_o    (offb_done),
+        .viol_wait_o    (viol_apb_wait),
+        .viol_slverr_o  (viol_apb_slverr),
+        .viol_data_o    (viol_apb_data)
+    );
+  end else begin : g_no_apb
+    assign psel = 1'b0;
+    assign penable = 1'b0;
+    assign pwrite = 1'b0;
+    assign paddr = '0;
+    assign pwdata = '0;
+    assign barred = '0;
+    assign pause = '0;
+    assign flush_started = 1'b0;
+    assign flush_done = 1'b0;
+    assign offb_started = 1'b0;
+    assign offb_done = 1'b0;
+    assign viol_apb_wait = 1'b0;
+    assign viol_apb_slverr = 1'b0;
+    assign viol_apb_data = 1'b0;
+  end
 
   // ------------------------------------------------------------------
   // Slice internals observed
@@ -592,6 +683,7 @@ module shn_formal_top
   logic ok_filter;
   logic ok_complete;
   logic ok_conform;
+  logic ok_apb;
 
   assign ok_tracker = !trk_overlap && !dec_idle_q;
   assign ok_credit = send_no_credit_q == '0 && credit_sum_bad == '0 && !req_in_sum_bad &&
@@ -602,6 +694,7 @@ module shn_formal_top
   assign ok_filter = !filter_miss && !filter_owner && !swmr_bad;
   assign ok_complete = !late;
   assign ok_conform = !viol_err && !viol_unexpected;
+  assign ok_apb = !viol_apb_wait && !viol_apb_slverr && !viol_apb_data;
 
 `ifdef FORMAL
   // Start in reset for one cycle
@@ -640,6 +733,14 @@ module shn_formal_top
 `endif
 `ifdef SHN_FP_CONFORM
       p_conform : assert (ok_conform);
+`endif
+`ifdef SHN_FP_APB
+      p_apb : assert (ok_apb);
+`endif
+`ifdef SHN_FORMAL_EXT
+      c_ext_atomic : cover (atomic_done);
+      c_ext_flush : cover (flush_done);
+      c_ext_offboard : cover (offb_done);
 `endif
     end
   end

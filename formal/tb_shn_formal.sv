@@ -16,6 +16,10 @@ module tb_shn_formal
   logic req_line;
   logic [2:0] req_kind;
   logic req_qos;
+  logic req_atomic;
+  logic [2:0] atomic_op;
+  logic atomic_size;
+  logic [3:0] atomic_slot;
   logic drop_try;
   logic drop_agent;
   logic drop_line;
@@ -31,6 +35,12 @@ module tb_shn_formal
   logic aw_go;
   logic w_go;
   logic b_go;
+  logic apb_go;
+  logic apb_write;
+  logic [2:0] apb_reg;
+  logic [3:0] apb_value;
+  logic flush_done_q;
+  logic offb_done_q;
   data_t data;
 
   shn_formal_top #(
@@ -43,6 +53,10 @@ module tb_shn_formal
       .req_line_i   (req_line),
       .req_kind_i   (req_kind),
       .req_qos_i    (req_qos),
+      .req_atomic_i (req_atomic),
+      .atomic_op_i  (atomic_op),
+      .atomic_size_i(atomic_size),
+      .atomic_slot_i(atomic_slot),
       .drop_try_i   (drop_try),
       .drop_agent_i (drop_agent),
       .drop_line_i  (drop_line),
@@ -58,6 +72,10 @@ module tb_shn_formal
       .aw_go_i      (aw_go),
       .w_go_i       (w_go),
       .b_go_i       (b_go),
+      .apb_go_i     (apb_go),
+      .apb_write_i  (apb_write),
+      .apb_reg_i    (apb_reg),
+      .apb_value_i  (apb_value),
       .data_i       (data)
   );
 
@@ -76,12 +94,29 @@ module tb_shn_formal
 
   // Drive fresh choices away from the clock edge
   always @(negedge clk) begin
+    logic [1:0] pick_agent;
+    logic [2:0] pick_reg;
+    logic hold_back;
+
+    // Make offboarding rare, and let a barred agent go quiet so that it
+    // can be made active again
+    pick_agent = 2'($urandom_range(2));
+    pick_reg   = 3'($urandom_range(6));
+    if (pick_reg >= 3'd2) pick_reg = pick_reg + 3'd1;
+    if ($urandom_range(31) == 0) pick_reg = 3'd2;
+    hold_back = int'(pick_agent) < NumCaching && dut.barred[pick_agent[0]] &&
+        $urandom_range(15) != 0;
+
     if (fast) begin
       req_try     <= 1'b1;
       req_agent   <= 2'(cycle % 2);
       req_line    <= 1'b0;
       req_kind    <= 3'd0;
       req_qos     <= 1'b0;
+      req_atomic  <= 1'b0;
+      atomic_op   <= '0;
+      atomic_size <= 1'b0;
+      atomic_slot <= '0;
       drop_try    <= 1'b0;
       drop_agent  <= 1'b0;
       drop_line   <= 1'b0;
@@ -97,13 +132,21 @@ module tb_shn_formal
       aw_go       <= 1'b1;
       w_go        <= 1'b1;
       b_go        <= 1'b1;
+      apb_go      <= 1'b0;
+      apb_write   <= 1'b0;
+      apb_reg     <= '0;
+      apb_value   <= '0;
       data        <= '0;
     end else begin
-      req_try     <= $urandom_range(3) != 0;
-      req_agent   <= 2'($urandom_range(2));
+      req_agent   <= pick_agent;
+      req_try     <= $urandom_range(3) != 0 && !hold_back;
       req_line    <= 1'($urandom);
       req_kind    <= 3'($urandom);
       req_qos     <= 1'($urandom);
+      req_atomic  <= $urandom_range(11) == 0;
+      atomic_op   <= 3'($urandom);
+      atomic_size <= 1'($urandom);
+      atomic_slot <= 4'($urandom);
       drop_try    <= $urandom_range(15) == 0;
       drop_agent  <= 1'($urandom);
       drop_line   <= 1'($urandom);
@@ -119,6 +162,10 @@ module tb_shn_formal
       aw_go       <= 1'($urandom);
       w_go        <= 1'($urandom);
       b_go        <= 1'($urandom);
+      apb_go      <= $urandom_range(7) == 0;
+      apb_write   <= 1'($urandom);
+      apb_reg     <= pick_reg;
+      apb_value   <= 4'($urandom);
       for (int i = 0; i < DataW / 32; i++) data[i*32+:32] <= $urandom;
     end
   end
@@ -135,6 +182,10 @@ module tb_shn_formal
   int longest;
   int quiet_holders;
   int first_snoop;
+  int atomics;
+  int refusals;
+  int flushes;
+  int offboards;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -167,6 +218,20 @@ module tb_shn_formal
         $display("FAIL cycle %0d: message conformance", cycle);
         failures <= failures + 1;
       end
+      if (!dut.ok_apb) begin
+        $display("FAIL cycle %0d: APB accesses", cycle);
+        failures <= failures + 1;
+      end
+
+      // Count atomics, refusals and the ends of maintenance operations
+      if (dut.atomic_done) atomics <= atomics + 1;
+      if ((dut.rsp_out_valid && dut.rsp_out_flit.err) ||
+          (dut.dat_out_valid && dut.dat_out_flit.hdr.err))
+        refusals <= refusals + 1;
+      flush_done_q <= dut.u_slice.u_maint.flush_done_q;
+      offb_done_q  <= dut.u_slice.u_maint.offb_done_q;
+      if (dut.u_slice.u_maint.flush_done_q && !flush_done_q) flushes <= flushes + 1;
+      if (dut.u_slice.u_maint.offb_done_q && !offb_done_q) offboards <= offboards + 1;
       for (int a = 0; a < NumCaching + 1; a++) begin
         for (int l = 0; l < 2; l++) begin
           if (int'(dut.wait_count_q[a][l]) > longest) longest <= int'(dut.wait_count_q[a][l]);
@@ -212,6 +277,12 @@ module tb_shn_formal
     longest = 0;
     quiet_holders = 0;
     first_snoop = 0;
+    atomics = 0;
+    refusals = 0;
+    flushes = 0;
+    offboards = 0;
+    flush_done_q = 1'b0;
+    offb_done_q = 1'b0;
     rst_n = 1'b0;
     $display("formal harness: random run of %0d cycles", Cycles);
     repeat (3) @(posedge clk);
@@ -223,8 +294,11 @@ module tb_shn_formal
         "done: %0d holder checks on lines not busy, %0d filter evictions, %0d I/O writes given DataReq",
         quiet_holders, evictions, writes);
     $display("done: first snoop in cycle %0d after reset", first_snoop);
+    $display("done: %0d atomics answered, %0d flushes and %0d offboardings ended, %0d refusals",
+             atomics, flushes, offboards, refusals);
     if (failures == 0 && answers > 100 && snoops > 10 && retries > 0 && grants > 0 &&
-        quiet_holders > 100 && evictions > 10 && writes > 10) begin
+        quiet_holders > 100 && evictions > 10 && writes > 10 &&
+        (!dut.Extended || (atomics > 10 && flushes > 10 && offboards > 2))) begin
       $display("TEST PASSED");
       $finish;
     end else begin

@@ -7,7 +7,7 @@ export TMPDIR=/tmp
 
 OUT=${OUT:-build}/formal
 JOBS=${JOBS:-3}
-PROPS=${PROPS:-"conform snoop filter credit grant tracker complete"}
+PROPS=${PROPS:-"ext conform snoop filter credit grant tracker complete"}
 TASKS=${TASKS:-"bmc kind cover"}
 SEEDS=${SEEDS:-"1 2 3"}
 KNOWN=${KNOWN:-formal/known_failures.list}
@@ -23,9 +23,10 @@ declare -A title=(
   [filter]="filter and agent agreement"
   [complete]="answer within the completion bound"
   [conform]="message conformance"
+  [ext]="every property, atomics and APB"
 )
 
-sources="formal/shn_formal_agents.sv formal/shn_formal_mem.sv formal/shn_formal_top.sv"
+sources="formal/shn_formal_agents.sv formal/shn_formal_mem.sv formal/shn_formal_apb.sv formal/shn_formal_top.sv"
 bound=$(sed -n 's/.*parameter int CompleteBound = \([0-9]*\).*/\1/p' formal/shn_formal_top.sv)
 
 # Read an option of one task from its sby file
@@ -70,9 +71,13 @@ run_task() {
       ;;
     cover/PASS)
       line="snoop reached, trace in $dir/engine_0"
+      [ "$prop" = ext ] && line="every cover point reached, traces in $dir/engine_0"
       pass=1
       ;;
-    cover/FAIL) line="undecided, no snoop can reach a port within depth $depth" ;;
+    cover/FAIL)
+      line="undecided, no snoop can reach a port within depth $depth"
+      [ "$prop" = ext ] && line="failed, a cover point is not reached within depth $depth"
+      ;;
     cover/TIMEOUT) line="undecided, stopped by the ${limit} s limit" ;;
     */FAIL) line="failed, trace in $dir/engine_0" ;;
     *) line="undecided ($status)" ;;
@@ -85,7 +90,7 @@ run_task() {
 # Read and flatten the harness once with the checks of every property
 echo "formal: reading and flattening the harness"
 defines=""
-for prop in $PROPS; do defines="$defines -D SHN_FP_${prop^^}"; done
+for prop in $PROPS; do [ "$prop" = ext ] || defines="$defines -D SHN_FP_${prop^^}"; done
 if ! nice yosys -q -l "$OUT/flat.log" -p "read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL \
   $defines -f rtl/shn_formal.f $sources --top shn_formal_top; script formal/shn_formal_flat.ys; \
   write_rtlil $OUT/shn_formal_flat.il" >/dev/null 2>&1; then
@@ -93,9 +98,39 @@ if ! nice yosys -q -l "$OUT/flat.log" -p "read_slang --no-implicit-memories -D S
   exit 1
 fi
 
+# Read and flatten the extended harness, which adds atomics and APB
+# accesses, with the checks of every property
+if [[ " $PROPS " == *" ext "* ]]; then
+  echo "formal: reading and flattening the extended harness"
+  ext_defines="-D SHN_FORMAL_EXT"
+  for prop in tracker credit grant snoop filter complete conform apb; do
+    ext_defines="$ext_defines -D SHN_FP_${prop^^}"
+  done
+  if ! nice yosys -q -l "$OUT/ext_flat.log" -p "read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL \
+    $ext_defines -f rtl/shn_formal.f $sources --top shn_formal_top; script formal/shn_formal_flat.ys; \
+    write_rtlil $OUT/shn_formal_ext_flat.il" >/dev/null 2>&1; then
+    echo "formal: the extended harness did not read, see $OUT/ext_flat.log"
+    exit 1
+  fi
+  sed -e '/^\[script\]/,$d' formal/shn_ext.sby >"$OUT/shn_ext.sby"
+  cat >>"$OUT/shn_ext.sby" <<EOF
+[script]
+read_rtlil shn_formal_ext_flat.il
+bmc: delete t:\$cover
+cover: chformal -lower
+cover: delete t:\$assert t:\$cover %u */c_ext_* %d
+script shn_formal_ext_reduce.ys
+
+[files]
+$OUT/shn_formal_ext_flat.il
+$PWD/formal/shn_formal_ext_reduce.ys
+EOF
+fi
+
 # Give each property a copy of its sby file that starts from the flat
 # design and drops the checks of the other properties
 for prop in $PROPS; do
+  [ "$prop" = ext ] && continue
   sed -e '/^\[script\]/,$d' "formal/shn_$prop.sby" >"$OUT/shn_$prop.sby"
   cat >>"$OUT/shn_$prop.sby" <<EOF
 [script]
@@ -137,9 +172,8 @@ if [ "${SIM:-1}" = 1 ]; then
   sim_line="failed to build"
   sim_pass=0
   if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    --x-assign unique --x-initial unique -j "$JOBS" -CFLAGS -O1 -Irtl/include \
-    -f rtl/shn_formal.f formal/shn_formal_agents.sv formal/shn_formal_mem.sv \
-    formal/shn_formal_top.sv formal/shn_formal_sva.sv formal/tb_shn_formal.sv \
+    --x-assign unique --x-initial unique -j "$JOBS" -CFLAGS -O1 -Irtl/include -DSHN_FORMAL_EXT \
+    -f rtl/shn_formal.f $sources formal/shn_formal_sva.sv formal/tb_shn_formal.sv \
     --top-module tb_shn_formal -Mdir "$OUT/sim" -o Vtb >"$OUT/sim.build.log" 2>&1; then
     sim_line="passed on seeds $SEEDS"
     sim_pass=1
