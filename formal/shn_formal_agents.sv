@@ -71,6 +71,7 @@ module shn_formal_agents
     output txn_t    [NumAgents-1:0][NumLines-1:0] snp_txn_o,
     output logic    [NumAgents-1:0][NumLines-1:0] answer_o,
     output logic    [NumAgents-1:0]               idle_o,
+    output logic                                  atomic_data_req_o,
     output logic                                  atomic_done_o,
     output logic    [          4:0]               in_credit_req_o,
     output logic    [          4:0]               in_credit_rsp_o,
@@ -187,6 +188,7 @@ module shn_formal_agents
   logic viol_snp_ack;
   logic viol_snp_bad;
   logic atomic_done;
+  logic atomic_data_req;
 
   // ------------------------------------------------------------------
   // Request choice: a granted resend goes first
@@ -440,6 +442,7 @@ module shn_formal_agents
     err_ok = 1'b0;
     requester = '0;
     atomic_done = 1'b0;
+    atomic_data_req = 1'b0;
     cache_d = cache_q;
     rq_d = rq_q;
     snp_d = snp_q;
@@ -523,6 +526,7 @@ module shn_formal_agents
             end else begin
               rq_d[agent][line].data_req = 1'b1;
               rq_d[agent][line].wdata_owed = 1'b1;
+              atomic_data_req = rq_d[agent][line].op == ReqAtomic;
               rq_d[agent][line].dbid = rsp_flit_i.dbid;
             end
           end
@@ -733,27 +737,24 @@ module shn_formal_agents
   assign dat_credit_o = out_credit[ChDat];
 
   // Register the violations so that checks see registered state
-  logic [7:0] viol_q;
+  logic [6:0] viol_q;
+  logic [1:0] atomic_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      viol_q <= '0;
+      viol_q   <= '0;
+      atomic_q <= '0;
     end else begin
+      atomic_q <= {atomic_done, atomic_data_req};
       viol_q <= {
-        atomic_done,
-        viol_snp_bad,
-        viol_snp_ack,
-        viol_snp_dup,
-        viol_unexpected,
-        viol_err,
-        viol_grant,
-        viol_retry
+        viol_snp_bad, viol_snp_ack, viol_snp_dup, viol_unexpected, viol_err, viol_grant, viol_retry
       };
     end
   end
 
-  assign {atomic_done_o, viol_snp_bad_o, viol_snp_ack_o, viol_snp_dup_o, viol_unexpected_o,
-          viol_err_o, viol_grant_o, viol_retry_o} = viol_q;
+  assign {viol_snp_bad_o, viol_snp_ack_o, viol_snp_dup_o, viol_unexpected_o, viol_err_o,
+          viol_grant_o, viol_retry_o} = viol_q;
+  assign {atomic_done_o, atomic_data_req_o} = atomic_q;
 
   // ------------------------------------------------------------------
   // Observation

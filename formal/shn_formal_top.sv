@@ -177,6 +177,7 @@ module shn_formal_top
   logic viol_snp_ack;
   logic viol_snp_bad;
   logic [NumAgents-1:0] agent_idle;
+  logic atomic_data_req;
   logic atomic_done;
   logic [NumCaching-1:0] barred;
   logic [NumCaching-1:0] pause;
@@ -237,6 +238,7 @@ module shn_formal_top
       .snp_txn_o        (snp_txn),
       .answer_o         (answer),
       .idle_o           (agent_idle),
+      .atomic_data_req_o(atomic_data_req),
       .atomic_done_o    (atomic_done),
       .in_credit_req_o  (in_credit_req),
       .in_credit_rsp_o  (in_credit_rsp),
@@ -738,7 +740,7 @@ module shn_formal_top
       p_apb : assert (ok_apb);
 `endif
 `ifdef SHN_FORMAL_EXT
-      c_ext_atomic : cover (atomic_done);
+      c_ext_atomic : cover (atomic_data_req);
       c_ext_flush : cover (flush_done);
       c_ext_offboard : cover (offb_done);
 `endif

@@ -90,7 +90,10 @@ module tb_shn_formal
   // Take every choice at its fastest with +fast, to find the earliest snoop
   bit fast;
 
+  bit fast_atomic;
+
   initial fast = $test$plusargs("fast");
+  initial fast_atomic = $test$plusargs("atomic");
 
   // Drive fresh choices away from the clock edge
   always @(negedge clk) begin
@@ -113,7 +116,7 @@ module tb_shn_formal
       req_line    <= 1'b0;
       req_kind    <= 3'd0;
       req_qos     <= 1'b0;
-      req_atomic  <= 1'b0;
+      req_atomic  <= fast_atomic;
       atomic_op   <= '0;
       atomic_size <= 1'b0;
       atomic_slot <= '0;
@@ -186,6 +189,7 @@ module tb_shn_formal
   int refusals;
   int flushes;
   int offboards;
+  int first_atomic;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -225,6 +229,7 @@ module tb_shn_formal
 
       // Count atomics, refusals and the ends of maintenance operations
       if (dut.atomic_done) atomics <= atomics + 1;
+      if (dut.atomic_done && first_atomic == 0) first_atomic <= cycle + 1;
       if ((dut.rsp_out_valid && dut.rsp_out_flit.err) ||
           (dut.dat_out_valid && dut.dat_out_flit.hdr.err))
         refusals <= refusals + 1;
@@ -281,6 +286,7 @@ module tb_shn_formal
     refusals = 0;
     flushes = 0;
     offboards = 0;
+    first_atomic = 0;
     flush_done_q = 1'b0;
     offb_done_q = 1'b0;
     rst_n = 1'b0;
@@ -294,6 +300,8 @@ module tb_shn_formal
         "done: %0d holder checks on lines not busy, %0d filter evictions, %0d I/O writes given DataReq",
         quiet_holders, evictions, writes);
     $display("done: first snoop in cycle %0d after reset", first_snoop);
+    if (dut.Extended)
+      $display("done: first atomic answered in cycle %0d after reset", first_atomic);
     $display("done: %0d atomics answered, %0d flushes and %0d offboardings ended, %0d refusals",
              atomics, flushes, offboards, refusals);
     if (failures == 0 && answers > 100 && snoops > 10 && retries > 0 && grants > 0 &&
