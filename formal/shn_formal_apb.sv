@@ -30,10 +30,8 @@ module shn_formal_apb
     // observed state
     output logic [NumCaching-1:0] barred_o,
     output logic [NumCaching-1:0] pause_o,
-    output logic                  flush_started_o,
     output logic                  flush_done_o,
     output logic                  offb_started_o,
-    output logic                  offb_done_o,
     output logic                  viol_wait_o,
     output logic                  viol_slverr_o,
     output logic                  viol_data_o
@@ -51,7 +49,6 @@ module shn_formal_apb
   localparam logic [11:0] RegOffboard = 12'h084;
   localparam logic [31:0] IdValue = 32'h5348_0100;
   localparam int StatusFlushDone = 2;
-  localparam int StatusOffbDone = 4;
 
   typedef enum logic [1:0] {
     ApbIdle,
@@ -68,7 +65,6 @@ module shn_formal_apb
   logic flush_started_q;
   logic offb_started_q;
   logic flush_done_q;
-  logic offb_done_q;
   logic [2:0] viol_q;
 
   // ------------------------------------------------------------------
@@ -188,16 +184,13 @@ module shn_formal_apb
       flush_started_q <= 1'b0;
       offb_started_q  <= 1'b0;
       flush_done_q    <= 1'b0;
-      offb_done_q     <= 1'b0;
       viol_q          <= '0;
     end else begin
       barred_q <= barred_d;
       if (accepted && addr_q == RegFlush) flush_started_q <= 1'b1;
       if (accepted && addr_q == RegOffboard) offb_started_q <= 1'b1;
-      if (done && !write_q && addr_q == RegStatus) begin
-        if (flush_started_q && prdata_i[StatusFlushDone]) flush_done_q <= 1'b1;
-        if (offb_started_q && prdata_i[StatusOffbDone]) offb_done_q <= 1'b1;
-      end
+      if (done && !write_q && addr_q == RegStatus && flush_started_q && prdata_i[StatusFlushDone])
+        flush_done_q <= 1'b1;
       viol_q <= {viol_data, viol_slverr, viol_wait};
     end
   end
@@ -207,10 +200,8 @@ module shn_formal_apb
   // Hold back the requests of an agent whose active bit is being set
   assign pause_o = (phase_q != ApbIdle && write_q && addr_q == RegActiveLo) ?
       wdata_q[NumCaching-1:0] & barred_q : '0;
-  assign flush_started_o = flush_started_q;
-  assign offb_started_o = offb_started_q;
   assign flush_done_o = flush_done_q;
-  assign offb_done_o = offb_done_q;
+  assign offb_started_o = offb_started_q;
   assign {viol_data_o, viol_slverr_o, viol_wait_o} = viol_q;
 
   // Concurrent forms

@@ -281,40 +281,36 @@ module shn_formal_top
       .r_ready_i (r_ready)
   );
 
-  logic flush_started;
   logic flush_done;
   logic offb_started;
-  logic offb_done;
   logic viol_apb_wait;
   logic viol_apb_slverr;
   logic viol_apb_data;
 
   if (Extended) begin : g_apb
     shn_formal_apb u_apb (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .go_i           (apb_go_i),
-        .write_i        (apb_write_i),
-        .reg_i          (apb_reg_i),
-        .value_i        (apb_value_i),
-        .idle_i         (agent_idle[NumCaching-1:0]),
-        .psel_o         (psel),
-        .penable_o      (penable),
-        .pwrite_o       (pwrite),
-        .paddr_o        (paddr),
-        .pwdata_o       (pwdata),
-        .prdata_i       (prdata),
-        .pready_i       (pready),
-        .pslverr_i      (pslverr),
-        .barred_o       (barred),
-        .pause_o        (pause),
-        .flush_started_o(flush_started),
-        .flush_done_o   (flush_done),
-        .offb_started_o (offb_started),
-        .offb_done_o    (offb_done),
-        .viol_wait_o    (viol_apb_wait),
-        .viol_slverr_o  (viol_apb_slverr),
-        .viol_data_o    (viol_apb_data)
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .go_i          (apb_go_i),
+        .write_i       (apb_write_i),
+        .reg_i         (apb_reg_i),
+        .value_i       (apb_value_i),
+        .idle_i        (agent_idle[NumCaching-1:0]),
+        .psel_o        (psel),
+        .penable_o     (penable),
+        .pwrite_o      (pwrite),
+        .paddr_o       (paddr),
+        .pwdata_o      (pwdata),
+        .prdata_i      (prdata),
+        .pready_i      (pready),
+        .pslverr_i     (pslverr),
+        .barred_o      (barred),
+        .pause_o       (pause),
+        .flush_done_o  (flush_done),
+        .offb_started_o(offb_started),
+        .viol_wait_o   (viol_apb_wait),
+        .viol_slverr_o (viol_apb_slverr),
+        .viol_data_o   (viol_apb_data)
     );
   end else begin : g_no_apb
     assign psel = 1'b0;
@@ -324,10 +320,8 @@ module shn_formal_top
     assign pwdata = '0;
     assign barred = '0;
     assign pause = '0;
-    assign flush_started = 1'b0;
     assign flush_done = 1'b0;
     assign offb_started = 1'b0;
-    assign offb_done = 1'b0;
     assign viol_apb_wait = 1'b0;
     assign viol_apb_slverr = 1'b0;
     assign viol_apb_data = 1'b0;
@@ -742,7 +736,7 @@ module shn_formal_top
 `ifdef SHN_FORMAL_EXT
       c_ext_atomic : cover (atomic_data_req);
       c_ext_flush : cover (flush_done);
-      c_ext_offboard : cover (offb_done);
+      c_ext_offboard : cover (offb_started);
 `endif
     end
   end

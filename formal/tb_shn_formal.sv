@@ -91,9 +91,11 @@ module tb_shn_formal
   bit fast;
 
   bit fast_atomic;
+  bit fast_offboard;
 
   initial fast = $test$plusargs("fast");
   initial fast_atomic = $test$plusargs("atomic");
+  initial fast_offboard = $test$plusargs("offboard");
 
   // Drive fresh choices away from the clock edge
   always @(negedge clk) begin
@@ -135,9 +137,9 @@ module tb_shn_formal
       aw_go       <= 1'b1;
       w_go        <= 1'b1;
       b_go        <= 1'b1;
-      apb_go      <= 1'b0;
-      apb_write   <= 1'b0;
-      apb_reg     <= '0;
+      apb_go      <= fast_offboard;
+      apb_write   <= 1'b1;
+      apb_reg     <= 3'd2;
       apb_value   <= '0;
       data        <= '0;
     end else begin
@@ -190,6 +192,7 @@ module tb_shn_formal
   int flushes;
   int offboards;
   int first_atomic;
+  int first_offboard;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -237,6 +240,7 @@ module tb_shn_formal
       offb_done_q  <= dut.u_slice.u_maint.offb_done_q;
       if (dut.u_slice.u_maint.flush_done_q && !flush_done_q) flushes <= flushes + 1;
       if (dut.u_slice.u_maint.offb_done_q && !offb_done_q) offboards <= offboards + 1;
+      if (dut.u_slice.u_maint.offb_done_q && first_offboard == 0) first_offboard <= cycle + 1;
       for (int a = 0; a < NumCaching + 1; a++) begin
         for (int l = 0; l < 2; l++) begin
           if (int'(dut.wait_count_q[a][l]) > longest) longest <= int'(dut.wait_count_q[a][l]);
@@ -287,6 +291,7 @@ module tb_shn_formal
     flushes = 0;
     offboards = 0;
     first_atomic = 0;
+    first_offboard = 0;
     flush_done_q = 1'b0;
     offb_done_q = 1'b0;
     rst_n = 1'b0;
@@ -300,8 +305,10 @@ module tb_shn_formal
         "done: %0d holder checks on lines not busy, %0d filter evictions, %0d I/O writes given DataReq",
         quiet_holders, evictions, writes);
     $display("done: first snoop in cycle %0d after reset", first_snoop);
-    if (dut.Extended)
-      $display("done: first atomic answered in cycle %0d after reset", first_atomic);
+    if (dut.Extended) begin
+      $display("done: first atomic answered in cycle %0d, first offboarding ended in cycle %0d",
+               first_atomic, first_offboard);
+    end
     $display("done: %0d atomics answered, %0d flushes and %0d offboardings ended, %0d refusals",
              atomics, flushes, offboards, refusals);
     if (failures == 0 && answers > 100 && snoops > 10 && retries > 0 && grants > 0 &&
