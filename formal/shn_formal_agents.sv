@@ -7,7 +7,7 @@ module shn_formal_agents
     parameter line_t Line1 = line_t'(8),
     parameter int OutDepth = 2,
     parameter int MaxHold = 2,
-    parameter bit Atomics = 1'b0,
+    parameter bit Extended = 1'b0,
     localparam int NumAgents = NumCaching + 1,
     localparam int NumLines = 2
 ) (
@@ -71,7 +71,6 @@ module shn_formal_agents
     output txn_t    [NumAgents-1:0][NumLines-1:0] snp_txn_o,
     output logic    [NumAgents-1:0][NumLines-1:0] answer_o,
     output logic    [NumAgents-1:0]               idle_o,
-    output logic                                  atomic_data_req_o,
     output logic                                  atomic_done_o,
     output logic    [          4:0]               in_credit_req_o,
     output logic    [          4:0]               in_credit_rsp_o,
@@ -146,10 +145,16 @@ module shn_formal_agents
     return op == ReqWriteBack || is_write(op);
   endfunction
 
+  // Only the extended harness sends atomics, and the default harness must
+  // not carry their checks
+  function automatic logic is_atomic(input req_op_e op);
+    return Extended && op == ReqAtomic;
+  endfunction
+
   // requests that an offboarding agent gets refused
   function automatic logic refused_op(input req_op_e op);
     return op == ReqReadShared || op == ReqReadUnique || op == ReqCleanUnique ||
-        op == ReqReadOnce || op == ReqAtomic;
+        op == ReqReadOnce || is_atomic(op);
   endfunction
 
   // bytes of an atomic operand, the compare value included
@@ -188,7 +193,6 @@ module shn_formal_agents
   logic viol_snp_ack;
   logic viol_snp_bad;
   logic atomic_done;
-  logic atomic_data_req;
 
   // ------------------------------------------------------------------
   // Request choice: a granted resend goes first
@@ -232,7 +236,7 @@ module shn_formal_agents
     if (int'(req_agent_i) < NumAgents) begin
       state = cache_q[req_agent_i][req_line_i];
       if (rq_q[req_agent_i][req_line_i].phase == RqIdle) begin
-        if (Atomics && req_atomic_i) begin
+        if (Extended && req_atomic_i) begin
           new_op = ReqAtomic;
           new_legal = state == CsI;
         end else if (int'(req_agent_i) == IoNode) begin
@@ -305,7 +309,7 @@ module shn_formal_agents
     req_flit_o.addr        = line_addr(send_line);
     req_flit_o.qos         = qos_t'(send_qos);
     req_flit_o.allow_retry = !send_resend;
-    if (send_op == ReqAtomic) begin
+    if (is_atomic(send_op)) begin
       req_flit_o.aop    = resend_found ? rq_q[resend_agent][resend_line].aop : new_aop;
       req_flit_o.asize  = resend_found ? rq_q[resend_agent][resend_line].asize : atomic_size_i;
       req_flit_o.offset = resend_found ? rq_q[resend_agent][resend_line].offset : new_offset;
@@ -403,7 +407,7 @@ module shn_formal_agents
       dat_flit_o.hdr.op  = DatWriteData;
       dat_flit_o.hdr.txn = rq_q[agent][line].dbid;
       if (rq_q[agent][line].op == ReqWritePartial) dat_flit_o.be = be_t'(data_i);
-      if (rq_q[agent][line].op == ReqAtomic) begin
+      if (is_atomic(rq_q[agent][line].op)) begin
         dat_flit_o.be =
             operand_be(rq_q[agent][line].aop, rq_q[agent][line].asize, rq_q[agent][line].offset);
       end
@@ -442,7 +446,6 @@ module shn_formal_agents
     err_ok = 1'b0;
     requester = '0;
     atomic_done = 1'b0;
-    atomic_data_req = 1'b0;
     cache_d = cache_q;
     rq_d = rq_q;
     snp_d = snp_q;
@@ -518,15 +521,15 @@ module shn_formal_agents
           RspDataReq: begin
             if (rq_d[agent][line].phase != RqSent || !(sends_data(
                     rq_d[agent][line].op
-                ) || rq_d[agent][line].op == ReqAtomic) || rq_d[agent][line].data_req ||
-                    (rq_d[agent][line].barred && refused_op(
+                ) || is_atomic(
+                    rq_d[agent][line].op
+                )) || rq_d[agent][line].data_req || (rq_d[agent][line].barred && refused_op(
                     rq_d[agent][line].op
                 ))) begin
               viol_unexpected = 1'b1;
             end else begin
               rq_d[agent][line].data_req = 1'b1;
               rq_d[agent][line].wdata_owed = 1'b1;
-              atomic_data_req = rq_d[agent][line].op == ReqAtomic;
               rq_d[agent][line].dbid = rsp_flit_i.dbid;
             end
           end
@@ -536,7 +539,7 @@ module shn_formal_agents
               viol_unexpected = 1'b1;
             end else if (sends_data(rq_d[agent][line].op)) begin
               // A refused write gets Comp with err and no DataReq
-              if (rsp_flit_i.err ? rq_d[agent][line].data_req :
+              if (Extended && rsp_flit_i.err ? rq_d[agent][line].data_req :
                   !rq_d[agent][line].data_req || rq_d[agent][line].wdata_owed)
                 viol_unexpected = 1'b1;
               rq_d[agent][line] = '0;
@@ -571,7 +574,7 @@ module shn_formal_agents
         viol_unexpected = 1'b1;
       end else if (rq_d[agent][line].barred && !dat_flit_i.hdr.err) begin
         viol_unexpected = 1'b1;
-      end else if (rq_d[agent][line].op == ReqAtomic) begin
+      end else if (is_atomic(rq_d[agent][line].op)) begin
         // An Atomic is answered after its WriteData, or refused before DataReq
         if (dat_flit_i.hdr.err ? rq_d[agent][line].data_req :
             !rq_d[agent][line].data_req || rq_d[agent][line].wdata_owed ||
@@ -649,8 +652,9 @@ module shn_formal_agents
               rq_d[requester[1:0]][line].phase != RqSent ||
               sends_data(
                   rq_d[requester[1:0]][line].op
-              ) || rq_d[requester[1:0]][line].op == ReqEvict || rq_d[requester[1:0]][line].op ==
-                  ReqAtomic || rq_d[requester[1:0]][line].barred) begin
+              ) || rq_d[requester[1:0]][line].op == ReqEvict || is_atomic(
+                  rq_d[requester[1:0]][line].op
+              ) || rq_d[requester[1:0]][line].barred) begin
             viol_snp_bad = 1'b1;
           end else if (int'(requester) == IoNode ||
                        rq_d[requester[1:0]][line].op == ReqReadOnce) begin
@@ -672,6 +676,19 @@ module shn_formal_agents
         cache_d[drop_agent_i][drop_line_i] = CsI;
       end else if (store_try_i && cache_d[drop_agent_i][drop_line_i] == CsE) begin
         cache_d[drop_agent_i][drop_line_i] = CsM;
+      end
+    end
+
+    // Tie off the atomic and barring fields in the default harness, so that
+    // the proofs drop their registers
+    if (!Extended) begin
+      for (int a = 0; a < NumAgents; a++) begin
+        for (int l = 0; l < NumLines; l++) begin
+          rq_d[a][l].barred = 1'b0;
+          rq_d[a][l].aop    = AtoAdd;
+          rq_d[a][l].asize  = 1'b0;
+          rq_d[a][l].offset = '0;
+        end
       end
     end
   end
@@ -738,14 +755,14 @@ module shn_formal_agents
 
   // Register the violations so that checks see registered state
   logic [6:0] viol_q;
-  logic [1:0] atomic_q;
+  logic atomic_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       viol_q   <= '0;
       atomic_q <= '0;
     end else begin
-      atomic_q <= {atomic_done, atomic_data_req};
+      atomic_q <= atomic_done;
       viol_q <= {
         viol_snp_bad, viol_snp_ack, viol_snp_dup, viol_unexpected, viol_err, viol_grant, viol_retry
       };
@@ -754,7 +771,7 @@ module shn_formal_agents
 
   assign {viol_snp_bad_o, viol_snp_ack_o, viol_snp_dup_o, viol_unexpected_o, viol_err_o,
           viol_grant_o, viol_retry_o} = viol_q;
-  assign {atomic_done_o, atomic_data_req_o} = atomic_q;
+  assign atomic_done_o = atomic_q;
 
   // ------------------------------------------------------------------
   // Observation

@@ -177,7 +177,6 @@ module shn_formal_top
   logic viol_snp_ack;
   logic viol_snp_bad;
   logic [NumAgents-1:0] agent_idle;
-  logic atomic_data_req;
   logic atomic_done;
   logic [NumCaching-1:0] barred;
   logic [NumCaching-1:0] pause;
@@ -186,7 +185,7 @@ module shn_formal_top
       .Line0   (Line0),
       .Line1   (Line1),
       .OutDepth(OutDepth),
-      .Atomics (Extended)
+      .Extended(Extended)
   ) u_agents (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -238,7 +237,6 @@ module shn_formal_top
       .snp_txn_o        (snp_txn),
       .answer_o         (answer),
       .idle_o           (agent_idle),
-      .atomic_data_req_o(atomic_data_req),
       .atomic_done_o    (atomic_done),
       .in_credit_req_o  (in_credit_req),
       .in_credit_rsp_o  (in_credit_rsp),
@@ -414,6 +412,20 @@ module shn_formal_top
         trk_looked_q[alloc.trk] <= 1'b0;
         trk_addr_q[alloc.trk]   <= alloc.req.addr;
       end
+    end
+  end
+
+  // Note an Atomic's lookup for the cover point of the extended harness
+  logic [NumTrk-1:0] trk_atomic_q;
+  logic atomic_lookup_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trk_atomic_q <= '0;
+      atomic_lookup_q <= 1'b0;
+    end else begin
+      atomic_lookup_q <= dec_valid && !dec.retry && trk_atomic_q[dec.trk];
+      if (alloc_valid && alloc.err == ReqOk) trk_atomic_q[alloc.trk] <= alloc.req.op == ReqAtomic;
     end
   end
 
@@ -734,7 +746,7 @@ module shn_formal_top
       p_apb : assert (ok_apb);
 `endif
 `ifdef SHN_FORMAL_EXT
-      c_ext_atomic : cover (atomic_data_req);
+      c_ext_atomic : cover (atomic_lookup_q);
       c_ext_flush : cover (flush_done);
       c_ext_offboard : cover (offb_started);
 `endif

@@ -88,14 +88,16 @@ run_task() {
 }
 
 # Read and flatten the harness once with the checks of every property
-echo "formal: reading and flattening the harness"
 defines=""
 for prop in $PROPS; do [ "$prop" = ext ] || defines="$defines -D SHN_FP_${prop^^}"; done
-if ! nice yosys -q -l "$OUT/flat.log" -p "read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL \
-  $defines -f rtl/shn_formal.f $sources --top shn_formal_top; script formal/shn_formal_flat.ys; \
-  write_rtlil $OUT/shn_formal_flat.il" >/dev/null 2>&1; then
-  echo "formal: the harness did not read, see $OUT/flat.log"
-  exit 1
+if [ -n "$defines" ]; then
+  echo "formal: reading and flattening the harness"
+  if ! nice yosys -q -l "$OUT/flat.log" -p "read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL \
+    $defines -f rtl/shn_formal.f $sources --top shn_formal_top; script formal/shn_formal_flat.ys; \
+    write_rtlil $OUT/shn_formal_flat.il" >/dev/null 2>&1; then
+    echo "formal: the harness did not read, see $OUT/flat.log"
+    exit 1
+  fi
 fi
 
 # Read and flatten the extended harness, which adds atomics and APB
