@@ -41,6 +41,8 @@ run_task() {
   nice sby -f -d "$dir" "$OUT/shn_$prop.sby" "$task" >"$dir.log" 2>&1
   elapsed=$(($(date +%s) - start))
   status=$(awk '{print $1}' "$dir/status" 2>/dev/null || echo ERROR)
+  # An abc engine can find a failure whose trace then fails to convert
+  grep -q "Status returned by engine: FAIL" "$dir.log" && status=FAIL
   depth=$(task_opt "$prop" "$task" depth)
   limit=$(task_opt "$prop" "$task" timeout)
   reached=$(grep -o 'Checking assertions in step [0-9]*' "$dir.log" | tail -1 | awk '{print $NF}')
