@@ -328,6 +328,11 @@ at its limit is undecided and counts as failed.
    * - Slice proof of completion within 128 cycles
      - depth 16
      - undecided, the bound lies beyond the depth
+   * - Slice proofs of every property and of the APB port with the
+       extended harness, which adds atomics, flushes and offboarding
+     - depth 14
+     - passed BMC in 282 s, a depth at which no Atomic has received
+       DataReq yet
    * - PDR and k-induction of the tracker property
      - unbounded
      - not run on the current harness, and undecided on the earlier one
