@@ -2,9 +2,7 @@
 module shn_formal_apb
   import shn_pkg::*;
   import shn_cfg_pkg::*;
-#(
-    parameter bit Enable = 1'b1
-) (
+(
     input logic clk_i,
     input logic rst_ni,
 
@@ -127,7 +125,7 @@ module shn_formal_apb
     end else begin
       unique case (phase_q)
         ApbIdle: begin
-          if (Enable && go_i) begin
+          if (go_i) begin
             phase_q <= ApbSetup;
             write_q <= write_i;
             addr_q  <= pick_addr;
@@ -197,9 +195,16 @@ module shn_formal_apb
 
   assign barred_o = barred_q;
 
-  // Hold back the requests of an agent whose active bit is being set
-  assign pause_o = (phase_q != ApbIdle && write_q && addr_q == RegActiveLo) ?
-      wdata_q[NumCaching-1:0] & barred_q : '0;
+  // Hold back the requests of an agent whose active bit is being set, from
+  // the cycle the write is chosen, because a request sent before the write
+  // ends still meets the clear bit
+  always_comb begin
+    pause_o = '0;
+    if (phase_q == ApbIdle && go_i && write_i && pick_addr == RegActiveLo)
+      pause_o = pick_active & barred_q;
+    if (phase_q != ApbIdle && write_q && addr_q == RegActiveLo)
+      pause_o = wdata_q[NumCaching-1:0] & barred_q;
+  end
   assign flush_done_o = flush_done_q;
   assign offb_started_o = offb_started_q;
   assign {viol_data_o, viol_slverr_o, viol_wait_o} = viol_q;
