@@ -47,6 +47,7 @@ module shn_formal_sva
     input logic [NumTrk-1:0] trk_free,
     input logic [NumQos-1:0] class_waiting,
     input logic alloc_held_ok,
+    input logic alloc_never_retried,
     input logic home_retry,
     input logic [ClassW-1:0] home_retry_class,
     input logic home_grant,
@@ -168,10 +169,10 @@ module shn_formal_sva
   `SHN_ASSERT(grant_not_held_a, home_grant |-> !trk_held_q[home_grant_trk])
   `SHN_ASSERT(
       new_shared_no_waiter_a,
-      alloc_valid && alloc.req.allow_retry && !ReservedMask[alloc.trk] |-> class_waiting == '0)
+      alloc_valid && alloc.req.allow_retry && !alloc_never_retried && !ReservedMask[alloc.trk] |-> class_waiting == '0)
   `SHN_ASSERT(
       new_reserved_no_waiter_a,
-      alloc_valid && alloc.req.allow_retry && ReservedMask[alloc.trk] |-> !class_waiting[alloc_class])
+      alloc_valid && alloc.req.allow_retry && !alloc_never_retried && ReservedMask[alloc.trk] |-> !class_waiting[alloc_class])
   `SHN_ASSERT(retry_reserved_taken_a,
               home_retry |-> !trk_free[home_retry_class] || class_waiting[home_retry_class])
   `SHN_ASSERT(retry_shared_taken_a,

@@ -618,6 +618,7 @@ module shn_formal_top
   logic [NumTrk-1:0] trk_free;
   logic [NumQos-1:0] class_waiting;
   logic alloc_held_ok;
+  logic alloc_never_retried;
   logic reserved_bad;
   logic reserved_bad_q;
 
@@ -627,6 +628,10 @@ module shn_formal_top
     alloc_held_ok = !alloc.req.allow_retry && alloc.req.src == held_agent_q[alloc.trk] &&
                     alloc_class == held_class_q[alloc.trk];
     reserved_bad = 1'b0;
+
+    // A barred agent's request is never retried and waits for any free
+    // tracker instead
+    alloc_never_retried = is_caching(alloc.req.src) && barred[alloc.req.src[AgentW-1:0]];
 
     // Reserved trackers serve their own class only
     if (alloc_valid && ReservedMask[alloc.trk] && alloc.trk != trk_t'(alloc_class))
@@ -640,10 +645,11 @@ module shn_formal_top
     if (home_grant && trk_held_q[home_grant_trk]) reserved_bad = 1'b1;
 
     // New requests keep off the trackers kept for waiting classes
-    if (alloc_valid && alloc.req.allow_retry && !ReservedMask[alloc.trk] && |class_waiting)
+    if (alloc_valid && alloc.req.allow_retry && !alloc_never_retried &&
+        !ReservedMask[alloc.trk] && |class_waiting)
       reserved_bad = 1'b1;
-    if (alloc_valid && alloc.req.allow_retry && ReservedMask[alloc.trk] &&
-        class_waiting[alloc_class])
+    if (alloc_valid && alloc.req.allow_retry && !alloc_never_retried &&
+        ReservedMask[alloc.trk] && class_waiting[alloc_class])
       reserved_bad = 1'b1;
 
     // Retry only when no tracker the request may take is free
