@@ -331,7 +331,7 @@ at its limit is undecided and counts as failed.
    * - Slice proofs of every property and of the APB port with the
        extended harness, which adds atomics, flushes and offboarding
      - depth 14
-     - passed BMC in 282 s, a depth at which no Atomic has received
+     - passed BMC in 440 s, a depth at which no Atomic has received
        DataReq yet
    * - PDR and k-induction of the tracker property
      - unbounded
