@@ -157,7 +157,14 @@ prop_seeds() {
 seed_name() {
   awk -v p="$1" -v s="$2" '$1 == p && $2 == s {
     run = $4 == "+fast" ? "the fastest run" : "seed " substr($4, index($4, "seed+") + 5)
-    print "the state of " run " at edge " $3; exit }' "$SEEDLIST"
+    where = "at edge " $3
+    if ($3 ~ /^@/) {
+      split(substr($3, 2), part, ":")
+      step = part[2] < 0 ? -part[2] : part[2]
+      where = sprintf("%d cycle%s %s its snoop %d", step, step == 1 ? "" : "s",
+        part[2] < 0 ? "before" : "after", part[1])
+    }
+    print "the state of " run ($3 ~ /^@/ ? ", " : " ") where; exit }' "$SEEDLIST"
 }
 
 # Build the harness in Verilator, the default one for the start states of
@@ -204,6 +211,20 @@ prepare_seed() {
   local prop=$1 seed=$2 edge plusargs
   read -r edge plusargs < <(awk -v p="$prop" -v s="$seed" \
     '$1 == p && $2 == s { $1 = ""; $2 = ""; print; exit }' "$SEEDLIST")
+  # Find the edge from the snoop it is tied to, so that a change of the
+  # slice's timing moves the start state with its snoop
+  if [[ $edge == @* ]]; then
+    local nth=${edge#@} snoop
+    nth=${nth%%:*}
+    # shellcheck disable=SC2086
+    "$OUT/sim/Vtb" $plusargs +record="$OUT/seed_${prop}_$seed.probe" +record_cycles=2000 \
+      >"$OUT/seed_${prop}_$seed.probe.log" 2>&1
+    snoop=$(grep -o '^record: cycle [0-9]*, Snp' "$OUT/seed_${prop}_$seed.probe.log" |
+      sed -n "${nth}p" | awk '{print $3}' | tr -d ,)
+    [ -n "$snoop" ] || return 1
+    edge=$((snoop + ${edge#*:}))
+    echo "formal: $seed: snoop $nth leaves in cycle $snoop, start state at edge $edge"
+  fi
   # shellcheck disable=SC2086
   "$OUT/sim/Vtb" $plusargs +record="$OUT/seed_${prop}_$seed.rec" +record_cycles="$edge" \
     >"$OUT/seed_${prop}_$seed.log" 2>&1
