@@ -47,6 +47,7 @@ module shn_formal_sva
     input logic [NumTrk-1:0] trk_free,
     input logic [NumQos-1:0] class_waiting,
     input logic alloc_held_ok,
+    input logic alloc_never_retried,
     input logic home_retry,
     input logic [ClassW-1:0] home_retry_class,
     input logic home_grant,
@@ -76,7 +77,9 @@ module shn_formal_sva
     input logic [NumAgents-1:0][NumLines-1:0] recorded,
     input logic [NumAgents-1:0][NumLines-1:0] recorded_owner,
 
-    input logic [NumAgents-1:0][NumLines-1:0][CountW-1:0] wait_count_q
+    input logic [NumAgents-1:0][NumLines-1:0][CountW-1:0] wait_count_q,
+
+    input logic [NumCaching-1:0] barred
 );
 
   `include "shn_assert.svh"
@@ -166,10 +169,10 @@ module shn_formal_sva
   `SHN_ASSERT(grant_not_held_a, home_grant |-> !trk_held_q[home_grant_trk])
   `SHN_ASSERT(
       new_shared_no_waiter_a,
-      alloc_valid && alloc.req.allow_retry && !ReservedMask[alloc.trk] |-> class_waiting == '0)
+      alloc_valid && alloc.req.allow_retry && !alloc_never_retried && !ReservedMask[alloc.trk] |-> class_waiting == '0)
   `SHN_ASSERT(
       new_reserved_no_waiter_a,
-      alloc_valid && alloc.req.allow_retry && ReservedMask[alloc.trk] |-> !class_waiting[alloc_class])
+      alloc_valid && alloc.req.allow_retry && !alloc_never_retried && ReservedMask[alloc.trk] |-> !class_waiting[alloc_class])
   `SHN_ASSERT(retry_reserved_taken_a,
               home_retry |-> !trk_free[home_retry_class] || class_waiting[home_retry_class])
   `SHN_ASSERT(retry_shared_taken_a,
@@ -212,8 +215,13 @@ module shn_formal_sva
     end
   end
 
-  // Error flags
-  `SHN_ASSERT(rsp_no_error_a, rsp_out_valid |-> !rsp_out_flit.err)
-  `SHN_ASSERT(dat_no_error_a, dat_out_valid |-> !dat_out_flit.hdr.err)
+  // Error flags, expected only by an agent in or after its offboarding
+  function automatic logic may_refuse(input node_t node);
+    return is_caching(node) && barred[node[AgentW-1:0]];
+  endfunction
+
+  `SHN_ASSERT(rsp_no_error_a, rsp_out_valid && !may_refuse(rsp_out_flit.tgt) |-> !rsp_out_flit.err)
+  `SHN_ASSERT(dat_no_error_a, dat_out_valid && !may_refuse(dat_out_flit.hdr.tgt
+                              ) |-> !dat_out_flit.hdr.err)
 
 endmodule

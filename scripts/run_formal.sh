@@ -7,7 +7,7 @@ export TMPDIR=/tmp
 
 OUT=${OUT:-build}/formal
 JOBS=${JOBS:-3}
-PROPS=${PROPS:-"conform snoop filter credit grant tracker complete"}
+PROPS=${PROPS:-"ext conform snoop filter credit grant tracker complete"}
 TASKS=${TASKS:-"bmc kind cover"}
 SEEDS=${SEEDS:-"1 2 3"}
 KNOWN=${KNOWN:-formal/known_failures.list}
@@ -24,9 +24,10 @@ declare -A title=(
   [filter]="filter and agent agreement"
   [complete]="answer within the completion bound"
   [conform]="message conformance"
+  [ext]="every property, atomics and APB"
 )
 
-sources="formal/shn_formal_agents.sv formal/shn_formal_mem.sv formal/shn_formal_top.sv"
+sources="formal/shn_formal_agents.sv formal/shn_formal_mem.sv formal/shn_formal_apb.sv formal/shn_formal_top.sv"
 bound=$(sed -n 's/.*parameter int CompleteBound = \([0-9]*\).*/\1/p' formal/shn_formal_top.sv)
 
 # Read an option of one task from its sby file
@@ -43,6 +44,8 @@ run_task() {
   nice sby -f -d "$dir" "$OUT/shn_$prop${seed:+_$seed}.sby" "$task" >"$dir.log" 2>&1
   elapsed=$(($(date +%s) - start))
   status=$(awk '{print $1}' "$dir/status" 2>/dev/null || echo ERROR)
+  # An abc engine can find a failure whose trace then fails to convert
+  grep -q "Status returned by engine: FAIL" "$dir.log" && status=FAIL
   depth=$(task_opt "$prop" "$task" depth)
   limit=$(task_opt "$prop" "$task" timeout)
   reached=$(grep -o 'Checking assertions in step [0-9]*' "$dir.log" | tail -1 | awk '{print $NF}')
@@ -59,11 +62,11 @@ run_task() {
       line="undecided, stopped by the ${limit} s limit"
       [ -n "$reached" ] && line="undecided, no failure in steps 0 to $((reached - 1))$from, stopped by the ${limit} s limit"
       ;;
-    prove/PASS | kind/PASS)
+    prove/PASS | kind/PASS | pdr/PASS)
       line="proved"
       pass=1
       ;;
-    prove/TIMEOUT | kind/TIMEOUT) line="undecided, stopped by the ${limit} s limit" ;;
+    prove/TIMEOUT | kind/TIMEOUT | pdr/TIMEOUT) line="undecided, stopped by the ${limit} s limit" ;;
     kind/FAIL | kind/UNKNOWN | kind/ERROR)
       if grep -q "trace_induct\|induction" "$dir.log" && grep -q "pass for basecase" "$dir.log"; then
         line="undecided, the induction step fails at depth $depth"
@@ -72,11 +75,17 @@ run_task() {
       fi
       ;;
     cover/PASS)
+      # Take step 0 when sby names no step, which it does for a cover hit at once
       reached=$(grep -o 'reached cover statement .* step [0-9]*' "$dir.log" | head -1 | awk '{print $NF}')
+      reached=${reached:-0}
       line="snoop reached in step $reached$from, trace in $dir/engine_0"
+      [ "$prop" = ext ] && line="every cover point reached, traces in $dir/engine_0"
       pass=1
       ;;
-    cover/FAIL) line="undecided, no snoop can reach a port within depth $depth$from" ;;
+    cover/FAIL)
+      line="undecided, no snoop is sent or unanswered within depth $depth$from"
+      [ "$prop" = ext ] && line="failed, a cover point is not reached within depth $depth"
+      ;;
     cover/TIMEOUT) line="undecided, stopped by the ${limit} s limit" ;;
     */FAIL)
       line="failed, trace in $dir/engine_0"
@@ -90,14 +99,45 @@ run_task() {
 }
 
 # Read and flatten the harness once with the checks of every property
-echo "formal: reading and flattening the harness"
 defines=""
-for prop in $PROPS; do defines="$defines -D SHN_FP_${prop^^}"; done
-if ! nice yosys -q -l "$OUT/flat.log" -p "read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL \
-  $defines -f rtl/shn_formal.f $sources --top shn_formal_top; script formal/shn_formal_flat.ys; \
-  write_rtlil $OUT/shn_formal_flat.il" >/dev/null 2>&1; then
-  echo "formal: the harness did not read, see $OUT/flat.log"
-  exit 1
+for prop in $PROPS; do [ "$prop" = ext ] || defines="$defines -D SHN_FP_${prop^^}"; done
+if [ -n "$defines" ]; then
+  echo "formal: reading and flattening the harness"
+  if ! nice yosys -q -l "$OUT/flat.log" -p "read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL \
+    $defines -f rtl/shn_formal.f $sources --top shn_formal_top; script formal/shn_formal_flat.ys; \
+    write_rtlil $OUT/shn_formal_flat.il" >/dev/null 2>&1; then
+    echo "formal: the harness did not read, see $OUT/flat.log"
+    exit 1
+  fi
+fi
+
+# Read and flatten the extended harness, which adds atomics and APB
+# accesses, with the checks of every property
+if [[ " $PROPS " == *" ext "* ]]; then
+  echo "formal: reading and flattening the extended harness"
+  ext_defines="-D SHN_FORMAL_EXT"
+  for prop in tracker credit grant snoop filter complete conform apb; do
+    ext_defines="$ext_defines -D SHN_FP_${prop^^}"
+  done
+  if ! nice yosys -q -l "$OUT/ext_flat.log" -p "read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL \
+    $ext_defines -f rtl/shn_formal.f $sources --top shn_formal_top; script formal/shn_formal_flat.ys; \
+    write_rtlil $OUT/shn_formal_ext_flat.il" >/dev/null 2>&1; then
+    echo "formal: the extended harness did not read, see $OUT/ext_flat.log"
+    exit 1
+  fi
+  sed -e '/^\[script\]/,$d' formal/shn_ext.sby >"$OUT/shn_ext.sby"
+  cat >>"$OUT/shn_ext.sby" <<EOF
+[script]
+read_rtlil shn_formal_ext_flat.il
+bmc: delete t:\$cover
+cover: chformal -lower
+cover: delete t:\$assert t:\$cover %u */c_ext_* %d
+script shn_formal_ext_reduce.ys
+
+[files]
+$OUT/shn_formal_ext_flat.il
+$PWD/formal/shn_formal_ext_reduce.ys
+EOF
 fi
 
 # List the tasks of one property that TASKS selects
@@ -117,29 +157,39 @@ prop_seeds() {
 seed_name() {
   awk -v p="$1" -v s="$2" '$1 == p && $2 == s {
     run = $4 == "+fast" ? "the fastest run" : "seed " substr($4, index($4, "seed+") + 5)
-    print "the state of " run " at edge " $3; exit }' "$SEEDLIST"
+    where = "at edge " $3
+    if ($3 ~ /^@/) {
+      split(substr($3, 2), part, ":")
+      step = part[2] < 0 ? -part[2] : part[2]
+      where = sprintf("%d cycle%s %s its snoop %d", step, step == 1 ? "" : "s",
+        part[2] < 0 ? "before" : "after", part[1])
+    }
+    print "the state of " run ($3 ~ /^@/ ? ", " : " ") where; exit }' "$SEEDLIST"
 }
 
-# Build the harness with its concurrent assertions in Verilator
-sim_built=""
+# Build the harness in Verilator, the default one for the start states of
+# the snoop tasks and the extended one for the concurrent assertions
+declare -A sim_built=()
 build_harness() {
-  [ -n "$sim_built" ] && return "$sim_built"
-  echo "formal: building the harness in Verilator"
+  local name=$1 defines=${2:-}
+  [ -n "${sim_built[$name]:-}" ] && return "${sim_built[$name]}"
+  echo "formal: building the $name harness in Verilator"
+  # shellcheck disable=SC2086
   if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    --x-assign unique --x-initial unique -j "$JOBS" -CFLAGS -O1 -Irtl/include \
-    -f rtl/shn_formal.f formal/shn_formal_agents.sv formal/shn_formal_mem.sv \
-    formal/shn_formal_top.sv formal/shn_formal_sva.sv formal/tb_shn_formal.sv \
-    --top-module tb_shn_formal -Mdir "$OUT/sim" -o Vtb >"$OUT/sim.build.log" 2>&1; then
-    sim_built=0
+    --x-assign unique --x-initial unique -j "$JOBS" -CFLAGS -O1 -Irtl/include $defines \
+    -f rtl/shn_formal.f $sources formal/shn_formal_sva.sv formal/tb_shn_formal.sv \
+    --top-module tb_shn_formal -Mdir "$OUT/$name" -o Vtb >"$OUT/$name.build.log" 2>&1; then
+    sim_built[$name]=0
   else
-    sim_built=1
+    sim_built[$name]=1
   fi
-  return "$sim_built"
+  return "${sim_built[$name]}"
 }
 
 # Give each property a copy of its sby file that starts from the flat
 # design and drops the checks of the other properties
 for prop in $PROPS; do
+  [ "$prop" = ext ] && continue
   sed -e '/^\[script\]/,$d' "formal/shn_$prop.sby" >"$OUT/shn_$prop.sby"
   cat >>"$OUT/shn_$prop.sby" <<EOF
 [script]
@@ -161,6 +211,20 @@ prepare_seed() {
   local prop=$1 seed=$2 edge plusargs
   read -r edge plusargs < <(awk -v p="$prop" -v s="$seed" \
     '$1 == p && $2 == s { $1 = ""; $2 = ""; print; exit }' "$SEEDLIST")
+  # Find the edge from the snoop it is tied to, so that a change of the
+  # slice's timing moves the start state with its snoop
+  if [[ $edge == @* ]]; then
+    local nth=${edge#@} snoop
+    nth=${nth%%:*}
+    # shellcheck disable=SC2086
+    "$OUT/sim/Vtb" $plusargs +record="$OUT/seed_${prop}_$seed.probe" +record_cycles=2000 \
+      >"$OUT/seed_${prop}_$seed.probe.log" 2>&1
+    snoop=$(grep -o '^record: cycle [0-9]*, Snp' "$OUT/seed_${prop}_$seed.probe.log" |
+      sed -n "${nth}p" | awk '{print $3}' | tr -d ,)
+    [ -n "$snoop" ] || return 1
+    edge=$((snoop + ${edge#*:}))
+    echo "formal: $seed: snoop $nth leaves in cycle $snoop, start state at edge $edge"
+  fi
   # shellcheck disable=SC2086
   "$OUT/sim/Vtb" $plusargs +record="$OUT/seed_${prop}_$seed.rec" +record_cycles="$edge" \
     >"$OUT/seed_${prop}_$seed.log" 2>&1
@@ -203,7 +267,7 @@ run_seed() {
 # states
 for prop in $PROPS; do
   [ -n "$(selected_tasks "$prop")" ] && [ -n "$(prop_seeds "$prop")" ] || continue
-  if ! build_harness; then
+  if ! build_harness sim; then
     echo "formal: the harness did not build, see $OUT/sim.build.log"
     exit 1
   fi
@@ -242,12 +306,12 @@ if [ "${SIM:-1}" = 1 ]; then
   start=$(date +%s)
   sim_line="failed to build"
   sim_pass=0
-  if build_harness; then
+  if build_harness sim_ext -DSHN_FORMAL_EXT; then
     sim_line="passed on seeds $SEEDS"
     sim_pass=1
     for seed in $SEEDS; do
       echo "formal: SVA run, seed $seed"
-      if ! "$OUT/sim/Vtb" +verilator+seed+"$seed" >"$OUT/sim_$seed.log" 2>&1 ||
+      if ! "$OUT/sim_ext/Vtb" +verilator+seed+"$seed" >"$OUT/sim_$seed.log" 2>&1 ||
         ! grep -qx "TEST PASSED" "$OUT/sim_$seed.log"; then
         sim_line="failed on seed $seed, see $OUT/sim_$seed.log"
         sim_pass=0
@@ -256,7 +320,7 @@ if [ "${SIM:-1}" = 1 ]; then
       grep "^done:" "$OUT/sim_$seed.log"
     done
     echo "formal: earliest snoop with every choice at its fastest"
-    "$OUT/sim/Vtb" +fast >"$OUT/sim_fast.log" 2>&1
+    "$OUT/sim_ext/Vtb" +fast >"$OUT/sim_fast.log" 2>&1
     if ! grep "first snoop" "$OUT/sim_fast.log"; then
       sim_line="$sim_line; fast run gave no snoop"
       sim_pass=0
