@@ -998,8 +998,8 @@ Results
 -------
 
 The last full run of ``make test`` recorded here, in a run of ``.ci/run``,
-covered the 152 tests in ``dv/tests/tests.list`` with their seeds, eight at
-a time. 151 tests passed, and ``large top perf_stream_full`` missed its
+covered the 189 tests in ``dv/tests/tests.list`` with their seeds, eight at
+a time. 188 tests passed, and ``large top perf_stream_full`` missed its
 target, as listed in ``dv/tests/known_failures.list``.
 
 The targets measured in that run are these:

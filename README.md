@@ -64,6 +64,9 @@ filter cut to 1,024 sets, for placement).
   line is removed from the entry by a second filter pass, so
   `ErrFwdMissing` means a real loss. A line sent to the home instead of
   being forwarded answers the requester and is written to memory.
+- Inbound responses matched to the tracker or eviction entry they name,
+  and CompAck and WriteData also to the tracker's requester. Any other
+  flit is dropped and logged as `ErrRspUnexpected`.
 - Snoop fan-out of one flit a cycle with exact-once response counting and
   forwarding snoops for direct cache-to-cache transfer, including dirty
   sharing with an owner.
@@ -95,23 +98,25 @@ The specification is in `doc/` (start at `doc/index.rst`).
 | `make elab` | Yosys elaboration of both product builds; fails on a latch, loop, undriven or multiply driven net |
 | `make test` | every unit and top-level test in `dv/tests/tests.list`, ending with an `N passed, N failed` line |
 | `make formal` | the SymbiYosys proofs and their concurrent forms in Verilator; fails on any failed or undecided task not listed in `formal/known_failures.list` |
-| `make mutants` | the mutants of `dv/mutants/mutants.tsv` in the units that have their own unit tests, each on a copy, against its table tests |
-| `make mutants-all` | every mutant of the table, against its table tests and then `dv/mutants/smoke.list` (outside CI) |
-| `make mutants-equiv` | the eqy proofs of the mutants listed in `dv/mutants/equivalent.list` (outside CI) |
-| `make coverage` | line, branch and toggle coverage of the small build's top-level tests, by module; fails below 90% line or branch |
+| `make mutants` | every row of `dv/mutants/mutants.tsv`, each on a copy: its unit test, then its top-level tests and `dv/mutants/smoke.list` if the row names them; fails on a survivor that is not proved equivalent, and on any build error, time-out or test that fails unmutated |
+| `make mutants-all` | `make mutants` with no unit filter (`MUTANT_UNITS` picks units) |
+| `make mutants-equiv` | the eqy proofs of the mutants listed in `dv/mutants/equivalent.list` |
+| `make coverage` | line, branch and toggle coverage of the small build's top-level tests by module, failing below 90% line or branch, and the test plan's cover points from the small suite and the three large tests of `dv/coverage/cover_large.list`, failing on any bin without a hit that is not excluded in `dv/coverage/cover_exclusions.list` |
 | `make model` | the rumur protocol and filter-pipeline models (outside CI) |
 | `make synth` | synthesis and timing of the full-size builds, with a table by unit; `SYNTH_TOP` synthesizes one unit alone (outside CI) |
 | `make pnr` | the OpenROAD flow, whole slice or unit by unit (outside CI) |
 
 CI runs `.ci/run`, which calls `make lint`, `make elab`, `make mutants`,
-`make coverage` and `make test`, with `make formal` running beside them;
-the test command is `make test`. `make test` builds each testbench once and runs the tests in
-parallel on every core (`JOBS=N` sets the count). On 8 cores shared
-with a synthesis and a layout run, `.ci/run` took 23.1 minutes on a clean
-clone: `make lint` 42 s, `make elab` 27 s, `make mutants` 3.1 minutes and
-`make coverage` 5.4 minutes while `make formal` ran beside them for 15
-minutes, then `make test` (152 tests, one of them a listed known failure)
-about 7 minutes. A machine with 2 cores takes about four times as long.
+`make coverage` and `make test`, with `make formal` and `make
+mutants-equiv` running beside them; the test command is `make test`. `make
+test` builds each testbench once and runs the tests in parallel on every
+core (`JOBS=N` sets the count). On 8 cores shared with a layout run,
+`.ci/run` took 33.2 minutes on a clean clone: `make lint` 47 s, `make elab`
+29 s, `make mutants` 3.6 minutes and `make coverage` 11.4 minutes (it also
+builds the large top that `make test` then reuses) while `make formal` and
+`make mutants-equiv` ran beside them for 22 minutes each, then `make test`
+(189 tests, one of them a listed known failure) about 10 minutes. A
+machine with 2 cores takes about four times as long.
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
 eqy, ccache, rumur (Debian package) and the OpenROAD flow with the ASAP7
 platform.
@@ -135,11 +140,12 @@ each is given in `syn/README.rst`.
 | Write rate of one I/O stream, 150-cycle snoop answers | none | 54.8 per 1,000 cycles | 54.8 per 1,000 cycles | `make test` (`top io_stream_rate`) |
 | Worst setup slack at 600 MHz, before placement | 0 or more | +7.7 ps | **-286.1 ps** (commit 2874e85) | `make synth` |
 | Cells, flops, RAM macros, one slice, flat | about 60,000 cells to route whole | **133,580**, 19,965, 110 | **333,003**, 51,022, 195 (commit 2874e85) | `make synth` |
-| Coverage of the design, small build | 90% line and branch | 99.3% line, 97.2% branch, 94.4% toggle (Verilator's statement blocks, 66 tests) | | `make coverage` |
-| Mutants of the units with their own unit tests | every one killed, proved equivalent or one of at most two waived | 18 of 37 rows: 16 killed, 2 proved equivalent | | `make mutants`, `make mutants-equiv` |
+| Coverage of the design, small build | 90% line and branch | 99.6% line, 97.4% branch, 94.5% toggle (Verilator's statement blocks, 80 tests) | | `make coverage` |
+| Cover points of the test plan | every bin hit, or excluded with its reason | 115 of 115 bins hit (108 in the small build, 7 large-only from three large tests), none excluded | | `make coverage` |
+| Mutants of the table | every one killed, proved equivalent or one of at most two waived | 37 of 37 rows: 33 killed, 4 proved equivalent (M18, M19, M21, M25), none waived, 3.6 minutes | | `make mutants`, `make mutants-equiv` |
 | Protocol model, four cut-down variants | each within 5 minutes | 33,947 to 516,823 states, no error, 15 s to 266 s each | | `make model` |
 | Filter pipeline model, write queues of two and one | passes | 415,628 and 393,374 states, no error, 96 s and 111 s | | `make model` |
-| Formal, 2 agents, 2 colliding lines in a one-way filter, 4 trackers | proofs | link credits proved by k-induction; tracker, retry and grant credits, filter agreement and conformance pass BMC to depth 16 (tracker and filter also to 20); snoop and completion undecided | | `make formal` |
+| Formal, 2 agents, 2 colliding lines in a one-way filter, 4 trackers | proofs | link credits proved by k-induction; tracker, retry and grant credits (with the reserved tracker of each class), filter agreement and conformance pass BMC to depth 16; snoop passes BMC to depth 12 from five start states recorded in simulation, each reaching a snoop; every property with atomics and APB accesses passes BMC to depth 14; completion undecided | | `make formal` |
 
 ## Known issues
 
@@ -179,31 +185,42 @@ each is given in `syn/README.rst`.
   but drains the oldest write whose bank is not being read, while the RTL
   now drains only the oldest write and waits while its bank is read.
 - Of the formal proofs (`make formal`) only link credit conservation is
-  unbounded (k-induction). Tracker, retry and grant credits, filter
-  agreement and conformance pass BMC to depth 16 (tracker and filter also
-  to 20). The first snoop leaves the slice in cycle 27 at the earliest, so
-  the snoop property and the completion bound of 128 cycles are undecided;
-  both are listed in `formal/known_failures.list`, which lets `make formal`
-  pass. The harness drives no atomics or APB traffic and does not check the
-  reserved tracker of each class.
-- Only the 18 mutants of units with their own unit tests run in CI. The
-  other 19 need a top-level build each (about 2.5 GB of compiler memory),
-  and eight of them at once ran out of memory on a 24 GB machine. `make
-  mutants-all` ran the whole table once before the last merges, in 98
-  minutes two at a time on a loaded machine, and every row was then killed,
-  proved equivalent or one of the two waived mutants, after new tests for
-  M09 and M15. On this release only M01 to M08 of it were run again (M07
-  was lost to the memory limit).
-- Mutants M04 and M07 (the turn between eviction and tracker snoop jobs,
-  and an egress flag of the responses of ingress and the trackers) survive
-  and are the two waived mutants, because the order of snoops and of
-  responses of different transactions is free. M18, M19, M21 and M25 (loop
-  bounds one past the last element) are proved equivalent by `make
-  mutants-equiv` on the small build's parameters, which runs outside CI.
+  unbounded (k-induction). Tracker, retry and grant credits (with the
+  reserved tracker of each class), filter agreement and conformance pass
+  BMC to depth 16. The first snoop leaves the slice in cycle 27 at the
+  earliest, so the snoop property is checked by BMC to depth 12 from five
+  start states taken a few cycles before or after a snoop of recorded
+  Verilator runs. That is a bounded check from named states, not a proof,
+  and a state more than 12 cycles from all five is not checked. The
+  completion bound of 128 cycles is undecided and listed in
+  `formal/known_failures.list`, which lets `make formal` pass. `abc pdr` of
+  the tracker, grant and completion properties stopped at its limit of
+  2,700 to 3,000 s without a result (run by hand, `TASKS=pdr`), and
+  k-induction of the tracker property with added invariants failed its
+  induction step. The extended harness with atomics and APB accesses
+  reaches BMC depth 14, which covers an Atomic's lookup and memory read but
+  not its DataReq or CompData, nor the end of an offboarding; those are
+  checked only by its Verilator runs.
+- `make mutants-equiv` proves M18, M19, M21 and M25 (loop bounds one past
+  the last element) equivalent on the small build's parameters only. It
+  takes about 22 minutes beside the other CI steps.
 - `make coverage` measures Verilator's line, branch and toggle points of
-  the small build only. The test plan's cover points are printed by the
-  tests but not collected, and the large build's coarse sharer logic is not
-  in the figure.
+  the small build only. The large build's coarse sharer logic is checked
+  only by the sharer format cover points, from three large tests. The bins
+  of an owner recorded in O requesting its line need an agent that breaks
+  agent rule 5, which `owner_rerequest` does on purpose.
+- `perf_hammer` never exhausts the trackers (8 or 64 agents against 48 or
+  128 trackers), so it shows no retries. The rule that no request is
+  retried twice is checked by the reference model in every test and
+  exercised by `retry_grant`, `retry_qos` and `dr8_grant`.
+- `.ci/run` takes about 33 minutes against the aim of ten, most of it the
+  proofs, the equivalence proofs and the coverage run.
+- The response receiver now checks the source of a CompAck and a WriteData
+  against the tracker's requester, which it keeps in flops (128 by 7 bits
+  in the large build). Alone in the large build it meets 600 MHz with
+  +207.7 ps (`SYNTH_TOP=shn_rsp_rx make synth BUILD=large`), but the
+  CompAck release path through it into the tracker table was not timed
+  flat, because no flat synthesis of this release was run.
 - The home never lowers AXI `b_ready` or `r_ready`, so `backpressure_links`
   holds R and B back on the memory side instead.
 - In `retry_qos` every class is granted while all four saturate both
