@@ -169,7 +169,16 @@ each is given in `syn/README.rst`.
   (`make synth`).
 - The small slice has 133,580 cells flat and 142,856 by unit (`make
   synth`, down from 197,216 by unit), more than twice the routable size of
-  about 60,000, so `make pnr` cannot place it whole and was not run on it.
+  about 60,000. `make pnr` on the small slice of commit 0e4196a (before
+  this release's response-receiver and tracker changes) placed it whole,
+  with its 110 macros at 36% utilization, in 2 hours 22 minutes on two
+  cores and under 3 GB. After detailed placement the worst setup slack at
+  600 MHz is -733.8 ps (+7.7 ps before placement). The worst path runs from
+  the head of the inbound RSP buffer through the CompAck match and the
+  tracker release into the free-tracker state of ingress, so releasing a
+  tracker in the cycle its CompAck leaves the buffer does not survive
+  placement. Clock tree synthesis was still running at the stop, and the
+  slice was not routed.
   The hazard unit (30,350 cells, about half in its line CAM), the filter
   pipeline (27,694) and the tracker table (25,212) are the largest parts.
   Unit by unit, the large layout build's hazard unit of commit 5b01e6a
