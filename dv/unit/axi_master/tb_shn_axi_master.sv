@@ -327,35 +327,13 @@ module tb_shn_axi_master;
   endfunction
 
   // pick a random free entry of a busy map, or -1
-  function automatic int pick_free_trk();
+  function automatic int pick_free(input bit busy[]);
     int start;
-    start = $urandom_range(NumTrk - 1);
-    for (int i = 0; i < NumTrk; i++) begin
-      int t;
-      t = (start + i) % NumTrk;
-      if (!trk_busy[t]) return t;
-    end
-    return -1;
-  endfunction
-
-  function automatic int pick_free_line();
-    int start;
-    start = $urandom_range(NumLines - 1);
-    for (int i = 0; i < NumLines; i++) begin
-      int l;
-      l = (start + i) % NumLines;
-      if (!line_busy[l]) return l;
-    end
-    return -1;
-  endfunction
-
-  function automatic int pick_free_evict();
-    int start;
-    start = $urandom_range(NumEvict - 1);
-    for (int i = 0; i < NumEvict; i++) begin
-      int e;
-      e = (start + i) % NumEvict;
-      if (!evict_busy[e]) return e;
+    start = $urandom_range(busy.size() - 1);
+    for (int i = 0; i < busy.size(); i++) begin
+      int index;
+      index = (start + i) % busy.size();
+      if (!busy[index]) return index;
     end
     return -1;
   endfunction
@@ -441,8 +419,8 @@ module tb_shn_axi_master;
       if (traffic_on && chance(evict_pct)) begin
         int e;
         int l;
-        e = pick_free_evict();
-        l = pick_free_line();
+        e = pick_free(evict_busy);
+        l = pick_free(line_busy);
         if (e >= 0 && l >= 0) begin
           slot_t s;
           s = evict_slot(evict_t'(e));
@@ -464,8 +442,8 @@ module tb_shn_axi_master;
       if (traffic_on && chance(post_pct)) begin
         int t;
         int l;
-        t = pick_free_trk();
-        l = pick_free_line();
+        t = pick_free(trk_busy);
+        l = pick_free(line_busy);
         if (t >= 0 && l >= 0) begin
           slot_t s;
           s = trk_slot(trk_t'(t));
@@ -565,8 +543,8 @@ module tb_shn_axi_master;
     if (traffic_on && chance(read_pct)) begin
       int t;
       int l;
-      t = pick_free_trk();
-      l = pick_free_line();
+      t = pick_free(trk_busy);
+      l = pick_free(line_busy);
       if (t >= 0 && l >= 0) begin
         start_read(t, l, chance(sf_pct));
         if (reads[t].via_sf) begin
