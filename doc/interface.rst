@@ -33,6 +33,8 @@ Ports
 
 The ports of ``shn_top`` other than the clock, the reset and APB are
 vectors with one element per slice. Element ``s`` belongs to slice ``s``.
+The agent-to-home RSP channel has two lanes (``RspInLanes``), so its
+ports have a second index, ``[s][l]`` for lane ``l`` of slice ``s``.
 Types are defined in ``shn_pkg``.
 
 ================= ===== =============================== ==========================================
@@ -43,9 +45,10 @@ Port              Dir   Width or type                   Meaning
 ``req_valid_i``   in    ``NumSlices``                   REQ flit valid, agent to home
 ``req_flit_i``    in    ``req_flit_t`` x ``NumSlices``  REQ flit
 ``req_credit_o``  out   ``NumSlices``                   REQ credit returned to the agents
-``rsp_valid_i``   in    ``NumSlices``                   RSP flit valid, agent to home
-``rsp_flit_i``    in    ``rsp_flit_t`` x ``NumSlices``  RSP flit
-``rsp_credit_o``  out   ``NumSlices``                   RSP credit returned to the agents
+``rsp_valid_i``   in    ``NumSlices`` x 2               RSP flit valid per lane, agent to home
+``rsp_flit_i``    in    ``rsp_flit_t`` x ``NumSlices``  RSP flit per lane
+                        x 2
+``rsp_credit_o``  out   ``NumSlices`` x 2               RSP credit per lane returned to the agents
 ``dat_valid_i``   in    ``NumSlices``                   DAT flit valid, agent to home
 ``dat_flit_i``    in    ``dat_flit_t`` x ``NumSlices``  DAT flit
 ``dat_credit_o``  out   ``NumSlices``                   DAT credit returned to the agents

@@ -70,6 +70,7 @@ module shn_formal_top
   logic rsp_in_valid;
   rsp_flit_t rsp_in_flit;
   logic rsp_in_credit;
+  logic rsp_in_credit_unused;
   logic dat_in_valid;
   dat_flit_t dat_in_flit;
   logic dat_in_credit;
@@ -115,9 +116,9 @@ module shn_formal_top
       .req_valid_i (req_valid),
       .req_flit_i  (req_flit),
       .req_credit_o(req_credit),
-      .rsp_valid_i (rsp_in_valid),
-      .rsp_flit_i  (rsp_in_flit),
-      .rsp_credit_o(rsp_in_credit),
+      .rsp_valid_i ({1'b0, rsp_in_valid}),
+      .rsp_flit_i  ({rsp_in_flit, rsp_in_flit}),
+      .rsp_credit_o({rsp_in_credit_unused, rsp_in_credit}),
       .dat_valid_i (dat_in_valid),
       .dat_flit_i  (dat_in_flit),
       .dat_credit_o(dat_in_credit),

@@ -119,9 +119,9 @@ always @(posedge clk) begin
       cover_reqs[s][cover_key(int'(f.src), int'(f.txn))] = entry;
     end
     // Take a CompAck only from the agent that its tracker answered, because tests send stray ones.
-    if (rsp_valid[s] && rsp_flit[s].op == RspCompAck &&
-        cover_answered[s][int'(rsp_flit[s].txn)] == int'(rsp_flit[s].src))
-      cover_ack_at[s][int'(rsp_flit[s].txn)] = cover_cycle;
+    if (rsp_valid[s][0] && rsp_flit[s][0].op == RspCompAck &&
+        cover_answered[s][int'(rsp_flit[s][0].txn)] == int'(rsp_flit[s][0].src))
+      cover_ack_at[s][int'(rsp_flit[s][0].txn)] = cover_cycle;
 
     // answers, retries and grants from the home
     if (rspo_valid[s]) begin

@@ -61,6 +61,9 @@ package shn_pkg;
   localparam int RspInDepth = 12;
   localparam int DatInDepth = 4;
 
+  // agent-to-home RSP lanes, each with its own buffer and credits
+  localparam int RspInLanes = 2;
+
   // data buffer read latency, request to data
   localparam int BufRdLat = 2;
 

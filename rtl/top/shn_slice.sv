@@ -12,9 +12,9 @@ module shn_slice
     input  logic        req_valid_i,
     input  req_flit_t   req_flit_i,
     output logic        req_credit_o,
-    input  logic        rsp_valid_i,
-    input  rsp_flit_t   rsp_flit_i,
-    output logic        rsp_credit_o,
+    input  logic      [RspInLanes-1:0] rsp_valid_i,
+    input  rsp_flit_t [RspInLanes-1:0] rsp_flit_i,
+    output logic      [RspInLanes-1:0] rsp_credit_o,
     input  logic        dat_valid_i,
     input  dat_flit_t   dat_flit_i,
     output logic        dat_credit_o,
@@ -459,9 +459,9 @@ module shn_slice
   shn_rsp_rx u_rsp_rx (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .rsp_valid_i    (rsp_valid_i),
-      .rsp_flit_i     (rsp_flit_i),
-      .rsp_credit_o   (rsp_credit_o),
+      .rsp_valid_i    (rsp_valid_i[0]),
+      .rsp_flit_i     (rsp_flit_i[0]),
+      .rsp_credit_o   (rsp_credit_o[0]),
       .dat_valid_i    (dat_valid_i),
       .dat_flit_i     (dat_flit_i),
       .dat_credit_o   (dat_credit_o),
@@ -486,6 +486,12 @@ module shn_slice
       .err_valid_o    (err_valid[ErrRspRx]),
       .err_o          (err[ErrRspRx])
   );
+
+  // Interim: the second RSP lane returns no credit until the receiver takes it
+  assign rsp_credit_o[1] = 1'b0;
+
+  logic unused_rsp_lane;
+  assign unused_rsp_lane = ^{rsp_valid_i[1], rsp_flit_i[1]};
 
   // operand WriteData shares the receive payload
   shn_atomic u_atomic (

@@ -28,6 +28,7 @@ module tb_shn_gls;
   logic rsp_valid = 1'b0;
   logic [RspW-1:0] rsp_flit = '0;
   logic rsp_credit;
+  logic rsp_credit_unused;
   logic dat_valid = 1'b0;
   logic [DatW-1:0] dat_flit = '0;
   logic dat_credit;
@@ -75,9 +76,9 @@ module tb_shn_gls;
       .req_valid_i (req_valid),
       .req_flit_i  (req_flit),
       .req_credit_o(req_credit),
-      .rsp_valid_i (rsp_valid),
-      .rsp_flit_i  (rsp_flit),
-      .rsp_credit_o(rsp_credit),
+      .rsp_valid_i ({1'b0, rsp_valid}),
+      .rsp_flit_i  ({{RspW{1'b0}}, rsp_flit}),
+      .rsp_credit_o({rsp_credit_unused, rsp_credit}),
       .dat_valid_i (dat_valid),
       .dat_flit_i  (dat_flit),
       .dat_credit_o(dat_credit),
