@@ -151,6 +151,39 @@ amended plan. Tests are top-level tests (``+TEST=<name>``), described in
        the line is released.
      - ``atomic_rresp``
 
+Two-lane response review
+------------------------
+
+The change that gives the agent-to-home RSP channel two lanes, registers
+the tracker release and lets any idle bank drain the write queue was
+reviewed in the same way. Its rows follow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 38 8 30 17
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-16
+     - The architecture's table of builds gave 16 and 8 eviction entries,
+       while 0.85 and 0.45 victims a cycle held about 25 cycles each need
+       32 and 16.
+     - minor
+     - The architecture's table now gives 32 and 16, as this
+       specification always had.
+     - ``evict_full``, ``perf_stream_full``
+
+One finding was rejected. It held that a streamed victim is an E line
+whose owner returns SnpRespData on DAT, so that a second RSP lane gains
+nothing. The agent rules let a clean E line be dropped silently (R2-4), so
+in steady state the victim's owner answers SnpResp I on RSP beside the
+requester's CompAck, and one lane caps the stream at 50%, as measured
+before the change. An owner that still holds the line answers on DAT, and
+the two lanes serve both cases.
+
 Protocol model
 --------------
 

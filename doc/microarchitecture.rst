@@ -329,8 +329,7 @@ The R-channel targets (85% large, 45% small) then need 0.85 and 0.45
 evictions a cycle, which at 21 cycles each takes 18 and 10 entries. The
 buffer therefore has 32 entries in the large build and 16 in the small
 build, which sustain 1.5 and 0.76 clean evictions a cycle (1.28 and 0.64
-dirty ones). This departs from the architecture (Builds), which gives 16 and
-8 entries. The data buffer keeps its macro count, because its slot count
+dirty ones). The data buffer keeps its macro count, because its slot count
 stays within the same macro rows.
 
 Inbound responses
