@@ -542,8 +542,8 @@ module shn_formal_top
   assign req_in_sum_bad = 8'(in_credit_req) + 8'(u_slice.u_ingress.credit_q) +
                           8'(u_slice.u_ingress.buf_count_q) + 8'(u_slice.u_ingress.owed_q) !=
                           8'(ReqBufDepth);
-  assign rsp_in_sum_bad = 8'(in_credit_rsp) + 8'(u_slice.u_rsp_rx.rsp_credit_q) +
-                          8'(u_slice.u_rsp_rx.rsp_count) + 8'(u_slice.u_rsp_rx.rsp_owed_q) !=
+  assign rsp_in_sum_bad = 8'(in_credit_rsp) + 8'(u_slice.u_rsp_rx.rsp_credit_q[0]) +
+                          8'(u_slice.u_rsp_rx.rsp_count[0]) + 8'(u_slice.u_rsp_rx.rsp_owed_q[0]) !=
                           (rsp_rx_started ? 8'(RspInDepth) : 8'd0);
   assign dat_in_sum_bad = 8'(in_credit_dat) + 8'(u_slice.u_rsp_rx.dat_credit_q) +
                           8'(u_slice.u_rsp_rx.dat_count) + 8'(u_slice.u_rsp_rx.dat_owed_q) !=

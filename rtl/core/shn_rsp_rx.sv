@@ -3,39 +3,39 @@ module shn_rsp_rx
   import shn_pkg::*;
   import shn_cfg_pkg::*;
 (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    // RSP and DAT links
-    input  logic                     rsp_valid_i,
-    input  rsp_flit_t                rsp_flit_i,
-    output logic                     rsp_credit_o,
-    input  logic                     dat_valid_i,
-    input  dat_flit_t                dat_flit_i,
-    output logic                     dat_credit_o,
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    // RSP lanes and DAT link
+    input  logic      [ RspInLanes-1:0] rsp_valid_i,
+    input  rsp_flit_t [ RspInLanes-1:0] rsp_flit_i,
+    output logic      [ RspInLanes-1:0] rsp_credit_o,
+    input  logic                        dat_valid_i,
+    input  dat_flit_t                   dat_flit_i,
+    output logic                        dat_credit_o,
     // new trackers
-    input  logic                     alloc_valid_i,
-    input  trk_t                     alloc_trk_i,
-    input  node_t                    alloc_src_i,
+    input  logic                        alloc_valid_i,
+    input  trk_t                        alloc_trk_i,
+    input  node_t                       alloc_src_i,
     // what each tracker and job expects
-    input  logic      [  NumTrk-1:0] ack_exp_i,
-    input  logic      [  NumTrk-1:0] wdata_exp_i,
-    input  logic      [  NumTrk-1:0] opnd_exp_i,
-    input  logic      [  NumTrk-1:0] snp_exp_trk_i,
-    input  logic      [NumEvict-1:0] snp_exp_evict_i,
+    input  logic      [     NumTrk-1:0] ack_exp_i,
+    input  logic      [     NumTrk-1:0] wdata_exp_i,
+    input  logic      [     NumTrk-1:0] opnd_exp_i,
+    input  logic      [     NumTrk-1:0] snp_exp_trk_i,
+    input  logic      [   NumEvict-1:0] snp_exp_evict_i,
     // dispatch
-    output logic                     compack_valid_o,
-    output trk_t                     compack_trk_o,
-    output logic                     wdata_valid_o,
-    output trk_t                     wdata_trk_o,
-    output logic                     snp_rsp_valid_o,
-    output snp_rsp_t                 snp_rsp_o,
-    output logic                     buf_wr_valid_o,
-    output buf_wr_t                  buf_wr_o,
-    output logic                     opnd_wr_valid_o,
+    output logic      [ RspInLanes-1:0] compack_valid_o,
+    output trk_t      [ RspInLanes-1:0] compack_trk_o,
+    output logic                        wdata_valid_o,
+    output trk_t                        wdata_trk_o,
+    output logic      [SnpRspPorts-1:0] snp_rsp_valid_o,
+    output snp_rsp_t  [SnpRspPorts-1:0] snp_rsp_o,
+    output logic                        buf_wr_valid_o,
+    output buf_wr_t                     buf_wr_o,
+    output logic                        opnd_wr_valid_o,
     // control
-    input  logic                     init_busy_i,
-    output logic                     err_valid_o,
-    output err_evt_t                 err_o
+    input  logic                        init_busy_i,
+    output logic      [SnpRspPorts-1:0] err_valid_o,
+    output err_evt_t  [SnpRspPorts-1:0] err_o
 );
 
   `include "shn_assert.svh"
@@ -45,6 +45,10 @@ module shn_rsp_rx
 
   typedef logic [RspCountW-1:0] rsp_count_t;
   typedef logic [DatCountW-1:0] dat_count_t;
+
+  // snoop response and error port of each head
+  localparam int PortDat = 0;
+  localparam int PortLane0 = 1;
 
   // tracker named by the txn field of a CompAck or WriteData
   function automatic logic trk_txn_ok(input txn_t txn);
@@ -77,34 +81,38 @@ module shn_rsp_rx
   // Receive buffers
   // ------------------------------------------------------------------
 
-  logic rsp_pop;
-  logic rsp_empty;
-  logic rsp_full;
-  rsp_count_t rsp_count;
-  rsp_flit_t rsp_head;
+  // Every head leaves in the cycle it is seen, so a pop is simply a
+  // non-empty buffer.
+  logic [RspInLanes-1:0] rsp_pop;
+  logic [RspInLanes-1:0] rsp_empty;
+  logic [RspInLanes-1:0] rsp_full;
+  rsp_count_t [RspInLanes-1:0] rsp_count;
+  rsp_flit_t [RspInLanes-1:0] rsp_head;
   logic dat_pop;
   logic dat_empty;
   logic dat_full;
   dat_count_t dat_count;
   dat_flit_t dat_head;
 
-  // Keep the RSP buffer in a register file although it is below the usual
-  // size, because its 444 flops took 2,247 cells with the read mux.
-  shn_fifo #(
-      .T          (rsp_flit_t),
-      .Depth      (RspInDepth),
-      .MaxFlopBits(0)
-  ) u_rsp_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (rsp_valid_i),
-      .data_i (rsp_flit_i),
-      .pop_i  (rsp_pop),
-      .data_o (rsp_head),
-      .empty_o(rsp_empty),
-      .full_o (rsp_full),
-      .count_o(rsp_count)
-  );
+  for (genvar lane = 0; lane < RspInLanes; lane++) begin : g_lane
+    // Keep each RSP buffer in a register file although it is below the
+    // usual size, because its 444 flops took 2,247 cells with the read mux.
+    shn_fifo #(
+        .T          (rsp_flit_t),
+        .Depth      (RspInDepth),
+        .MaxFlopBits(0)
+    ) u_rsp_fifo (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .push_i (rsp_valid_i[lane]),
+        .data_i (rsp_flit_i[lane]),
+        .pop_i  (rsp_pop[lane]),
+        .data_o (rsp_head[lane]),
+        .empty_o(rsp_empty[lane]),
+        .full_o (rsp_full[lane]),
+        .count_o(rsp_count[lane])
+    );
+  end
 
   shn_fifo #(
       .T    (dat_flit_t),
@@ -121,33 +129,37 @@ module shn_rsp_rx
       .count_o(dat_count)
   );
 
+  assign rsp_pop = ~rsp_empty;
+  assign dat_pop = !dat_empty;
+
   // ------------------------------------------------------------------
   // Link credits
   // ------------------------------------------------------------------
 
-  // Advertise the whole buffer, one credit a cycle, once the filter sweep
+  // Advertise each whole buffer, one credit a cycle, once the filter sweep
   // has ended, and then one credit for every flit taken out.
   logic started_q;
   logic start;
-  rsp_count_t rsp_owed_q;
-  rsp_count_t rsp_owed_d;
+  rsp_count_t [RspInLanes-1:0] rsp_owed_q;
+  rsp_count_t [RspInLanes-1:0] rsp_owed_d;
   dat_count_t dat_owed_q;
   dat_count_t dat_owed_d;
-  logic rsp_credit_q;
+  logic [RspInLanes-1:0] rsp_credit_q;
   logic dat_credit_q;
 
   assign start = !started_q && !init_busy_i;
 
   always_comb begin
-    rsp_owed_d = rsp_owed_q;
-    dat_owed_d = dat_owed_q;
-    if (start) begin
-      rsp_owed_d = rsp_count_t'(RspInDepth);
-      dat_owed_d = dat_count_t'(DatInDepth);
+    for (int lane = 0; lane < RspInLanes; lane++) begin
+      rsp_owed_d[lane] = rsp_owed_q[lane];
+      if (start) rsp_owed_d[lane] = rsp_count_t'(RspInDepth);
+      if (rsp_pop[lane]) rsp_owed_d[lane] = rsp_owed_d[lane] + 1'b1;
+      if (rsp_owed_q[lane] != '0) rsp_owed_d[lane] = rsp_owed_d[lane] - 1'b1;
     end
-    if (rsp_pop) rsp_owed_d = rsp_owed_d + 1'b1;
+
+    dat_owed_d = dat_owed_q;
+    if (start) dat_owed_d = dat_count_t'(DatInDepth);
     if (dat_pop) dat_owed_d = dat_owed_d + 1'b1;
-    if (rsp_owed_q != '0) rsp_owed_d = rsp_owed_d - 1'b1;
     if (dat_owed_q != '0) dat_owed_d = dat_owed_d - 1'b1;
   end
 
@@ -156,13 +168,15 @@ module shn_rsp_rx
       started_q    <= 1'b0;
       rsp_owed_q   <= '0;
       dat_owed_q   <= '0;
-      rsp_credit_q <= 1'b0;
+      rsp_credit_q <= '0;
       dat_credit_q <= 1'b0;
     end else begin
       if (start) started_q <= 1'b1;
-      rsp_owed_q   <= rsp_owed_d;
-      dat_owed_q   <= dat_owed_d;
-      rsp_credit_q <= rsp_owed_q != '0;
+      rsp_owed_q <= rsp_owed_d;
+      dat_owed_q <= dat_owed_d;
+      for (int lane = 0; lane < RspInLanes; lane++) begin
+        rsp_credit_q[lane] <= rsp_owed_q[lane] != '0;
+      end
       dat_credit_q <= dat_owed_q != '0;
     end
   end
@@ -194,31 +208,48 @@ module shn_rsp_rx
   logic wdata_valid_q;
   trk_t wdata_trk_q;
 
-  logic rsp_is_ack;
-  logic rsp_is_snp;
-  logic rsp_bad;
+  logic [RspInLanes-1:0] rsp_ack_match;
+  logic [RspInLanes-1:0] rsp_is_ack;
+  logic [RspInLanes-1:0] rsp_is_snp;
+  logic [RspInLanes-1:0] rsp_bad;
   logic dat_is_wdata;
   logic dat_is_opnd;
   logic dat_is_snp;
   logic dat_bad;
 
   always_comb begin
-    rsp_is_ack = 1'b0;
-    rsp_is_snp = 1'b0;
-    if (!rsp_empty) begin
-      case (rsp_head.op)
-        RspCompAck: begin
-          rsp_is_ack = trk_txn_ok(rsp_head.txn) && ack_exp_i[trk_t'(rsp_head.txn)] &&
-              requester_q[trk_t'(rsp_head.txn)] == rsp_head.src;
-        end
-        RspSnpResp: begin
-          rsp_is_snp = htxn_txn_ok(rsp_head.txn) &&
-              snp_expected(rsp_head.txn, snp_exp_trk_i, snp_exp_evict_i);
-        end
-        default: ;
-      endcase
+    for (int lane = 0; lane < RspInLanes; lane++) begin
+      rsp_ack_match[lane] = 1'b0;
+      rsp_is_snp[lane] = 1'b0;
+      if (!rsp_empty[lane]) begin
+        case (rsp_head[lane].op)
+          RspCompAck: begin
+            rsp_ack_match[lane] = trk_txn_ok(rsp_head[lane].txn) &&
+                ack_exp_i[trk_t'(rsp_head[lane].txn)] &&
+                requester_q[trk_t'(rsp_head[lane].txn)] == rsp_head[lane].src;
+          end
+          RspSnpResp: begin
+            rsp_is_snp[lane] = htxn_txn_ok(rsp_head[lane].txn) &&
+                snp_expected(rsp_head[lane].txn, snp_exp_trk_i, snp_exp_evict_i);
+          end
+          default: ;
+        endcase
+      end
     end
-    rsp_bad = !rsp_empty && !rsp_is_ack && !rsp_is_snp;
+  end
+
+  // Keep lane 0 when both lanes ack one tracker, because the tracker owes
+  // one CompAck and the second would complete nothing.
+  always_comb begin
+    rsp_is_ack = rsp_ack_match;
+    for (int lane = 1; lane < RspInLanes; lane++) begin
+      for (int lower = 0; lower < lane; lower++) begin
+        if (rsp_ack_match[lower] && rsp_head[lower].txn == rsp_head[lane].txn) begin
+          rsp_is_ack[lane] = 1'b0;
+        end
+      end
+    end
+    rsp_bad = ~rsp_empty & ~rsp_is_ack & ~rsp_is_snp;
   end
 
   always_comb begin
@@ -247,92 +278,89 @@ module shn_rsp_rx
   // Dispatch
   // ------------------------------------------------------------------
 
-  // The snoop response port and the error port take one flit a cycle. When
-  // both heads want the same port, the channels take turns, so no head
-  // waits more than one cycle.
-  logic dat_first_q;
-  logic clash;
-  logic rsp_go;
-  logic dat_go;
+  // Every head has its own snoop response port and error port, so the
+  // heads never wait for each other. The snoop unit resolves responses
+  // that name one entry in the same cycle.
+  logic [SnpRspPorts-1:0] snp_valid_d;
+  snp_rsp_t [SnpRspPorts-1:0] snp_d;
+  logic [SnpRspPorts-1:0] err_valid_d;
+  err_evt_t [SnpRspPorts-1:0] err_d;
 
-  assign clash   = (rsp_is_snp && dat_is_snp) || (rsp_bad && dat_bad);
-  assign rsp_go  = !rsp_empty && !(clash && dat_first_q);
-  assign dat_go  = !dat_empty && !(clash && !dat_first_q);
-
-  assign rsp_pop = rsp_go;
-  assign dat_pop = dat_go;
-
-  logic snp_rsp_valid_q;
-  snp_rsp_t snp_rsp_q;
+  logic [SnpRspPorts-1:0] snp_rsp_valid_q;
+  snp_rsp_t [SnpRspPorts-1:0] snp_rsp_q;
   logic buf_wr_valid_q;
   logic opnd_wr_valid_q;
   buf_wr_t buf_wr_q;
-  logic err_valid_q;
-  err_evt_t err_q;
-  snp_rsp_t rsp_snp;
-  snp_rsp_t dat_snp;
-  err_evt_t rsp_err;
-  err_evt_t dat_err;
+  logic [SnpRspPorts-1:0] err_valid_q;
+  err_evt_t [SnpRspPorts-1:0] err_q;
 
   always_comb begin
-    rsp_snp = '0;
-    rsp_snp.htxn = htxn_t'(rsp_head.txn);
-    rsp_snp.src = rsp_head.src;
-    rsp_snp.state = rsp_head.state;
-    rsp_snp.fwd = rsp_head.fwd;
+    // DAT head on port 0
+    snp_valid_d[PortDat] = dat_is_snp;
+    snp_d[PortDat] = '0;
+    snp_d[PortDat].htxn = htxn_t'(dat_head.hdr.txn);
+    snp_d[PortDat].src = dat_head.hdr.src;
+    snp_d[PortDat].state = dat_head.hdr.state;
+    snp_d[PortDat].data = 1'b1;
+    snp_d[PortDat].dirty = dat_head.hdr.dirty;
 
-    dat_snp = '0;
-    dat_snp.htxn = htxn_t'(dat_head.hdr.txn);
-    dat_snp.src = dat_head.hdr.src;
-    dat_snp.state = dat_head.hdr.state;
-    dat_snp.data = 1'b1;
-    dat_snp.dirty = dat_head.hdr.dirty;
+    err_valid_d[PortDat] = dat_bad;
+    err_d[PortDat] = '0;
+    err_d[PortDat].code = ErrRspUnexpected;
+    err_d[PortDat].info[7:0] = 8'(dat_head.hdr.txn);
+    err_d[PortDat].info[15:8] = 8'(dat_head.hdr.src);
+    err_d[PortDat].info[18:16] = 3'(dat_head.hdr.op);
+    err_d[PortDat].info[19] = 1'b1;
 
-    rsp_err = '0;
-    rsp_err.code = ErrRspUnexpected;
-    rsp_err.info[7:0] = 8'(rsp_head.txn);
-    rsp_err.info[15:8] = 8'(rsp_head.src);
-    rsp_err.info[18:16] = 3'(rsp_head.op);
+    // RSP lanes on the ports after it
+    for (int lane = 0; lane < RspInLanes; lane++) begin
+      snp_valid_d[PortLane0+lane] = rsp_is_snp[lane];
+      snp_d[PortLane0+lane] = '0;
+      snp_d[PortLane0+lane].htxn = htxn_t'(rsp_head[lane].txn);
+      snp_d[PortLane0+lane].src = rsp_head[lane].src;
+      snp_d[PortLane0+lane].state = rsp_head[lane].state;
+      snp_d[PortLane0+lane].fwd = rsp_head[lane].fwd;
 
-    dat_err = '0;
-    dat_err.code = ErrRspUnexpected;
-    dat_err.info[7:0] = 8'(dat_head.hdr.txn);
-    dat_err.info[15:8] = 8'(dat_head.hdr.src);
-    dat_err.info[18:16] = 3'(dat_head.hdr.op);
-    dat_err.info[19] = 1'b1;
+      err_valid_d[PortLane0+lane] = rsp_bad[lane];
+      err_d[PortLane0+lane] = '0;
+      err_d[PortLane0+lane].code = ErrRspUnexpected;
+      err_d[PortLane0+lane].info[7:0] = 8'(rsp_head[lane].txn);
+      err_d[PortLane0+lane].info[15:8] = 8'(rsp_head[lane].src);
+      err_d[PortLane0+lane].info[18:16] = 3'(rsp_head[lane].op);
+      err_d[PortLane0+lane].info[20] = lane[0];
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dat_first_q     <= 1'b0;
       wdata_valid_q   <= 1'b0;
       wdata_trk_q     <= '0;
-      snp_rsp_valid_q <= 1'b0;
+      snp_rsp_valid_q <= '0;
       snp_rsp_q       <= '0;
       buf_wr_valid_q  <= 1'b0;
       opnd_wr_valid_q <= 1'b0;
-      err_valid_q     <= 1'b0;
+      err_valid_q     <= '0;
       err_q           <= '0;
     end else begin
-      if (clash) dat_first_q <= !dat_first_q;
-
       // requester data
-      wdata_valid_q <= dat_go && dat_is_wdata;
-      if (dat_go && dat_is_wdata) wdata_trk_q <= trk_t'(dat_head.hdr.txn);
+      wdata_valid_q <= dat_is_wdata;
+      if (dat_is_wdata) wdata_trk_q <= trk_t'(dat_head.hdr.txn);
 
-      // snoop responses, one a cycle
-      snp_rsp_valid_q <= (rsp_go && rsp_is_snp) || (dat_go && dat_is_snp);
-      if (dat_go && dat_is_snp) snp_rsp_q <= dat_snp;
-      else if (rsp_go && rsp_is_snp) snp_rsp_q <= rsp_snp;
+      // snoop responses, one port per head
+      snp_rsp_valid_q <= snp_valid_d;
+      for (int port = 0; port < SnpRspPorts; port++) begin
+        if (snp_valid_d[port]) snp_rsp_q[port] <= snp_d[port];
+      end
 
       // slot writes come from the DAT channel alone
-      buf_wr_valid_q <= dat_go && ((dat_is_wdata && !dat_is_opnd) || dat_is_snp);
-      opnd_wr_valid_q <= dat_go && dat_is_opnd;
+      buf_wr_valid_q <= (dat_is_wdata && !dat_is_opnd) || dat_is_snp;
+      opnd_wr_valid_q <= dat_is_opnd;
 
-      // drops, one logged a cycle
-      err_valid_q <= (rsp_go && rsp_bad) || (dat_go && dat_bad);
-      if (dat_go && dat_bad) err_q <= dat_err;
-      else if (rsp_go && rsp_bad) err_q <= rsp_err;
+      // drops, one event port per head
+      err_valid_q <= err_valid_d;
+      for (int port = 0; port < SnpRspPorts; port++) begin
+        if (err_valid_d[port]) err_q[port] <= err_d[port];
+      end
     end
   end
 
@@ -351,37 +379,48 @@ module shn_rsp_rx
 
   // routing and flow-control fields that the home does not check
   logic unused_rsp_fields;
-  assign unused_rsp_fields = ^{rsp_head.tgt, rsp_head.dbid, rsp_head.err, rsp_head.qos};
+  always_comb begin
+    unused_rsp_fields = 1'b0;
+    for (int lane = 0; lane < RspInLanes; lane++) begin
+      unused_rsp_fields ^= ^{rsp_head[lane].tgt, rsp_head[lane].dbid, rsp_head[lane].err,
+                             rsp_head[lane].qos, rsp_full[lane]};
+    end
+    unused_rsp_fields ^= dat_full;
+  end
 
-  assign compack_valid_o   = rsp_go && rsp_is_ack;
-  assign compack_trk_o     = trk_t'(rsp_head.txn);
-  assign wdata_valid_o     = wdata_valid_q;
-  assign wdata_trk_o       = wdata_trk_q;
-  assign snp_rsp_valid_o   = snp_rsp_valid_q;
-  assign snp_rsp_o         = snp_rsp_q;
-  assign buf_wr_valid_o    = buf_wr_valid_q;
-  assign buf_wr_o          = buf_wr_q;
-  assign opnd_wr_valid_o   = opnd_wr_valid_q;
-  assign err_valid_o       = err_valid_q;
-  assign err_o             = err_q;
+  for (genvar lane = 0; lane < RspInLanes; lane++) begin : g_compack
+    assign compack_valid_o[lane] = rsp_is_ack[lane];
+    assign compack_trk_o[lane]   = trk_t'(rsp_head[lane].txn);
+  end
+
+  assign wdata_valid_o   = wdata_valid_q;
+  assign wdata_trk_o     = wdata_trk_q;
+  assign snp_rsp_valid_o = snp_rsp_valid_q;
+  assign snp_rsp_o       = snp_rsp_q;
+  assign buf_wr_valid_o  = buf_wr_valid_q;
+  assign buf_wr_o        = buf_wr_q;
+  assign opnd_wr_valid_o = opnd_wr_valid_q;
+  assign err_valid_o     = err_valid_q;
+  assign err_o           = err_q;
 
   // ------------------------------------------------------------------
   // Assertions
   // ------------------------------------------------------------------
 
   // A flit needs a credit that the sender still holds.
-  `SHN_ASSERT(
-      rsp_credit_held_a,
-      rsp_valid_i |-> started_q && int'(rsp_count) + int'(rsp_owed_q) + int'(rsp_credit_q) < RspInDepth)
+  for (genvar lane = 0; lane < RspInLanes; lane++) begin : g_lane_check
+    `SHN_ASSERT(rsp_credit_held_a,
+                rsp_valid_i[lane] |-> started_q && int'(rsp_count[lane]) + int'(rsp_owed_q[lane]) + int'(rsp_credit_q[lane]) < RspInDepth)
+    `SHN_ASSERT(rsp_no_overflow_a, !(rsp_valid_i[lane] && rsp_full[lane] && !rsp_pop[lane]))
+  end
   `SHN_ASSERT(
       dat_credit_held_a,
       dat_valid_i |-> started_q && int'(dat_count) + int'(dat_owed_q) + int'(dat_credit_q) < DatInDepth)
-  `SHN_ASSERT(rsp_no_overflow_a, !(rsp_valid_i && rsp_full && !rsp_pop))
   `SHN_ASSERT(dat_no_overflow_a, !(dat_valid_i && dat_full && !dat_pop))
   `SHN_ASSERT(one_data_dest_a, !(buf_wr_valid_o && opnd_wr_valid_o))
-  `SHN_ASSERT(one_snp_rsp_a, !(rsp_go && rsp_is_snp && dat_go && dat_is_snp))
-  `SHN_ASSERT(one_err_a, !(rsp_go && rsp_bad && dat_go && dat_bad))
-  `SHN_ASSERT(head_moves_a, !rsp_empty || !dat_empty |-> rsp_go || dat_go)
+  `SHN_ASSERT(one_use_per_head_a, (snp_valid_d & err_valid_d) == '0)
+  `SHN_ASSERT(one_compack_per_trk_a,
+              !(compack_valid_o[0] && compack_valid_o[1] && compack_trk_o[0] == compack_trk_o[1]))
   `SHN_ASSERT_KNOWN(valid_known_a, {rsp_credit_o, dat_credit_o, compack_valid_o, wdata_valid_o,
                                     snp_rsp_valid_o, buf_wr_valid_o, opnd_wr_valid_o, err_valid_o})
   `SHN_ASSERT_KNOWN(buf_wr_known_a, buf_wr_valid_o ? buf_wr_o.slot : '0)

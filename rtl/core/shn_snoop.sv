@@ -5,33 +5,33 @@ module shn_snoop
 #(
     parameter int SliceId = 0
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
     // jobs, highest priority first
-    input  logic                       sf_job_valid_i,
-    input  snp_job_t                   sf_job_i,
-    output logic                       sf_job_ready_o,
-    input  logic                       trk_job_valid_i,
-    input  snp_job_t                   trk_job_i,
-    output logic                       trk_job_ready_o,
-    input  logic                       evict_job_valid_i,
-    input  snp_job_t                   evict_job_i,
-    output logic                       evict_job_ready_o,
+    input  logic                          sf_job_valid_i,
+    input  snp_job_t                      sf_job_i,
+    output logic                          sf_job_ready_o,
+    input  logic                          trk_job_valid_i,
+    input  snp_job_t                      trk_job_i,
+    output logic                          trk_job_ready_o,
+    input  logic                          evict_job_valid_i,
+    input  snp_job_t                      evict_job_i,
+    output logic                          evict_job_ready_o,
     // SNP link
-    output logic                       snp_valid_o,
-    output snp_flit_t                  snp_flit_o,
-    input  logic                       snp_credit_i,
+    output logic                          snp_valid_o,
+    output snp_flit_t                     snp_flit_o,
+    input  logic                          snp_credit_i,
     // responses
-    input  logic                       snp_rsp_valid_i,
-    input  snp_rsp_t                   snp_rsp_i,
-    output logic        [  NumTrk-1:0] exp_trk_o,
-    output logic        [NumEvict-1:0] exp_evict_o,
-    output logic                       done_valid_o,
-    output snp_done_t                  done_o,
+    input  logic        [SnpRspPorts-1:0] snp_rsp_valid_i,
+    input  snp_rsp_t    [SnpRspPorts-1:0] snp_rsp_i,
+    output logic        [     NumTrk-1:0] exp_trk_o,
+    output logic        [   NumEvict-1:0] exp_evict_o,
+    output logic                          done_valid_o,
+    output snp_done_t                     done_o,
     // control
-    input  agent_mask_t                active_i,
-    output logic                       err_valid_o,
-    output err_evt_t                   err_o
+    input  agent_mask_t                   active_i,
+    output logic        [SnpRspPorts-1:0] err_valid_o,
+    output err_evt_t    [SnpRspPorts-1:0] err_o
 );
 
   `include "shn_assert.svh"
@@ -234,37 +234,55 @@ module shn_snoop
   logic [NumEntries-1:0] dirty_q;
   owed_t owed_q[NumEntries];
   logic [NumEntries-1:0] owed_zero;
+  logic [NumEntries-1:0] owed_above[SnpRspPorts];
   logic [NumEntries-1:0] done_pend;
   entry_idx_t push_idx;
   entry_idx_t head_idx;
-  entry_idx_t rsp_idx;
+  entry_idx_t rsp_idx[SnpRspPorts];
   entry_idx_t done_idx;
   entry_idx_t done_last_q;
   logic [NumEntries-1:0] done_above;
-  logic rsp_known;
-  logic rsp_take;
-  logic rsp_drop;
+  logic [SnpRspPorts-1:0] rsp_known;
+  logic [SnpRspPorts-1:0] rsp_take;
+  logic [SnpRspPorts-1:0] rsp_drop;
   logic done_take;
   logic done_valid_q;
   snp_done_t done_q;
-  logic err_valid_q;
-  err_evt_t err_q;
+  logic [SnpRspPorts-1:0] err_valid_q;
+  err_evt_t [SnpRspPorts-1:0] err_q;
   logic [NumEntries-1:0] exp_all;
 
-  assign push_idx  = entry_of(push_job.htxn);
-  assign head_idx  = entry_of(head.htxn);
-  assign rsp_idx   = entry_of(snp_rsp_i.htxn);
-
-  // Check that the response is owed
-  assign rsp_known = htxn_known(snp_rsp_i.htxn);
-  assign rsp_take  = snp_rsp_valid_i && rsp_known && !owed_zero[rsp_idx];
-  assign rsp_drop  = snp_rsp_valid_i && !rsp_take;
+  assign push_idx = entry_of(push_job.htxn);
+  assign head_idx = entry_of(head.htxn);
 
   always_comb begin
     for (int i = 0; i < NumEntries; i++) begin
       owed_zero[i] = owed_q[i] == '0;
       done_pend[i] = busy_q[i] && !fan_q[i] && owed_zero[i];
+      for (int k = 0; k < SnpRspPorts; k++) owed_above[k][i] = int'(owed_q[i]) > k;
     end
+  end
+
+  // Keep a response only while its entry still owes one after the earlier
+  // ports of the cycle. A port whose earlier twin was dropped is dropped
+  // too, so counting the known twins alone is enough.
+  always_comb begin
+    int earlier;
+    for (int port = 0; port < SnpRspPorts; port++) begin
+      rsp_idx[port]   = entry_of(snp_rsp_i[port].htxn);
+      rsp_known[port] = htxn_known(snp_rsp_i[port].htxn);
+    end
+    for (int port = 0; port < SnpRspPorts; port++) begin
+      earlier = 0;
+      for (int other = 0; other < port; other++) begin
+        if (snp_rsp_valid_i[other] && rsp_known[other] && rsp_idx[other] == rsp_idx[port]) begin
+          earlier++;
+        end
+      end
+      rsp_take[port] = snp_rsp_valid_i[port] && rsp_known[port] &&
+          owed_above[earlier][rsp_idx[port]];
+    end
+    rsp_drop = snp_rsp_valid_i & ~rsp_take;
   end
 
   // Pick one finished job a cycle, round-robin after the last one reported
@@ -292,14 +310,20 @@ module shn_snoop
       for (int i = 0; i < NumEntries; i++) owed_q[i] <= '0;
     end else begin
       for (int i = 0; i < NumEntries; i++) begin
-        owed_q[i] <= owed_q[i] + owed_t'(send && head_idx == entry_idx_t'(i))
-                   - owed_t'(rsp_take && rsp_idx == entry_idx_t'(i));
+        owed_t taken;
+        taken = '0;
+        for (int port = 0; port < SnpRspPorts; port++) begin
+          taken = taken + owed_t'(rsp_take[port] && rsp_idx[port] == entry_idx_t'(i));
+        end
+        owed_q[i] <= owed_q[i] + owed_t'(send && head_idx == entry_idx_t'(i)) - taken;
       end
 
-      if (rsp_take) begin
-        if (snp_rsp_i.fwd) fwd_q[rsp_idx] <= 1'b1;
-        if (snp_rsp_i.data) data_q[rsp_idx] <= 1'b1;
-        if (snp_rsp_i.data && snp_rsp_i.dirty) dirty_q[rsp_idx] <= 1'b1;
+      for (int port = 0; port < SnpRspPorts; port++) begin
+        if (rsp_take[port]) begin
+          if (snp_rsp_i[port].fwd) fwd_q[rsp_idx[port]] <= 1'b1;
+          if (snp_rsp_i[port].data) data_q[rsp_idx[port]] <= 1'b1;
+          if (snp_rsp_i[port].data && snp_rsp_i[port].dirty) dirty_q[rsp_idx[port]] <= 1'b1;
+        end
       end
 
       if (pop) fan_q[head_idx] <= 1'b0;
@@ -321,7 +345,7 @@ module shn_snoop
       done_valid_q <= 1'b0;
       done_q       <= '0;
       done_last_q  <= '0;
-      err_valid_q  <= 1'b0;
+      err_valid_q  <= '0;
       err_q        <= '0;
     end else begin
       done_valid_q <= done_take;
@@ -334,13 +358,16 @@ module shn_snoop
       end
 
       err_valid_q <= rsp_drop;
-      if (rsp_drop) begin
-        err_q.code        <= ErrRspUnexpected;
-        err_q.info        <= '0;
-        err_q.info[7:0]   <= 8'(snp_rsp_i.htxn);
-        err_q.info[15:8]  <= 8'(snp_rsp_i.src);
-        err_q.info[18:16] <= snp_rsp_i.data ? 3'(DatSnpRespData) : 3'(RspSnpResp);
-        err_q.info[19]    <= snp_rsp_i.data;
+      for (int port = 0; port < SnpRspPorts; port++) begin
+        if (rsp_drop[port]) begin
+          err_q[port].code        <= ErrRspUnexpected;
+          err_q[port].info        <= '0;
+          err_q[port].info[7:0]   <= 8'(snp_rsp_i[port].htxn);
+          err_q[port].info[15:8]  <= 8'(snp_rsp_i[port].src);
+          err_q[port].info[18:16] <= snp_rsp_i[port].data ? 3'(DatSnpRespData) : 3'(RspSnpResp);
+          err_q[port].info[19]    <= snp_rsp_i[port].data;
+          err_q[port].info[20]    <= port == SnpRspPorts - 1;
+        end
       end
     end
   end
@@ -351,7 +378,10 @@ module shn_snoop
   assign exp_evict_o = exp_all[NumEntries-1:NumTrk];
 
   logic unused_rsp_state;
-  assign unused_rsp_state = ^snp_rsp_i.state;
+  always_comb begin
+    unused_rsp_state = 1'b0;
+    for (int port = 0; port < SnpRspPorts; port++) unused_rsp_state ^= ^snp_rsp_i[port].state;
+  end
 
   assign done_valid_o = done_valid_q;
   assign done_o = done_q;
@@ -368,6 +398,7 @@ module shn_snoop
   `SHN_ASSERT(send_with_credit_a, !send || credit_q != '0)
   `SHN_ASSERT(credit_no_wrap_a, !(snp_credit_i && !send && credit_q == '1))
   `SHN_ASSERT(owed_no_wrap_a, !send || owed_q[head_idx] != '1)
+  `SHN_ASSERT(take_owed_a, (rsp_take & ~snp_rsp_valid_i) == '0)
   `SHN_ASSERT(done_busy_a, !done_valid_q || !busy_q[entry_of(done_q.htxn)])
   `SHN_ASSERT_KNOWN(snp_valid_known_a, snp_valid_o)
   `SHN_ASSERT_KNOWN(done_valid_known_a, done_valid_o)

@@ -64,6 +64,9 @@ package shn_pkg;
   // agent-to-home RSP lanes, each with its own buffer and credits
   localparam int RspInLanes = 2;
 
+  // snoop response ports, the DAT response first and then the RSP lanes
+  localparam int SnpRspPorts = RspInLanes + 1;
+
   // data buffer read latency, request to data
   localparam int BufRdLat = 2;
 

@@ -56,13 +56,16 @@ module shn_slice
     output logic        irq_o
 );
 
+  `include "shn_assert.svh"
+
+  // error sources, three each for the receiver and the snoop unit
   localparam int ErrIngress = 0;
   localparam int ErrRspRx = 1;
-  localparam int ErrSnoop = 2;
-  localparam int ErrSfPipe = 3;
-  localparam int ErrAxi = 4;
-  localparam int ErrTracker = 5;
-  localparam int NumErrSrc = 6;
+  localparam int ErrSnoop = ErrRspRx + SnpRspPorts;
+  localparam int ErrSfPipe = ErrSnoop + SnpRspPorts;
+  localparam int ErrAxi = ErrSfPipe + 1;
+  localparam int ErrTracker = ErrAxi + 1;
+  localparam int NumErrSrc = ErrTracker + 1;
 
   // new tracker
   logic alloc_valid;
@@ -137,8 +140,8 @@ module shn_slice
   logic trk_job_valid;
   snp_job_t trk_job;
   logic trk_job_ready;
-  logic snp_rsp_valid;
-  snp_rsp_t snp_rsp;
+  logic [SnpRspPorts-1:0] snp_rsp_valid;
+  snp_rsp_t [SnpRspPorts-1:0] snp_rsp;
   logic [NumTrk-1:0] snp_exp_trk;
   logic [NumEvict-1:0] snp_exp_evict;
   logic snp_done_valid;
@@ -163,8 +166,8 @@ module shn_slice
   logic byp_ready;
 
   // inbound responses
-  logic compack_valid;
-  trk_t compack_trk;
+  logic [RspInLanes-1:0] compack_valid;
+  trk_t [RspInLanes-1:0] compack_trk;
   logic wdata_valid;
   trk_t wdata_trk;
   logic [NumTrk-1:0] ack_exp;
@@ -400,8 +403,8 @@ module shn_slice
       .hdr_req_valid_i      (hdr_req_valid),
       .hdr_req_trk_i        (hdr_req_trk),
       .hdr_o                (hdr),
-      .compack_valid_i      (compack_valid),
-      .compack_trk_i        (compack_trk),
+      .compack_valid_i      (compack_valid[0]),
+      .compack_trk_i        (compack_trk[0]),
       .wdata_valid_i        (wdata_valid),
       .wdata_trk_i          (wdata_trk),
       .ack_exp_o            (ack_exp),
@@ -452,16 +455,16 @@ module shn_slice
       .done_valid_o     (snp_done_valid),
       .done_o           (snp_done),
       .active_i         (active),
-      .err_valid_o      (err_valid[ErrSnoop]),
-      .err_o            (err[ErrSnoop])
+      .err_valid_o      (err_valid[ErrSnoop+:SnpRspPorts]),
+      .err_o            (err[ErrSnoop+:SnpRspPorts])
   );
 
   shn_rsp_rx u_rsp_rx (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .rsp_valid_i    (rsp_valid_i[0]),
-      .rsp_flit_i     (rsp_flit_i[0]),
-      .rsp_credit_o   (rsp_credit_o[0]),
+      .rsp_valid_i    (rsp_valid_i),
+      .rsp_flit_i     (rsp_flit_i),
+      .rsp_credit_o   (rsp_credit_o),
       .dat_valid_i    (dat_valid_i),
       .dat_flit_i     (dat_flit_i),
       .dat_credit_o   (dat_credit_o),
@@ -483,15 +486,16 @@ module shn_slice
       .buf_wr_o       (buf_wr[BufWrRx]),
       .opnd_wr_valid_o(opnd_wr_valid),
       .init_busy_i    (init_busy),
-      .err_valid_o    (err_valid[ErrRspRx]),
-      .err_o          (err[ErrRspRx])
+      .err_valid_o    (err_valid[ErrRspRx+:SnpRspPorts]),
+      .err_o          (err[ErrRspRx+:SnpRspPorts])
   );
 
-  // Interim: the second RSP lane returns no credit until the receiver takes it
-  assign rsp_credit_o[1] = 1'b0;
+  // The tracker table takes one CompAck a cycle, so only lane 0 is
+  // connected. Lane 1 must never carry a CompAck until it takes two.
+  logic unused_compack_lane;
+  assign unused_compack_lane = ^{compack_valid[1], compack_trk[1]};
 
-  logic unused_rsp_lane;
-  assign unused_rsp_lane = ^{rsp_valid_i[1], rsp_flit_i[1]};
+  `SHN_ASSERT(compack_lane1_idle_a, !compack_valid[1])
 
   // operand WriteData shares the receive payload
   shn_atomic u_atomic (
