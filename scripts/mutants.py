@@ -45,6 +45,7 @@ UNIT_TEST = {
     "shn_maint": "small unit maint 1",
     "shn_maint_ctrl": "small unit maint 1",
     "shn_snoop": "small unit snoop 1",
+    "shn_rsp_rx": "small unit rsp_rx 1",
     "shn_egress": "small unit egress 1",
     "shn_axi_master": "small unit axi_master 1",
     "shn_axi_wbb": "small unit axi_master 1",
@@ -75,17 +76,32 @@ def mutate(text):
     return None, None
 
 
-def candidates(units=()):
+def changed_lines(path, since):
+    """Line numbers of a file that differ from a git revision."""
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", path], capture_output=True,
+                          text=True, check=True).stdout
+    lines = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start, count = int(match.group(1)), int(match.group(2) or 1)
+        lines.update(range(start, start + count))
+    return lines
+
+
+def candidates(units=(), since=None):
     rows = []
     for name in sorted(os.listdir("rtl/core")):
         if units and not any(name.startswith(unit) for unit in units):
             continue
         path = os.path.join("rtl/core", name)
+        wanted = changed_lines(path, since) if since else None
         with open(path) as handle:
             for number, text in enumerate(handle, 1):
                 line = text.rstrip("\n")
+                if wanted is not None and number not in wanted:
+                    continue
+                # Signals named unused_ only feed lint, so no test can see them.
                 if SKIP.search(line) or "SHN_ASSERT" in line or "|->" in line or \
-                        "|=>" in line or "rst_ni" in line:
+                        "|=>" in line or "rst_ni" in line or "unused_" in line:
                     continue
                 op, new = mutate(line)
                 if op:
@@ -105,16 +121,17 @@ def shuffled(lines, seed):
     return result.stdout.splitlines()
 
 
-def draw(count, seed, units=()):
+def draw(count, seed, units=(), since=None):
     existing = read_table()
     taken = {(row["file"], int(row["line"])) for row in existing}
-    pool = candidates(units)
+    pool = candidates(units, since)
     keys = [f"{path}:{number}" for path, number, *_ in pool]
     order = shuffled(keys, seed)
     by_key = {f"{entry[0]}:{entry[1]}": entry for entry in pool}
     want = {"control": count // 2, "other": count - count // 2}
     rows = list(existing)
-    next_id = len(existing) + 1
+    # Number after the highest row, because rows that left the table keep their IDs
+    next_id = max([int(row["id"][1:]) for row in existing], default=0) + 1
     for key in order:
         path, number, kind, op, old, new = by_key[key]
         if (path, number) in taken or want[kind] == 0:
@@ -607,6 +624,8 @@ def main():
     d.add_argument("--count", type=int, default=30)
     d.add_argument("--seed", type=int, default=1)
     d.add_argument("--units", nargs="*", default=[])
+    d.add_argument("--changed-since", default=None,
+                   help="draw only lines that differ from this git revision")
     r = sub.add_parser("run")
     r.add_argument("--units", nargs="*", default=[])
     r.add_argument("--only", nargs="*", default=[])
@@ -618,7 +637,7 @@ def main():
     r.add_argument("--out", default="build/mutants")
     args = parser.parse_args()
     if args.cmd == "draw":
-        draw(args.count, args.seed, args.units)
+        draw(args.count, args.seed, args.units, args.changed_since)
         return 0
     return run(args)
 
