@@ -604,9 +604,24 @@ Unit               What its model checks
                    skipped) against the SNP credits, response counting, the
                    expectation bits, exactly one ``done`` per job with its flags
                    and within its round-robin bound, and the
-                   ``ErrRspUnexpected`` event of stray responses. The active mask
-                   changes under traffic, and the unit is reset with jobs in
-                   flight.
+                   ``ErrRspUnexpected`` event of stray responses. Up to three
+                   responses a cycle are counted in port order, grouped on one
+                   entry, and a surplus beyond what an entry owes is dropped
+                   with one event per port. The active mask changes under
+                   traffic, and the unit is reset with jobs in flight.
+``rsp_rx``         Both RSP lanes and DAT against a model of the receive
+                   buffers, the tracker expectations and the snoop counts. The
+                   CompAck ports in the cycle of the head, two CompAcks in one
+                   cycle, both lanes acking one tracker (lane 1 dropped), a
+                   CompAck beside the last SnpResp of another transaction, three
+                   responses for one eviction entry, a duplicate SnpResp on
+                   lane 1 in the cycle of the expected one, three unexpected
+                   flits in one cycle, and a second WriteData behind the
+                   first. Credits per lane are checked against the buffer
+                   depth and the 8-cycle return bound, with one lane held and
+                   with both lanes and DAT at one flit a cycle. The unit is
+                   reset with flits offered on every port, and the first flits
+                   go out in the cycle their credits allow.
 ``egress``         The RSP round-robin from reset, the DAT bypass and slot
                    reads against the link credits, the credit reserved for a
                    slot read, the slot flit with the bytes that were never

@@ -28,15 +28,15 @@ module tb_shn_snoop;
   logic snp_valid;
   snp_flit_t snp_flit;
   logic snp_credit;
-  logic snp_rsp_valid;
-  snp_rsp_t snp_rsp;
+  logic [SnpRspPorts-1:0] snp_rsp_valid;
+  snp_rsp_t [SnpRspPorts-1:0] snp_rsp;
   logic [NumTrk-1:0] exp_trk;
   logic [NumEvict-1:0] exp_evict;
   logic done_valid;
   snp_done_t done;
   agent_mask_t active;
-  logic err_valid;
-  err_evt_t err;
+  logic [SnpRspPorts-1:0] err_valid;
+  err_evt_t [SnpRspPorts-1:0] err;
 
   always #5 clk = ~clk;
 
@@ -106,8 +106,8 @@ module tb_shn_snoop;
   entry_t ent[NumEntries];
   bit done_exp;
   bit done_cand[NumEntries];
-  bit err_exp;
-  snp_rsp_t err_rsp;
+  bit err_exp[SnpRspPorts];
+  snp_rsp_t err_rsp[SnpRspPorts];
 
   // stimulus state
   bit job_open[NumEntries];
@@ -117,7 +117,7 @@ module tb_shn_snoop;
   int credit_due[$];
   int credits_initial;
   int credits_given;
-  bit rsp_injected;
+  bit rsp_injected[SnpRspPorts];
 
   // knobs
   int job_pct = 30;
@@ -125,6 +125,9 @@ module tb_shn_snoop;
   int credit_delay_max = 4;
   int inject_pct = 0;
   int flicker_pct = 0;
+  int port_pct = 100;
+  int group_pct = 0;
+  int dup_pct = 0;
   bit jobs_on = 1;
 
   // statistics
@@ -135,6 +138,10 @@ module tb_shn_snoop;
   int rsp_dropped = 0;
   int sf_refused = 0;
   int empty_jobs = 0;
+  int three_taken = 0;
+  int shared_takes = 0;
+  int surplus_drops = 0;
+  int three_drops = 0;
 
   function automatic void fail(input string msg);
     errors++;
@@ -191,13 +198,14 @@ module tb_shn_snoop;
   endfunction
 
   // log info of a dropped response
-  function automatic logic [PaW-1:0] rsp_err_info(input snp_rsp_t rsp);
+  function automatic logic [PaW-1:0] rsp_err_info(input snp_rsp_t rsp, input int port);
     logic [PaW-1:0] info;
     info = '0;
     info[7:0] = 8'(rsp.htxn);
     info[15:8] = 8'(rsp.src);
     info[18:16] = rsp.data ? 3'(DatSnpRespData) : 3'(RspSnpResp);
     info[19] = rsp.data;
+    info[20] = port == SnpRspPorts - 1;
     return info;
   endfunction
 
@@ -216,7 +224,7 @@ module tb_shn_snoop;
     credits = 0;
     sent_last = 0;
     done_exp = 0;
-    err_exp = 0;
+    foreach (err_exp[p]) err_exp[p] = 0;
     foreach (ent[i]) begin
       ent[i].busy  = 0;
       ent[i].fan   = 0;
@@ -276,6 +284,14 @@ module tb_shn_snoop;
     return -1;
   endfunction
 
+  // an earlier port of this cycle names the entry
+  function automatic bit grouped(input htxn_t htxn, input int port);
+    for (int other = 0; other < port; other++) begin
+      if (snp_rsp_valid[other] && snp_rsp[other].htxn == htxn) return 1;
+    end
+    return 0;
+  endfunction
+
   // drive one cycle of inputs
   task automatic drive();
     int idx;
@@ -313,26 +329,46 @@ module tb_shn_snoop;
     evict_job_valid = evict_backlog.size() > 0;
     evict_job = evict_job_valid ? evict_backlog[0] : snp_job_t'({$urandom, $urandom});
 
-    // return one due response a cycle
-    snp_rsp_valid = 1'b0;
-    snp_rsp = snp_rsp_t'({$urandom, $urandom});
-    rsp_injected = 0;
-    pick = -1;
-    foreach (rsp_pending[k]) begin
-      if (rsp_pending[k].due <= cycle && (pick < 0 || $urandom_range(2) == 0)) pick = k;
-    end
-    if (pick >= 0) begin
-      snp_rsp_valid = 1'b1;
-      snp_rsp = rsp_pending[pick].rsp;
-      rsp_pending.delete(pick);
-    end else if ($urandom_range(99) < inject_pct) begin
-      // inject a response nothing is owed
-      snp_rsp = snp_rsp_t'({$urandom, $urandom});
-      idx = $urandom_range(NumEntries - 1);
-      if ($urandom_range(3) != 0) snp_rsp.htxn = htxn_of(idx);
-      if (!htxn_known(snp_rsp.htxn) || ent[entry_of(snp_rsp.htxn)].owed == 0) begin
-        snp_rsp_valid = 1'b1;
-        rsp_injected  = 1;
+    // Return due responses, SnpRespData on port 0 and SnpResp on the
+    // two lanes, grouped on one entry when group_pct asks for it.
+    for (int port = 0; port < SnpRspPorts; port++) begin
+      snp_rsp_valid[port] = 1'b0;
+      snp_rsp[port] = snp_rsp_t'({$urandom, $urandom});
+      rsp_injected[port] = 0;
+      pick = -1;
+      if ($urandom_range(99) < port_pct) begin
+        foreach (rsp_pending[k]) begin
+          if (rsp_pending[k].due <= cycle && rsp_pending[k].rsp.data == (port == 0)) begin
+            if (pick < 0 || $urandom_range(2) == 0) pick = k;
+            if (port > 0 && $urandom_range(
+                    99
+                ) < group_pct && grouped(
+                    rsp_pending[k].rsp.htxn, port
+                )) begin
+              pick = k;
+              break;
+            end
+          end
+        end
+      end
+      if (pick >= 0) begin
+        snp_rsp_valid[port] = 1'b1;
+        snp_rsp[port] = rsp_pending[pick].rsp;
+        rsp_pending.delete(pick);
+      end else if (port > 0 && $urandom_range(99) < dup_pct && snp_rsp_valid[port-1]) begin
+        // repeat the response of the port before, as a faulty agent might
+        snp_rsp_valid[port] = 1'b1;
+        snp_rsp[port] = snp_rsp[port-1];
+        snp_rsp[port].data = 1'b0;
+      end else if ($urandom_range(99) < inject_pct) begin
+        // inject a response nothing is owed
+        snp_rsp[port] = snp_rsp_t'({$urandom, $urandom});
+        idx = $urandom_range(NumEntries - 1);
+        if ($urandom_range(3) != 0) snp_rsp[port].htxn = htxn_of(idx);
+        if (!htxn_known(snp_rsp[port].htxn) || ent[entry_of(snp_rsp[port].htxn)].owed == 0) begin
+          snp_rsp_valid[port] = 1'b1;
+          rsp_injected[port]  = 1;
+        end
       end
     end
 
@@ -373,8 +409,11 @@ module tb_shn_snoop;
     snp_job_t push_job;
     int idx;
     int head_idx;
-    int rsp_idx;
-    bit rsp_take;
+    int rsp_idx[SnpRspPorts];
+    bit rsp_take[SnpRspPorts];
+    int left[NumEntries];
+    int takes_here;
+    int drops_here;
     agent_t tgt;
 
     // check last cycle's flit
@@ -419,11 +458,14 @@ module tb_shn_snoop;
       end
     end
 
-    // check the error event
-    check_eq("err_valid", 128'(err_valid), 128'(err_exp));
-    if (err_exp && err_valid) begin
-      check_eq("err.code", 128'(err.code), 128'(ErrRspUnexpected));
-      check_eq("err.info", 128'(err.info), 128'(rsp_err_info(err_rsp)));
+    // check the error event of each port
+    for (int port = 0; port < SnpRspPorts; port++) begin
+      check_eq($sformatf("err_valid[%0d]", port), 128'(err_valid[port]), 128'(err_exp[port]));
+      if (err_exp[port] && err_valid[port]) begin
+        check_eq($sformatf("err[%0d].code", port), 128'(err[port].code), 128'(ErrRspUnexpected));
+        check_eq($sformatf("err[%0d].info", port), 128'(err[port].info), 128'(rsp_err_info(
+                 err_rsp[port], port)));
+      end
     end
 
     // check the expectation bits
@@ -480,13 +522,38 @@ module tb_shn_snoop;
     inv_choice_last = inv_now;
     sent_job_last = head;
 
-    // count or drop the response
-    rsp_idx = entry_of(snp_rsp.htxn);
-    rsp_take = snp_rsp_valid && htxn_known(snp_rsp.htxn) && ent[rsp_idx].owed > 0;
-    if (rsp_injected && rsp_take) fail("injected response was owed");
-    err_exp = snp_rsp_valid && !rsp_take;
-    err_rsp = snp_rsp;
-    if (err_exp) rsp_dropped++;
+    // Count the responses in port order against what each entry still
+    // owes, and drop the rest.
+    foreach (ent[i]) left[i] = ent[i].owed;
+    takes_here = 0;
+    drops_here = 0;
+    for (int port = 0; port < SnpRspPorts; port++) begin
+      rsp_idx[port]  = entry_of(snp_rsp[port].htxn);
+      rsp_take[port] = 0;
+      if (snp_rsp_valid[port] && htxn_known(snp_rsp[port].htxn)) begin
+        if (left[rsp_idx[port]] > 0) begin
+          rsp_take[port] = 1;
+          left[rsp_idx[port]]--;
+        end else if (ent[rsp_idx[port]].owed > 0) begin
+          surplus_drops++;
+        end
+      end
+      if (rsp_injected[port] && rsp_take[port]) fail("injected response was owed");
+      err_exp[port] = snp_rsp_valid[port] && !rsp_take[port];
+      err_rsp[port] = snp_rsp[port];
+      if (err_exp[port]) begin
+        rsp_dropped++;
+        drops_here++;
+      end
+      if (rsp_take[port]) takes_here++;
+    end
+    if (takes_here == SnpRspPorts) three_taken++;
+    if (drops_here == SnpRspPorts) three_drops++;
+    for (int port = 1; port < SnpRspPorts; port++) begin
+      for (int other = 0; other < port; other++) begin
+        if (rsp_take[port] && rsp_take[other] && rsp_idx[port] == rsp_idx[other]) shared_takes++;
+      end
+    end
 
     // collect finished jobs
     done_exp = 0;
@@ -511,12 +578,14 @@ module tb_shn_snoop;
       if (send_own) own_sent = 1;
     end
     if (snp_credit) credits++;
-    if (rsp_take) begin
-      ent[rsp_idx].owed--;
-      if (snp_rsp.fwd) ent[rsp_idx].fwd = 1;
-      if (snp_rsp.data) ent[rsp_idx].data = 1;
-      if (snp_rsp.data && snp_rsp.dirty) ent[rsp_idx].dirty = 1;
-      rsp_taken++;
+    for (int port = 0; port < SnpRspPorts; port++) begin
+      if (rsp_take[port]) begin
+        ent[rsp_idx[port]].owed--;
+        if (snp_rsp[port].fwd) ent[rsp_idx[port]].fwd = 1;
+        if (snp_rsp[port].data) ent[rsp_idx[port]].data = 1;
+        if (snp_rsp[port].data && snp_rsp[port].dirty) ent[rsp_idx[port]].dirty = 1;
+        rsp_taken++;
+      end
     end
     if (pop) begin
       ent[entry_of(head.htxn)].fan = 0;
@@ -581,7 +650,7 @@ module tb_shn_snoop;
     sf_job_valid = 1'b0;
     trk_job_valid = 1'b0;
     evict_job_valid = 1'b0;
-    snp_rsp_valid = 1'b0;
+    snp_rsp_valid = '0;
     snp_credit = 1'b0;
     model_reset();
     repeat (2) @(posedge clk);
@@ -592,7 +661,7 @@ module tb_shn_snoop;
     #1;
     rst_n = 1'b1;
     @(negedge clk);
-    if (snp_valid || done_valid || err_valid || exp_trk != '0 || exp_evict != '0)
+    if (snp_valid || done_valid || err_valid != '0 || exp_trk != '0 || exp_evict != '0)
       fail("outputs active after reset");
   endtask
 
@@ -600,6 +669,8 @@ module tb_shn_snoop;
     for (int c = 0; c < cycles; c++) step();
     $display("[%0d] %s: %0d jobs taken, %0d done, %0d snoops, %0d responses, %0d dropped", cycle,
              name, jobs_taken, jobs_done, snoops_sent, rsp_taken, rsp_dropped);
+    $display("[%0d] %s: %0d cycles with three taken, %0d shared takes, %0d surplus drops", cycle,
+             name, three_taken, shared_takes, surplus_drops);
   endtask
 
   task automatic drain();
@@ -620,7 +691,7 @@ module tb_shn_snoop;
     trk_job = '0;
     evict_job_valid = 1'b0;
     evict_job = '0;
-    snp_rsp_valid = 1'b0;
+    snp_rsp_valid = '0;
     snp_rsp = '0;
     snp_credit = 1'b0;
     active = '1;
@@ -651,7 +722,22 @@ module tb_shn_snoop;
       inject_pct = 20;
       run_phase("active mask and stray responses", PhaseCycles);
       flicker_pct = 0;
-      inject_pct  = 0;
+      inject_pct = 0;
+
+      // answer in bursts on every port, grouped on one entry
+      job_pct = 60;
+      rsp_delay_max = 3;
+      credit_delay_max = 1;
+      group_pct = 70;
+      run_phase("three responses a cycle", PhaseCycles);
+
+      // repeat responses on the lanes and inject strays on every port
+      dup_pct = 30;
+      inject_pct = 30;
+      run_phase("surplus responses", PhaseCycles);
+      group_pct  = 0;
+      dup_pct    = 0;
+      inject_pct = 0;
 
       // drain in the last round only
       if (round == 2) drain();
@@ -661,6 +747,8 @@ module tb_shn_snoop;
              cycle, jobs_taken, jobs_done, empty_jobs, sf_refused);
     if (snoops_sent == 0 || rsp_dropped == 0 || sf_refused == 0 || empty_jobs == 0)
       fail("stimulus missed a case");
+    if (three_taken == 0 || shared_takes == 0 || surplus_drops == 0 || three_drops == 0)
+      fail("stimulus missed a case of several responses a cycle");
 
     if (errors == 0) begin
       $display("TEST PASSED");
