@@ -167,6 +167,17 @@ reviewed in the same way. Its rows follow.
      - Severity
      - Fix
      - Covered by
+   * - DR-15
+     - A tracker expected one SnpResp. Lane 0 carried it and lane 1 a
+       duplicate in the same cycle. Each passed a check against a count
+       that was not zero, the count fell by two and wrapped, and the
+       tracker never completed, with nothing logged.
+     - medium
+     - A count falls by no more than it owes in a cycle. Responses are
+       counted in the order DAT, lane 0, lane 1, and the surplus is
+       dropped with one ``ErrRspUnexpected`` event per response, each
+       counted, while the log keeps one.
+     - unit tests ``rsp_rx`` and ``snoop`` (both builds)
    * - DR-16
      - The architecture's table of builds gave 16 and 8 eviction entries,
        while 0.85 and 0.45 victims a cycle held about 25 cycles each need

@@ -140,23 +140,61 @@ credits, one a cycle, once it can take flits, and afterwards one credit per
 flit that leaves its buffer. A credit can be spent in the cycle after its
 pulse.
 
-The home receives REQ and RSP with 12 entries each and DAT with 4, so it
-returns 12, 12 and 4 credits on ``req_credit_o``, ``rsp_credit_o`` and
-``dat_credit_o`` after the initialization sweep. Twelve entries cover the
-credit round trip of two 4-cycle fabric hops, so REQ and RSP can carry one
-flit a cycle. It returns none before, which keeps every flit out while its
-filter is being cleared. When you act as the agents, you
+The home receives REQ with 12 entries, each of the two RSP lanes with 12
+entries of its own and DAT with 4. After the initialization sweep it
+returns 12 credits on ``req_credit_o``, 12 on each lane of
+``rsp_credit_o`` and 4 on ``dat_credit_o``. A lane's credits are spent and
+returned on that lane alone. Twelve entries cover the credit round trip of
+two 4-cycle fabric hops, so REQ and each RSP lane can carry one flit a
+cycle. It returns none before, which keeps every flit out while its filter
+is being cleared. When you act as the agents, you
 may return from 1 to 15 credits on each of ``snp_credit_i``,
 ``rsp_credit_i`` and ``dat_credit_i``, starting in the cycle after the
 home leaves reset (see Reset).
 
 The home takes each RSP and DAT flit without waiting for a request-side
 resource, because each expected response has its place reserved when the
-transaction starts. The credit for an inbound RSP or DAT flit therefore
-returns within 8 cycles of the flit, whatever the REQ channel and the
-outbound credits are doing. The credit for a REQ flit can be held back,
+transaction starts. The heads of both RSP lanes and of DAT are taken in the
+same cycle, so the three links run at one flit a cycle each. The credit for
+an inbound RSP or DAT flit therefore returns within 8 cycles of the flit,
+whatever the REQ channel, the other lane and the outbound credits are
+doing. The credit for a REQ flit can be held back,
 for example while a resend waits at the head of the buffer for its tracker
 or while a RetryAck waits for an outbound RSP credit.
+
+Responses in one cycle
+~~~~~~~~~~~~~~~~~~~~~~
+
+You may put any agent-to-home RSP message on either lane. The two lanes and
+DAT are not ordered with respect to each other, so the order of responses
+that reach the home in one cycle is free. The home judges the three heads
+together, in the order DAT, lane 0, lane 1, and every outcome below
+follows from that order and not from the time the flits were sent.
+
+Responses that name different trackers or eviction entries never affect
+each other. The table gives the outcome when two or three heads of one
+cycle name the same tracker or eviction entry.
+
+================================= ====================================================
+Heads of one cycle on one entry   Outcome
+================================= ====================================================
+CompAck on both lanes             lane 0 completes the tracker, and lane 1 is
+                                  dropped and logged
+CompAck and SnpResp               both taken, the CompAck as the tracker's
+                                  acknowledgment and the SnpResp counted
+CompAck and SnpRespData           both taken, and the line written to the slot
+WriteData and SnpResp             all taken, the WriteData as requester data and
+                                  each SnpResp counted while the entry owes one
+two or three snoop responses      counted in the order DAT, lane 0, lane 1 while
+                                  the entry still owes a response, and the rest
+                                  dropped and logged, one event each
+================================= ====================================================
+
+A snoop count therefore falls by at most what the entry owes, and never
+wraps when a faulty agent repeats a response. ``fwd``, ``data`` and
+``dirty`` of the snoop result come only from the responses that were
+counted. A snoop response is counted in the cycle after it reaches the
+head, so a repeat that arrives in the next cycle is dropped in the same way.
 
 Flit formats
 ~~~~~~~~~~~~
@@ -562,9 +600,14 @@ zero and ignore writes. Bits 10 and 11 count no event and are never logged.
 registers until the cycle after none has.
 
 When an event and a clearing write fall in the same cycle, the event is
-kept: the status bit stays set, the counter reads 1 and the log holds the
-event. All events are counted. When several events occur in one cycle,
-the log takes the one with the lowest code.
+kept. The status bit stays set, the counter reads the number of events of
+that cycle and the log holds one of them. Every event is counted, also when
+several of one code occur in one cycle (up to six ``ErrRspUnexpected``
+drops, three in the receiver and three in the snoop counts). The log keeps
+one event of a cycle, the one with the lowest code, and among events of
+that code the first of the order ingress, receiver (DAT, lane 0, lane 1),
+snoop counts (DAT, lane 0, lane 1), filter pipeline, AXI master and tracker
+table.
 
 Clear an agent's active bit directly only when it holds no line and has no
 request in flight, because snoops skip inactive agents and coherence of its
@@ -714,7 +757,8 @@ memory read error (RRESP not OKAY)   ``ErrAxiRresp`` (3)     byte address of the
 memory write error (BRESP not OKAY)  ``ErrAxiBresp`` (4)     byte address of the line
 response matching no expectation     ``ErrRspUnexpected``    bits 7..0 ``txn``, bits 15..8
                                      (8)                     source node, bits 18..16
-                                                             opcode, bit 19 set for DAT
+                                                             opcode, bit 19 set for DAT,
+                                                             bit 20 set for RSP lane 1
 owner of an O entry not forwarding   ``ErrFwdMissing`` (9)   byte address of the line
 forwarding snoop answered with data  ``ErrFwdMissing`` (9)   byte address of the line
 ==================================== ======================= ============================

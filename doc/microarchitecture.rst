@@ -265,8 +265,19 @@ at the head when it has nothing to send, with or without a credit.
 
 The expectation bit of a home transaction (``exp_trk`` or ``exp_evict``) is
 set from the cycle after its job is taken until its last response has been
-counted. A response for a transaction that is owed no response is dropped,
-and an ``ErrRspUnexpected`` event follows in the next cycle. Finished jobs
+counted.
+
+The unit counts up to three responses a cycle, one on each port of
+``snp_rsp_valid`` (port 0 from DAT, ports 1 and 2 from RSP lanes 0 and 1).
+The ports are taken in that order. A response is counted when its home
+transaction still owes one after the earlier ports of the cycle have taken
+theirs, so a count falls by the number of responses of the cycle but never
+below zero. For each port the unit compares the entry's count with the
+number of earlier ports that name the same entry, using one bit per entry
+and per possible number (``owed_above``), so no adder sits in front of the
+compare. Only counted responses set ``fwd``, ``data`` and ``dirty``. Every
+response that is not counted is dropped, and an ``ErrRspUnexpected`` event
+follows in the next cycle on the error port of the same number. Finished jobs
 report ``done`` one a cycle, in round-robin order over the home
 transactions, so a finished job waits at most ``NumTrk + NumEvict - 1``
 cycles for its turn.
@@ -335,16 +346,32 @@ stays within the same macro rows.
 Inbound responses
 ~~~~~~~~~~~~~~~~~
 
-``shn_rsp_rx`` takes every inbound flit within a fixed number of cycles. A
-CompAck is taken when ``ack_exp[t]`` is set and its source is the
+``shn_rsp_rx`` has a receive buffer of ``RspInDepth`` entries for each of
+the two RSP lanes and one of ``DatInDepth`` entries for DAT, each with its
+own credit counter. The three heads leave in every cycle in which they are
+valid, so no head waits for another and each lane runs at one flit a cycle.
+Every head has its own snoop response port and its own error port, and
+responses that name the same home transaction in one cycle are resolved by
+the snoop unit.
+
+A CompAck is taken when ``ack_exp[t]`` is set and its source is the
 requester of tracker ``t``, WriteData when ``wdata_exp[t]`` is set and its
 source is that requester, and a snoop response when the snoop unit's
 expectation bit for its home transaction is set. The requester of every
 tracker is kept in flops, written at allocation, because a CompAck is
-matched in the cycle it reaches the head of the RSP buffer. WriteData is written to the slot as requester data,
-SnpRespData as fill data. The WriteData of an Atomic goes to the atomic
-unit instead. Any other flit is dropped and logged as
-``ErrRspUnexpected``; it never changes a tracker or a slot.
+matched in the cycle it reaches the head of its buffer. Each lane has its
+own CompAck port (``compack_valid[l]``, ``compack_trk[l]``), valid in that
+cycle, so the match has the same depth as with one lane. When both lanes
+ack one tracker in one cycle, lane 0 is kept and lane 1 is dropped, because
+the tracker owes one CompAck.
+
+WriteData is written to the slot as requester data, SnpRespData as fill
+data. The WriteData of an Atomic goes to the atomic unit instead. A second
+WriteData for a tracker whose first one is still in the output register is
+dropped, because the tracker clears ``wdata_exp`` a cycle later. Any other
+flit is dropped and logged as ``ErrRspUnexpected`` on the error port of its
+head (0 for DAT, 1 and 2 for the lanes). It never changes a tracker or a
+slot.
 
 Data buffer
 ~~~~~~~~~~~
@@ -496,6 +523,13 @@ outstanding to its agent and class takes the same path, because it must not
 be retried either. ``offb_clear`` tells the sequencer that the agent has no
 retry counted in any class and no grant outstanding. It is registered from
 the ingress state and therefore lags by one cycle.
+
+Each slice has ten error sources: ingress, three in the response receiver,
+three in the snoop unit, the filter pipeline, the AXI master and the tracker
+table. ``shn_maint`` adds, for each code, the number of sources that report
+it in a cycle to that code's counter, with an increment wide enough for
+every source at once. The log takes one event of the cycle, the lowest
+code, and among equal codes the lowest source.
 
 Pipelines and latency budget
 ----------------------------
