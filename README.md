@@ -45,7 +45,8 @@ filter cut to 1,024 sets, for placement).
 
 ## Features
 
-- Four-channel credited fabric interface (REQ, SNP, RSP, 512-bit DAT).
+- Four-channel credited fabric interface (REQ, SNP, RSP, 512-bit DAT),
+  with two agent-to-home RSP lanes of their own credits.
 - Request ingress with link credits, four QoS classes with one reserved
   tracker each, RetryAck and CreditGrant in FIFO order per class.
 - Line CAM over every tracker and eviction entry with FIFO chains per busy
@@ -65,8 +66,10 @@ filter cut to 1,024 sets, for placement).
   `ErrFwdMissing` means a real loss. A line sent to the home instead of
   being forwarded answers the requester and is written to memory.
 - Inbound responses matched to the tracker or eviction entry they name,
-  and CompAck and WriteData also to the tracker's requester. Any other
-  flit is dropped and logged as `ErrRspUnexpected`.
+  and CompAck and WriteData also to the tracker's requester, with both RSP
+  lanes and DAT taken every cycle. Any other flit, and any snoop response
+  beyond what its entry still owes, is dropped and logged as
+  `ErrRspUnexpected`.
 - Snoop fan-out of one flit a cycle with exact-once response counting and
   forwarding snoops for direct cache-to-cache transfer, including dirty
   sharing with an owner.
@@ -152,9 +155,10 @@ each is given in `syn/README.rst`.
 - The large build reaches 50.0% R-channel use with a full filter against its
   85% target (`make test`, `top perf_stream_full`). Each line then needs two
   flits on the inbound RSP link, the requester's CompAck and the SnpResp of
-  its victim's back-invalidation, and the link carries one flit a cycle, so
-  it is busy in every cycle at 50%. Only a wider inbound RSP path or a
-  protocol change can lift this. The test stays in the suite and is listed
+  its victim's back-invalidation, and one RSP lane carries one flit a cycle,
+  so it is busy in every cycle at 50%. The slice takes two RSP lanes, but
+  the top-level testbench sends every RSP flit on lane 0, so the figure
+  above is the one-lane limit. The test stays in the suite and is listed
   in `dv/tests/known_failures.list`. The small build meets its 45% target
   with 45.0% on a full filter, with no margin.
 - The large build missed 600 MHz by 286.1 ps before placement in the last
