@@ -10,7 +10,8 @@ module shn_formal_sva
     parameter int OutDepth = 2,
     parameter int CompleteBound = 128,
     parameter int CountW = 6,
-    parameter int ClassW = (NumQos > 1) ? $clog2(NumQos) : 1
+    parameter int ClassW = (NumQos > 1) ? $clog2(NumQos) : 1,
+    parameter int SliceErrSrc = 10
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -66,8 +67,8 @@ module shn_formal_sva
     input trk_t release_trk,
     input logic evict_release_valid,
     input evict_t evict_release_idx,
-    input logic [5:0] err_valid,
-    input err_evt_t [5:0] err,
+    input logic [SliceErrSrc-1:0] err_valid,
+    input err_evt_t [SliceErrSrc-1:0] err,
 
     input logic [NumLines-1:0] line_busy,
     input logic [NumLines-1:0] line_evicting,
@@ -187,7 +188,7 @@ module shn_formal_sva
   `SHN_ASSERT(evict_release_after_responses_a, evict_release_valid |-> !snoop_owed_for(
                                                evict_htxn(evict_release_idx)))
 
-  for (genvar k = 0; k < 6; k++) begin : g_err
+  for (genvar k = 0; k < SliceErrSrc; k++) begin : g_err
     `SHN_ASSERT(response_expected_a, err_valid[k] |-> err[k].code != ErrRspUnexpected)
   end
 

@@ -343,8 +343,11 @@ module shn_formal_top
   evict_t evict_wake_idx;
   logic evict_release_valid;
   evict_t evict_release_idx;
-  logic [5:0] err_valid;
-  err_evt_t [5:0] err;
+  // one error source per event port of the slice
+  localparam int SliceErrSrc = 10;
+
+  logic [SliceErrSrc-1:0] err_valid;
+  err_evt_t [SliceErrSrc-1:0] err;
   logic [7:0] snp_sender_credit;
   logic [7:0] rsp_sender_credit;
   logic [7:0] dat_sender_credit;
@@ -690,7 +693,7 @@ module shn_formal_top
       rsp_unexpected_q <= 1'b0;
     end else begin
       rsp_unexpected_q <= 1'b0;
-      for (int k = 0; k < 6; k++) begin
+      for (int k = 0; k < SliceErrSrc; k++) begin
         if (err_valid[k] && err[k].code == ErrRspUnexpected) rsp_unexpected_q <= 1'b1;
       end
     end

@@ -235,6 +235,7 @@ module shn_snoop
   owed_t owed_q[NumEntries];
   logic [NumEntries-1:0] owed_zero;
   logic [NumEntries-1:0] owed_above[SnpRspPorts];
+  owed_t owed_taken[NumEntries];
   logic [NumEntries-1:0] done_pend;
   entry_idx_t push_idx;
   entry_idx_t head_idx;
@@ -285,6 +286,17 @@ module shn_snoop
     rsp_drop = snp_rsp_valid_i & ~rsp_take;
   end
 
+  // Add up the responses each entry takes this cycle
+  always_comb begin
+    for (int entry = 0; entry < NumEntries; entry++) begin
+      owed_taken[entry] = '0;
+      for (int port = 0; port < SnpRspPorts; port++) begin
+        owed_taken[entry] = owed_taken[entry] +
+            owed_t'(rsp_take[port] && rsp_idx[port] == entry_idx_t'(entry));
+      end
+    end
+  end
+
   // Pick one finished job a cycle, round-robin after the last one reported
   always_comb begin
     done_above = '0;
@@ -310,12 +322,7 @@ module shn_snoop
       for (int i = 0; i < NumEntries; i++) owed_q[i] <= '0;
     end else begin
       for (int i = 0; i < NumEntries; i++) begin
-        owed_t taken;
-        taken = '0;
-        for (int port = 0; port < SnpRspPorts; port++) begin
-          taken = taken + owed_t'(rsp_take[port] && rsp_idx[port] == entry_idx_t'(i));
-        end
-        owed_q[i] <= owed_q[i] + owed_t'(send && head_idx == entry_idx_t'(i)) - taken;
+        owed_q[i] <= owed_q[i] + owed_t'(send && head_idx == entry_idx_t'(i)) - owed_taken[i];
       end
 
       for (int port = 0; port < SnpRspPorts; port++) begin
