@@ -62,8 +62,9 @@ module shn_formal_sva
     input logic [NumAgents-1:0][NumLines-1:0] snp_owed,
     input txn_t [NumAgents-1:0][NumLines-1:0] snp_txn,
     input logic [NumAgents-1:0][NumLines-1:0] ack_owed,
-    input logic release_valid,
-    input trk_t release_trk,
+    input logic [NumRelease-1:0] release_valid,
+    input trk_t [NumRelease-1:0] release_trk,
+    input logic [NumTrk-1:0] trk_released,
     input logic evict_release_valid,
     input evict_t evict_release_idx,
     input logic [5:0] err_valid,
@@ -164,7 +165,7 @@ module shn_formal_sva
   `SHN_ASSERT(
       reserved_grant_class_a,
       home_grant && ReservedMask[home_grant_trk] |-> home_grant_trk == trk_t'(home_grant_class))
-  `SHN_ASSERT(alloc_not_busy_a, alloc_valid |-> !trk_busy_q[alloc.trk])
+  `SHN_ASSERT(alloc_not_busy_a, alloc_valid |-> !trk_busy_q[alloc.trk] || trk_released[alloc.trk])
   `SHN_ASSERT(alloc_held_resend_a, alloc_valid && trk_held_q[alloc.trk] |-> alloc_held_ok)
   `SHN_ASSERT(grant_not_held_a, home_grant |-> !trk_held_q[home_grant_trk])
   `SHN_ASSERT(
@@ -183,7 +184,10 @@ module shn_formal_sva
   `SHN_ASSERT(snoop_line_known_a, snp_valid |-> snp_flit.addr == Line0 || snp_flit.addr == Line1)
   `SHN_ASSERT(snoop_not_twice_a, snp_valid |-> !snp_owed[snp_flit.tgt[AgentW-1:0]][snp_line])
   `SHN_ASSERT(snoop_not_before_ack_a, snp_valid |-> !ack_owed[snp_flit.tgt[AgentW-1:0]][snp_line])
-  `SHN_ASSERT(release_after_responses_a, release_valid |-> !snoop_owed_for(trk_htxn(release_trk)))
+  for (genvar r = 0; r < NumRelease; r++) begin : g_release
+    `SHN_ASSERT(release_after_responses_a,
+                release_valid[r] |-> !snoop_owed_for(trk_htxn(release_trk[r])))
+  end
   `SHN_ASSERT(evict_release_after_responses_a, evict_release_valid |-> !snoop_owed_for(
                                                evict_htxn(evict_release_idx)))
 

@@ -334,8 +334,9 @@ module shn_formal_top
   alloc_t alloc;
   logic dec_valid;
   sf_dec_t dec;
-  logic release_valid;
-  trk_t release_trk;
+  logic [NumRelease-1:0] release_valid;
+  trk_t [NumRelease-1:0] release_trk;
+  logic [NumTrk-1:0] trk_released;
   logic evict_ins_valid;
   evict_t evict_ins_idx;
   line_t evict_ins_addr;
@@ -361,6 +362,13 @@ module shn_formal_top
   assign dec = u_slice.dec;
   assign release_valid = u_slice.release_valid;
   assign release_trk = u_slice.release_trk;
+
+  always_comb begin
+    trk_released = '0;
+    for (int r = 0; r < NumRelease; r++) begin
+      if (release_valid[r]) trk_released[release_trk[r]] = 1'b1;
+    end
+  end
   assign evict_ins_valid = u_slice.evict_ins_valid;
   assign evict_ins_idx = u_slice.evict_ins_idx;
   assign evict_ins_addr = u_slice.evict_ins_addr;
@@ -403,11 +411,9 @@ module shn_formal_top
       for (int t = 0; t < NumTrk; t++) trk_addr_q[t] <= '0;
     end else begin
       dec_idle_q <= dec_valid && !dec.retry && !trk_active_q[dec.trk];
+      trk_active_q <= trk_active_q & ~trk_released;
+      trk_looked_q <= trk_looked_q & ~trk_released;
       if (dec_valid && !dec.retry) trk_looked_q[dec.trk] <= 1'b1;
-      if (release_valid) begin
-        trk_active_q[release_trk] <= 1'b0;
-        trk_looked_q[release_trk] <= 1'b0;
-      end
       if (alloc_valid && alloc.err == ReqOk) begin
         trk_active_q[alloc.trk] <= 1'b1;
         trk_looked_q[alloc.trk] <= 1'b0;
@@ -598,7 +604,7 @@ module shn_formal_top
         held_class_q[t] <= '0;
       end
     end else begin
-      if (release_valid) trk_busy_q[release_trk] <= 1'b0;
+      trk_busy_q <= trk_busy_q & ~trk_released;
       if (home_grant) begin
         trk_held_q[home_grant_trk]   <= 1'b1;
         held_agent_q[home_grant_trk] <= home_grant_agent;
@@ -624,7 +630,7 @@ module shn_formal_top
   logic reserved_bad_q;
 
   always_comb begin
-    trk_free = ~trk_busy_q & ~trk_held_q;
+    trk_free = ~(trk_busy_q & ~trk_released) & ~trk_held_q;
     for (int k = 0; k < NumQos; k++) class_waiting[k] = class_wait_q[k] != '0;
     alloc_held_ok = !alloc.req.allow_retry && alloc.req.src == held_agent_q[alloc.trk] &&
                     alloc_class == held_class_q[alloc.trk];
@@ -641,7 +647,7 @@ module shn_formal_top
       reserved_bad = 1'b1;
 
     // Allocate a free tracker, or a held one to its own resend
-    if (alloc_valid && trk_busy_q[alloc.trk]) reserved_bad = 1'b1;
+    if (alloc_valid && trk_busy_q[alloc.trk] && !trk_released[alloc.trk]) reserved_bad = 1'b1;
     if (alloc_valid && trk_held_q[alloc.trk] && !alloc_held_ok) reserved_bad = 1'b1;
     if (home_grant && trk_held_q[home_grant_trk]) reserved_bad = 1'b1;
 
@@ -675,8 +681,10 @@ module shn_formal_top
     release_snp_owed = 1'b0;
     for (int a = 0; a < NumCaching; a++) begin
       for (int l = 0; l < NumLines; l++) begin
-        if (release_valid && snp_owed[a][l] && snp_txn[a][l] == txn_t'(trk_htxn(release_trk)))
-          release_snp_owed = 1'b1;
+        for (int r = 0; r < NumRelease; r++) begin
+          if (release_valid[r] && snp_owed[a][l] && snp_txn[a][l] == txn_t'(trk_htxn(release_trk[r])))
+            release_snp_owed = 1'b1;
+        end
         if (evict_release_valid && snp_owed[a][l] && snp_txn[a][l] == txn_t'(evict_htxn(
                 evict_release_idx
             )))

@@ -12,8 +12,8 @@ module shn_hazard
     input  logic                lookup_valid_i,
     input  trk_t                lookup_trk_i,
     // tracker completion
-    input  logic                release_valid_i,
-    input  trk_t                release_trk_i,
+    input  logic   [NumRelease-1:0] release_valid_i,
+    input  trk_t   [NumRelease-1:0] release_trk_i,
     // chain place of each new tracker
     output logic                hz_res_valid_o,
     output trk_t                hz_res_trk_o,
@@ -118,6 +118,37 @@ module shn_hazard
   logic [NumTrk-1:0] chained_d;
 
   // ------------------------------------------------------------------
+  // Releases
+  // ------------------------------------------------------------------
+
+  logic [NumRelease-1:0] trk_released;
+  entry_idx_t [NumRelease-1:0] release_trk_entry;
+  entry_idx_t release_evict_entry;
+  logic evict_released;
+  entry_vec_t release_vec;
+  entry_vec_t looked_vec;
+
+  // A tracker whose request had an error never entered the unit, and its
+  // release is ignored.
+  always_comb begin
+    for (int r = 0; r < NumRelease; r++) begin
+      release_trk_entry[r] = trk_entry(release_trk_i[r]);
+      trk_released[r] = release_valid_i[r] && valid_q[release_trk_entry[r]];
+    end
+  end
+
+  assign release_evict_entry = evict_entry(evict_release_idx_i);
+  assign evict_released = evict_release_valid_i;
+
+  always_comb begin
+    release_vec = '0;
+    for (int r = 0; r < NumRelease; r++) begin
+      if (trk_released[r]) release_vec[release_trk_entry[r]] = 1'b1;
+    end
+    if (evict_released) release_vec[release_evict_entry] = 1'b1;
+  end
+
+  // ------------------------------------------------------------------
   // Compare stage
   // ------------------------------------------------------------------
 
@@ -148,10 +179,14 @@ module shn_hazard
 
   // Compare the new line against every held line. An eviction inserted in
   // the same cycle goes ahead of the allocation, so it is compared too.
+  // An entry released in this cycle is skipped, because its tracker has
+  // already completed and would never wake a successor. Its tracker may
+  // even be the one allocated now.
   always_comb begin
     for (int i = 0; i < NumEntries; i++) begin
-      alloc_match[i] = (valid_q[i] || pending_evict[i]) && addr[i] == alloc_i.req.addr;
-      evict_match[i] = valid_q[i] && addr[i] == evict_ins_addr_i;
+      alloc_match[i] = (valid_q[i] || pending_evict[i]) && !release_vec[i] &&
+                       addr[i] == alloc_i.req.addr;
+      evict_match[i] = valid_q[i] && !release_vec[i] && addr[i] == evict_ins_addr_i;
     end
     if (evict_ins_valid_i && evict_ins_addr_i == alloc_i.req.addr) begin
       alloc_match[evict_new_entry] = 1'b1;
@@ -193,31 +228,6 @@ module shn_hazard
   end
 
   assign addr = {evict_addr_q, trk_addr_q};
-
-  // ------------------------------------------------------------------
-  // Releases
-  // ------------------------------------------------------------------
-
-  entry_idx_t release_trk_entry;
-  entry_idx_t release_evict_entry;
-  logic trk_released;
-  logic evict_released;
-  entry_vec_t release_vec;
-  entry_vec_t looked_vec;
-
-  assign release_trk_entry = trk_entry(release_trk_i);
-  assign release_evict_entry = evict_entry(evict_release_idx_i);
-
-  // A tracker whose request had an error never entered the unit, and its
-  // release is ignored.
-  assign trk_released = release_valid_i && valid_q[release_trk_entry];
-  assign evict_released = evict_release_valid_i;
-
-  always_comb begin
-    release_vec = '0;
-    if (trk_released) release_vec[release_trk_entry] = 1'b1;
-    if (evict_released) release_vec[release_evict_entry] = 1'b1;
-  end
 
   // Treat an eviction entry as looked up, and count a lookup of this cycle.
   always_comb begin
@@ -311,9 +321,11 @@ module shn_hazard
 
   always_comb begin
     for (int s = 0; s < NumEntries; s++) begin
-      woken[s] = waiting_q[s] && !(evict_behind && waits_on_q[s] == evict_head)
-          && ((trk_released && waits_on_q[s] == release_trk_entry)
-          || (evict_released && waits_on_q[s] == release_evict_entry));
+      woken[s] = evict_released && waits_on_q[s] == release_evict_entry;
+      for (int r = 0; r < NumRelease; r++) begin
+        if (trk_released[r] && waits_on_q[s] == release_trk_entry[r]) woken[s] = 1'b1;
+      end
+      woken[s] = woken[s] && waiting_q[s] && !(evict_behind && waits_on_q[s] == evict_head);
     end
   end
 
@@ -523,6 +535,8 @@ module shn_hazard
   // I/O write streams
   // ------------------------------------------------------------------
 
+  // I/O writes owe no CompAck, so their releases always come from the
+  // release arbiter, which takes the first slot of the register.
   shn_hazard_stream u_stream (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -532,8 +546,8 @@ module shn_hazard
       .post_trk_i     (post_trk_i),
       .comp_valid_i   (comp_valid_i),
       .comp_trk_i     (comp_trk_i),
-      .release_valid_i(release_valid_i),
-      .release_trk_i  (release_trk_i),
+      .release_valid_i(release_valid_i[0]),
+      .release_trk_i  (release_trk_i[0]),
       .post_hold_o    (post_hold_o),
       .comp_hold_o    (comp_hold_o),
       .release_hold_o (release_hold_o)
@@ -599,15 +613,18 @@ module shn_hazard
 
   `SHN_ASSERT_ONEHOT0(one_tail_a, alloc_tail_vec)
   `SHN_ASSERT_ONEHOT0(one_head_a, evict_head_vec)
-  `SHN_ASSERT(alloc_free_a, alloc_ok |-> !valid_q[alloc_entry])
+  `SHN_ASSERT(alloc_free_a, alloc_ok |-> !valid_q[alloc_entry] || release_vec[alloc_entry])
   `SHN_ASSERT(evict_ins_free_a,
               evict_ins_valid_i |-> !valid_q[evict_new_entry] && !pending_evict[evict_new_entry])
   `SHN_ASSERT(evict_ins_line_a,
               evict_ins_valid_i && evict_ins_valid_q |-> evict_ins_addr_i != addr[evict_ins_entry])
-  `SHN_ASSERT(
-      release_head_a,
-      trk_released |-> !waiting_q[release_trk_entry] && looked_q[release_trk_i] && !(alloc_ins_valid_q && alloc_ins_trk_q == release_trk_i))
-  `SHN_ASSERT(release_not_new_a, release_valid_i && alloc_ok |-> release_trk_i != alloc_i.trk)
+  for (genvar r = 0; r < NumRelease; r++) begin : gen_release_check
+    `SHN_ASSERT(release_head_a,
+                trk_released[r] |-> !waiting_q[release_trk_entry[r]] &&
+                    looked_q[release_trk_i[r]] &&
+                    !(alloc_ins_valid_q && alloc_ins_trk_q == release_trk_i[r]))
+  end
+
   `SHN_ASSERT(
       evict_release_head_a,
       evict_released |-> valid_q[release_evict_entry] && !waiting_q[release_evict_entry] && !evict_wake_pending_q[evict_release_idx_i])

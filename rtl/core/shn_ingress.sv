@@ -16,8 +16,8 @@ module shn_ingress
     output logic        alloc_valid_o,
     output alloc_t      alloc_o,
     // tracker life
-    input  logic        trk_free_valid_i,
-    input  trk_t        trk_free_i,
+    input  logic        [NumRelease-1:0] trk_free_valid_i,
+    input  trk_t        [NumRelease-1:0] trk_free_i,
     input  logic        trk_grantable_valid_i,
     input  trk_t        trk_grantable_i,
     // RetryAck and CreditGrant
@@ -167,6 +167,22 @@ module shn_ingress
   logic err_valid_q;
   err_evt_t err_q;
 
+  // Trackers named by the release register are free in this cycle already.
+  // Allocation, grants and resends read them here rather than waiting for
+  // the state flops, so a release costs no cycle of tracker hold.
+  trk_mask_t released;
+  trk_mask_t free_now;
+  trk_mask_t busy_now;
+
+  always_comb begin
+    released = '0;
+    for (int r = 0; r < NumRelease; r++) begin
+      if (trk_free_valid_i[r]) released[trk_free_i[r]] = 1'b1;
+    end
+    free_now = free_q | (released & ~hold_q);
+    busy_now = busy_q & ~released;
+  end
+
   // ------------------------------------------------------------------
   // Checks on the incoming flit
   // ------------------------------------------------------------------
@@ -214,8 +230,7 @@ module shn_ingress
                     hold_class_q[t] == in_class;
     end
     // prefer a granted tracker that has already been freed
-    in_freed = in_match & ~busy_q;
-    if (trk_free_valid_i) in_freed[trk_free_i] = in_match[trk_free_i];
+    in_freed = in_match & ~busy_now;
     in_resend = !req_flit_i.allow_retry && (in_caching || in_io) && |in_match;
     in_trk_freed = |in_freed;
     in_trk = in_trk_freed ? lowest_trk(in_freed) : lowest_trk(in_match);
@@ -283,9 +298,9 @@ module shn_ingress
 
     // A waiting class has first claim on every free tracker it may use, so a
     // new request takes a shared tracker only while no class waits.
-    shared_free = free_q & SharedMask;
+    shared_free = free_now & SharedMask;
     shared_ok = |shared_free && !any_waiting;
-    reserved_ok = free_q[trk_t'(head.qos_class)] && !waiting[head.qos_class];
+    reserved_ok = free_now[trk_t'(head.qos_class)] && !waiting[head.qos_class];
 
     alloc_valid_o = 1'b0;
     alloc_o = '0;
@@ -299,7 +314,7 @@ module shn_ingress
     end else if (head_valid && head_no_retry) begin
       // Take a free tracker ahead of the waiting classes. Their resends may
       // be queued behind this request, so waiting for them could deadlock.
-      alloc_valid_o = |shared_free || free_q[trk_t'(head.qos_class)];
+      alloc_valid_o = |shared_free || free_now[trk_t'(head.qos_class)];
       alloc_o.trk   = (|shared_free) ? lowest_trk(shared_free) : trk_t'(head.qos_class);
       no_retry_take = alloc_valid_o;
     end else if (head_valid) begin
@@ -338,7 +353,7 @@ module shn_ingress
     // a tracker reported grantable in this cycle is a candidate at once
     grantable_now = grantable_q;
     if (trk_grantable_valid_i) grantable_now[trk_grantable_i] = 1'b1;
-    candidate = free_q | (busy_q & grantable_now & ~hold_q);
+    candidate = free_now | (busy_now & grantable_now & ~hold_q);
     shared_candidate = candidate & SharedMask;
     for (int k = 0; k < NumQos; k++) reserved_candidate[k] = candidate[k] && waiting[k];
 
@@ -440,7 +455,7 @@ module shn_ingress
     head.queueable = head_payload.queueable;
     head.resend = ctrl_q[buf_rd_q].resend;
     head.trk = ctrl_q[buf_rd_q].trk;
-    head.trk_freed = ctrl_q[buf_rd_q].trk_freed;
+    head.trk_freed = ctrl_q[buf_rd_q].trk_freed || released[ctrl_q[buf_rd_q].trk];
   end
 
   // The next head comes from the read ahead after a pop, or is the flit
@@ -461,7 +476,7 @@ module shn_ingress
   // track the freeing of granted trackers
   always_ff @(posedge clk_i) begin
     for (int e = 0; e < ReqBufDepth; e++) begin
-      if (trk_free_valid_i && trk_free_i == ctrl_q[e].trk) ctrl_q[e].trk_freed <= 1'b1;
+      if (released[ctrl_q[e].trk]) ctrl_q[e].trk_freed <= 1'b1;
     end
     if (req_valid_i) begin
       ctrl_q[buf_wr_q] <= '{
@@ -478,6 +493,35 @@ module shn_ingress
   // Tracker states
   // ------------------------------------------------------------------
 
+  // Apply the release first, so that an allocation or grant of the same
+  // tracker in this cycle wins.
+  trk_mask_t free_d;
+  trk_mask_t busy_d;
+  trk_mask_t hold_d;
+  trk_mask_t claim_d;
+  trk_mask_t grantable_d;
+
+  always_comb begin
+    free_d = free_now;
+    busy_d = busy_now;
+    hold_d = hold_q;
+    claim_d = claim_q;
+    grantable_d = grantable_q & ~released;
+    if (trk_grantable_valid_i) grantable_d[trk_grantable_i] = 1'b1;
+    if (grant_valid) begin
+      free_d[grant_trk] = 1'b0;
+      hold_d[grant_trk] = 1'b1;
+    end
+    if (alloc_valid_o) begin
+      free_d[alloc_o.trk] = 1'b0;
+      busy_d[alloc_o.trk] = 1'b1;
+      hold_d[alloc_o.trk] = 1'b0;
+      claim_d[alloc_o.trk] = 1'b0;
+      grantable_d[alloc_o.trk] = 1'b0;
+    end
+    if (req_valid_i && in_resend) claim_d[in_trk] = 1'b1;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_q <= '1;
@@ -486,26 +530,11 @@ module shn_ingress
       claim_q <= '0;
       grantable_q <= '0;
     end else begin
-      for (int t = 0; t < NumTrk; t++) begin
-        if (alloc_valid_o && alloc_o.trk == trk_t'(t)) begin
-          free_q[t] <= 1'b0;
-          busy_q[t] <= 1'b1;
-          hold_q[t] <= 1'b0;
-          claim_q[t] <= 1'b0;
-          grantable_q[t] <= 1'b0;
-        end
-        if (grant_valid && grant_trk == trk_t'(t)) begin
-          free_q[t] <= 1'b0;
-          hold_q[t] <= 1'b1;
-        end
-        if (req_valid_i && in_resend && in_trk == trk_t'(t)) claim_q[t] <= 1'b1;
-        if (trk_grantable_valid_i && trk_grantable_i == trk_t'(t)) grantable_q[t] <= 1'b1;
-        if (trk_free_valid_i && trk_free_i == trk_t'(t)) begin
-          busy_q[t] <= 1'b0;
-          grantable_q[t] <= 1'b0;
-          if (!hold_q[t] && !(grant_valid && grant_trk == trk_t'(t))) free_q[t] <= 1'b1;
-        end
-      end
+      free_q <= free_d;
+      busy_q <= busy_d;
+      hold_q <= hold_d;
+      claim_q <= claim_d;
+      grantable_q <= grantable_d;
     end
   end
 
@@ -683,8 +712,8 @@ module shn_ingress
   `SHN_ASSERT(credit_conserved_a,
               int'(sender_q) + int'(credit_q) + int'(buf_count_q) + int'(owed_q) == ReqBufDepth)
   `SHN_ASSERT(buf_no_overflow_a, !(req_valid_i && int'(buf_count_q) == ReqBufDepth))
-  `SHN_ASSERT(alloc_not_busy_a, alloc_valid_o |-> !busy_q[alloc_o.trk])
-  `SHN_ASSERT(alloc_free_or_held_a, alloc_valid_o |-> free_q[alloc_o.trk] || hold_q[alloc_o.trk])
+  `SHN_ASSERT(alloc_not_busy_a, alloc_valid_o |-> !busy_now[alloc_o.trk])
+  `SHN_ASSERT(alloc_free_or_held_a, alloc_valid_o |-> free_now[alloc_o.trk] || hold_q[alloc_o.trk])
   `SHN_ASSERT(alloc_held_owner_a, alloc_valid_o && hold_q[alloc_o.trk] |-> head_holds_trk)
   `SHN_ASSERT(reserved_own_class_a,
               alloc_valid_o && ReservedMask[alloc_o.trk] |-> alloc_o.trk == trk_t'(head.qos_class))
@@ -697,13 +726,18 @@ module shn_ingress
   `SHN_ASSERT(free_busy_disjoint_a, (free_q & (busy_q | hold_q)) == '0)
   `SHN_ASSERT(trk_count_a, $countones(free_q) + $countones(busy_q) + $countones(hold_q & ~busy_q)
               == NumTrk)
-  `SHN_ASSERT(free_when_busy_a, trk_free_valid_i |-> busy_q[trk_free_i])
+  `SHN_ASSERT(release_distinct_a,
+              &trk_free_valid_i |-> trk_free_i[0] != trk_free_i[NumRelease-1])
   `SHN_ASSERT(grantable_when_busy_a, trk_grantable_valid_i |-> busy_q[trk_grantable_i])
   `SHN_ASSERT(retry_count_bound_a, !(retry_queue && !grant_same && retry_old == '1))
   `SHN_ASSERT(rsp_no_overflow_a, int'(rsp_count_q) <= RspDepth)
   `SHN_ASSERT_STABLE(rsp_stable_a, rsp_valid_o, rsp_ready_i, rsp_o)
   `SHN_ASSERT_KNOWN(alloc_valid_known_a, alloc_valid_o)
   `SHN_ASSERT_KNOWN(rsp_valid_known_a, rsp_valid_o)
+
+  for (genvar r = 0; r < NumRelease; r++) begin : gen_release_check
+    `SHN_ASSERT(free_when_busy_a, trk_free_valid_i[r] |-> busy_q[trk_free_i[r]])
+  end
 
   for (genvar k = 0; k < NumQos; k++) begin : gen_wait_check
     `SHN_ASSERT(wait_no_overflow_a, int'(wait_count_q[k]) <= NumAgents)

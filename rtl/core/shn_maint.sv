@@ -34,8 +34,8 @@ module shn_maint
     // trackers
     input  logic                        alloc_valid_i,
     input  trk_t                        alloc_trk_i,
-    input  logic                        release_valid_i,
-    input  trk_t                        release_trk_i,
+    input  logic        [NumRelease-1:0] release_valid_i,
+    input  trk_t        [NumRelease-1:0] release_trk_i,
     // eviction entries in use
     input  logic        [ NumEvict-1:0] evict_valid_i,
     // snoop responses owed

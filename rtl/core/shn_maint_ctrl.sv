@@ -27,8 +27,8 @@ module shn_maint_ctrl
     // trackers and eviction entries
     input  logic                       alloc_valid_i,
     input  trk_t                       alloc_trk_i,
-    input  logic                       release_valid_i,
-    input  trk_t                       release_trk_i,
+    input  logic        [NumRelease-1:0] release_valid_i,
+    input  trk_t        [NumRelease-1:0] release_trk_i,
     input  logic        [NumEvict-1:0] evict_valid_i,
     // snoop responses owed per home transaction
     input  logic        [  NumTrk-1:0] snp_exp_trk_i,
@@ -56,7 +56,9 @@ module shn_maint_ctrl
 
   always_comb begin
     trk_release = '0;
-    if (release_valid_i) trk_release[release_trk_i] = 1'b1;
+    for (int r = 0; r < NumRelease; r++) begin
+      if (release_valid_i[r]) trk_release[release_trk_i[r]] = 1'b1;
+    end
     trk_busy_d = trk_busy_q & ~trk_release;
     if (alloc_valid_i) trk_busy_d[alloc_trk_i] = 1'b1;
   end
@@ -306,8 +308,12 @@ module shn_maint_ctrl
               int'(flight_count) + int'(redo_count) + int'(offer_valid_q) <= SweepDepth)
   `SHN_ASSERT(evicted_shown_a, maint_done_valid_i && maint_done_i.evicted |=> evict_valid_i != '0)
   `SHN_ASSERT(flush_one_entry_a, state_q == MaintFlushTaken |-> $onehot(evict_wait_d))
-  `SHN_ASSERT(alloc_free_a, alloc_valid_i |-> !trk_busy_q[alloc_trk_i])
-  `SHN_ASSERT(release_busy_a, release_valid_i |-> trk_busy_q[release_trk_i])
+  `SHN_ASSERT(alloc_free_a, alloc_valid_i |-> !trk_busy_q[alloc_trk_i] || trk_release[alloc_trk_i])
+
+  for (genvar r = 0; r < NumRelease; r++) begin : gen_release_check
+    `SHN_ASSERT(release_busy_a, release_valid_i[r] |-> trk_busy_q[release_trk_i[r]])
+  end
+
   `SHN_ASSERT_STABLE(maint_op_stable_a, maint_valid_o, maint_ready_i, maint_op_o)
   `SHN_ASSERT_KNOWN(maint_valid_known_a, maint_valid_o)
   `SHN_ASSERT_KNOWN(progress_known_a, {flush_end_o, offb_end_o, offb_deactivate_o})

@@ -19,8 +19,8 @@ module shn_tracker_table
     input  logic                       wake_valid_i,
     input  trk_t                       wake_trk_i,
     input  logic          [NumTrk-1:0] hz_waiting_i,
-    output logic                       release_valid_o,
-    output trk_t                       release_trk_o,
+    output logic          [NumRelease-1:0] release_valid_o,
+    output trk_t          [NumRelease-1:0] release_trk_o,
     // I/O stream order
     output logic                       post_valid_o,
     output trk_t                       post_trk_o,
@@ -61,8 +61,8 @@ module shn_tracker_table
     input  trk_t                       hdr_req_trk_i,
     output r_hdr_t                     hdr_o,
     // inbound responses
-    input  logic                       compack_valid_i,
-    input  trk_t                       compack_trk_i,
+    input  logic          [RspInLanes-1:0] compack_valid_i,
+    input  trk_t          [RspInLanes-1:0] compack_trk_i,
     input  logic                       wdata_valid_i,
     input  trk_t                       wdata_trk_i,
     output logic          [NumTrk-1:0] ack_exp_o,
@@ -223,7 +223,10 @@ module shn_tracker_table
       done_hit[t] = snp_done_valid_i && snp_done_i.htxn == trk_htxn(trk_t'(t));
       rd_done_hit[t] = rd_done_valid_i && rd_done_i.trk == trk_t'(t);
       posted_hit[t] = wr_posted_valid_i && wr_posted_i == trk_slot(trk_t'(t));
-      compack_hit[t] = compack_valid_i && compack_trk_i == trk_t'(t);
+      compack_hit[t] = 1'b0;
+      for (int l = 0; l < RspInLanes; l++) begin
+        if (compack_valid_i[l] && compack_trk_i[l] == trk_t'(t)) compack_hit[t] = 1'b1;
+      end
       wdata_hit[t] = wdata_valid_i && wdata_trk_i == trk_t'(t);
       alu_done_hit[t] = alu_done_valid_i && alu_done_trk_i == trk_t'(t);
     end
@@ -578,17 +581,62 @@ module shn_tracker_table
 
   // Release a tracker that waits only for its CompAck in the cycle the
   // CompAck arrives, ahead of the arbiter, because this hold sets the rate
-  // of streaming reads. The arbiter output waits for that cycle.
-  logic ack_release_now;
+  // of streaming reads. The arbiter output waits while every slot of the
+  // release register is taken by CompAcks.
+  logic [RspInLanes-1:0] ack_release_now;
+  logic [NumRelease-1:0] release_valid_d;
+  trk_t [NumRelease-1:0] release_trk_d;
+  logic [NumRelease-1:0] release_valid_q;
+  trk_t [NumRelease-1:0] release_trk_q;
   logic [NumTrk-1:0] arb_release_sent;
   logic arb_release_valid;
+  logic arb_release_ready;
   trk_t arb_release_trk;
+  int ack_release_count;
 
-  assign ack_release_now = compack_valid_i && ack_release[compack_trk_i];
+  if (NumRelease < RspInLanes) begin : gen_release_slots
+    $error("every CompAck lane needs a release slot");
+  end
+
+  // Take each CompAck that releases, once per tracker. A faulty agent may
+  // send the same CompAck on both lanes.
+  always_comb begin
+    ack_release_count = 0;
+    for (int l = 0; l < RspInLanes; l++) begin
+      ack_release_now[l] = compack_valid_i[l] && ack_release[compack_trk_i[l]];
+      for (int k = 0; k < l; k++) begin
+        if (compack_valid_i[k] && compack_trk_i[k] == compack_trk_i[l]) ack_release_now[l] = 1'b0;
+      end
+      ack_release_count += int'(ack_release_now[l]);
+    end
+    arb_release_ready = ack_release_count < NumRelease;
+  end
+
+  // fill the release slots, arbiter first
+  always_comb begin
+    int slot;
+    release_valid_d = '0;
+    release_trk_d = '0;
+    slot = 0;
+    if (arb_release_valid && arb_release_ready) begin
+      release_valid_d[0] = 1'b1;
+      release_trk_d[0] = arb_release_trk;
+      slot = 1;
+    end
+    for (int l = 0; l < RspInLanes; l++) begin
+      if (ack_release_now[l] && slot < NumRelease) begin
+        release_valid_d[slot] = 1'b1;
+        release_trk_d[slot] = compack_trk_i[l];
+        slot++;
+      end
+    end
+  end
 
   always_comb begin
     release_sent = arb_release_sent;
-    if (ack_release_now) release_sent[compack_trk_i] = 1'b1;
+    for (int l = 0; l < RspInLanes; l++) begin
+      if (ack_release_now[l]) release_sent[compack_trk_i[l]] = 1'b1;
+    end
   end
 
   shn_tracker_arb #(
@@ -605,9 +653,26 @@ module shn_tracker_table
       .valid_o (arb_release_valid),
       .idx_o   (arb_release_trk),
       .info_o(unused_release_info),
-      .ready_i (!ack_release_now),
+      .ready_i (arb_release_ready),
       .sent_o  (arb_release_sent)
   );
+
+  // The tracker is idle from the cycle after its release is decided, and
+  // the register tells ingress, the hazard unit and maintenance in that
+  // cycle. Each of them uses the register directly, so a tracker can be
+  // allocated again as soon as before.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_valid_q <= '0;
+      release_trk_q   <= '0;
+    end else begin
+      release_valid_q <= release_valid_d;
+      release_trk_q   <= release_trk_d;
+    end
+  end
+
+  assign release_valid_o = release_valid_q;
+  assign release_trk_o   = release_trk_q;
 
   // atomic operand entries and executions
   shn_tracker_arb #(
@@ -645,9 +710,6 @@ module shn_tracker_table
       .ready_i (exec_ready_i),
       .sent_o  (exec_sent)
   );
-  assign release_valid_o = ack_release_now || arb_release_valid;
-  assign release_trk_o   = ack_release_now ? compack_trk_i : arb_release_trk;
-
   // CompData header for memory data, one cycle after the request
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -729,6 +791,7 @@ module shn_tracker_table
   `SHN_ASSERT_KNOWN(rsp_valid_known_a, rsp_valid_o)
   `SHN_ASSERT_KNOWN(dat_valid_known_a, dat_valid_o)
   `SHN_ASSERT_KNOWN(release_valid_known_a, release_valid_o)
+  `SHN_ASSERT_KNOWN(compack_valid_known_a, compack_valid_i)
   `SHN_ASSERT(replay_payload_known_a, replay_valid_o |-> !$isunknown(replay_o))
   `SHN_ASSERT(job_payload_known_a, job_valid_o |-> !$isunknown(job_o))
   `SHN_ASSERT(rd_payload_known_a, rd_req_valid_o |-> !$isunknown(rd_req_o))
@@ -747,13 +810,23 @@ module shn_tracker_table
   `SHN_ASSERT(alu_done_busy_a, alu_done_valid_i |-> busy[alu_done_trk_i])
   `SHN_ASSERT_STABLE(opnd_stable_a, opnd_req_valid_o, opnd_req_ready_i, opnd_req_trk_o)
   `SHN_ASSERT_STABLE(exec_stable_a, exec_valid_o, exec_ready_i, {exec_trk_o, exec_discard_o})
-  `SHN_ASSERT(release_busy_a, release_valid_o |-> busy[release_trk_o])
-  `SHN_ASSERT(ack_release_alone_a,
-              ack_release_now |-> !(arb_release_valid && arb_release_trk == compack_trk_i))
+  `SHN_ASSERT(release_busy_a, (release_sent & ~busy) == '0)
+  `SHN_ASSERT(release_distinct_a,
+              &release_valid_o |-> release_trk_o[0] != release_trk_o[NumRelease-1])
+  `SHN_ASSERT(release_in_order_a, |release_valid_o |-> release_valid_o[0])
+
+  for (genvar r = 0; r < NumRelease; r++) begin : gen_release_check
+    `SHN_ASSERT(release_idle_a, release_valid_o[r] |-> !busy[release_trk_o[r]])
+  end
+
+  for (genvar l = 0; l < RspInLanes; l++) begin : gen_ack_check
+    `SHN_ASSERT(ack_release_alone_a,
+                ack_release_now[l] |-> !(arb_release_valid && arb_release_trk == compack_trk_i[l]))
+  end
+
   `SHN_ASSERT(bypass_grant_busy_a, bypass_grant_q |-> busy[bypass_grant_trk_q])
   `SHN_ASSERT(bypass_grant_alone_a,
               bypass_grant_q |-> !(arb_grantable_valid && arb_grantable_trk == bypass_grant_trk_q))
-  `SHN_ASSERT(alloc_released_a, alloc_valid_i && release_valid_o |-> alloc_i.trk != release_trk_o)
   `SHN_ASSERT(hdr_busy_a, hdr_req_valid_i |-> busy[hdr_req_trk_i])
 
 endmodule

@@ -64,6 +64,9 @@ package shn_pkg;
   // agent-to-home RSP lanes, each with its own buffer and credits
   localparam int RspInLanes = 2;
 
+  // tracker releases a cycle, from the release register
+  localparam int NumRelease = 2;
+
   // data buffer read latency, request to data
   localparam int BufRdLat = 2;
 

@@ -78,8 +78,8 @@ module shn_slice
   logic [NumTrk-1:0] hz_waiting;
   logic wake_valid;
   trk_t wake_trk;
-  logic release_valid;
-  trk_t release_trk;
+  logic [NumRelease-1:0] release_valid;
+  trk_t [NumRelease-1:0] release_trk;
 
   // I/O write stream order
   logic post_valid;
@@ -165,6 +165,8 @@ module shn_slice
   // inbound responses
   logic compack_valid;
   trk_t compack_trk;
+  logic [RspInLanes-1:0] compack_lane_valid;
+  trk_t [RspInLanes-1:0] compack_lane_trk;
   logic wdata_valid;
   trk_t wdata_trk;
   logic [NumTrk-1:0] ack_exp;
@@ -400,8 +402,8 @@ module shn_slice
       .hdr_req_valid_i      (hdr_req_valid),
       .hdr_req_trk_i        (hdr_req_trk),
       .hdr_o                (hdr),
-      .compack_valid_i      (compack_valid),
-      .compack_trk_i        (compack_trk),
+      .compack_valid_i      (compack_lane_valid),
+      .compack_trk_i        (compack_lane_trk),
       .wdata_valid_i        (wdata_valid),
       .wdata_trk_i          (wdata_trk),
       .ack_exp_o            (ack_exp),
@@ -492,6 +494,11 @@ module shn_slice
 
   logic unused_rsp_lane;
   assign unused_rsp_lane = ^{rsp_valid_i[1], rsp_flit_i[1]};
+
+  // Interim: the receiver gives one CompAck a cycle, so the second lane is
+  // tied off until it gives two
+  assign compack_lane_valid = {1'b0, compack_valid};
+  assign compack_lane_trk   = {trk_t'(0), compack_trk};
 
   // operand WriteData shares the receive payload
   shn_atomic u_atomic (
