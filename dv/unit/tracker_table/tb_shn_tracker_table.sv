@@ -44,8 +44,8 @@ module tb_shn_tracker_table;
   logic wake_valid;
   trk_t wake_trk;
   logic [NumTrk-1:0] hz_waiting;
-  logic release_valid;
-  trk_t release_trk;
+  logic [NumRelease-1:0] release_valid;
+  trk_t [NumRelease-1:0] release_trk;
   logic post_valid;
   trk_t post_trk;
   logic comp_valid;
@@ -76,8 +76,8 @@ module tb_shn_tracker_table;
   logic hdr_req_valid;
   trk_t hdr_req_trk;
   r_hdr_t hdr;
-  logic compack_valid;
-  trk_t compack_trk;
+  logic [RspInLanes-1:0] compack_valid;
+  trk_t [RspInLanes-1:0] compack_trk;
   logic wdata_valid;
   trk_t wdata_trk;
   logic [NumTrk-1:0] ack_exp;
@@ -236,6 +236,8 @@ module tb_shn_tracker_table;
 
   trk_model_t model[NumTrk];
   longint released_at[NumTrk];
+  longint ack_release_at[NumTrk];
+  bit only_ack[NumTrk];
 
   // pending inputs, each port one event a cycle
   event_t hz_q[$];
@@ -280,6 +282,10 @@ module tb_shn_tracker_table;
   int seen_early_ack;
   int seen_rerr;
   int seen_releases;
+  int seen_two_acks;
+  int seen_two_releases;
+  int seen_ack_release;
+  int seen_realloc;
   int seen_repair;
   int seen_second_job;
   int seen_fwd_err;
@@ -527,7 +533,10 @@ module tb_shn_tracker_table;
   task automatic drive_inputs();
     event_t e;
 
-    // allocation of a tracker released at least a cycle ago
+    // releases reported by the register, before this cycle's arrivals
+    take_releases();
+
+    // allocate any idle tracker, even one released in this cycle
     alloc_valid = 1'b0;
     alloc = '0;
     if (traffic_on && chance(alloc_pct)) begin
@@ -536,7 +545,8 @@ module tb_shn_tracker_table;
       for (int i = 0; i < NumTrk; i++) begin
         int t;
         t = (start + i) % NumTrk;
-        if (!model[t].busy && released_at[t] < cycle) begin
+        if (!model[t].busy) begin
+          if (released_at[t] == cycle) seen_realloc++;
           start_txn(trk_t'(t));
           break;
         end
@@ -685,12 +695,16 @@ module tb_shn_tracker_table;
       model[e.trk].posted = 1'b1;
     end
 
-    compack_valid = 1'b0;
+    // one CompAck a lane
+    compack_valid = '0;
     compack_trk   = '0;
-    if (pop_due(ack_q, e)) begin
-      compack_valid = 1'b1;
-      compack_trk   = e.trk;
+    for (int l = 0; l < RspInLanes; l++) begin
+      if (pop_due(ack_q, e)) begin
+        compack_valid[l] = 1'b1;
+        compack_trk[l]   = e.trk;
+      end
     end
+    if (&compack_valid) seen_two_acks++;
 
     wdata_valid = 1'b0;
     wdata_trk   = '0;
@@ -735,11 +749,17 @@ module tb_shn_tracker_table;
              ));
     end
 
-    // arrivals taken this cycle
-    if (compack_valid) begin
-      if (!ack_exp[compack_trk])
-        fail($sformatf("CompAck for tracker %0d not expected", compack_trk));
-      model[compack_trk].ack_in = 1'b1;
+    // A CompAck to a tracker that owes nothing else must release it in
+    // the next cycle, because the tracker hold of a streaming read sets its
+    // rate.
+    for (int l = 0; l < RspInLanes; l++) begin
+      if (compack_valid[l]) begin
+        trk_t t;
+        t = compack_trk[l];
+        if (!ack_exp[t]) fail($sformatf("CompAck for tracker %0d not expected", t));
+        if (only_ack[t]) ack_release_at[t] = cycle;
+        model[t].ack_in = 1'b1;
+      end
     end
     if (wdata_valid) begin
       if (!wdata_exp[wdata_trk])
@@ -978,24 +998,6 @@ module tb_shn_tracker_table;
       model[t].grantable = 1'b1;
     end
 
-    // release
-    if (release_valid) begin
-      trk_t t;
-      t = release_trk;
-      checks++;
-      if (!model[t].busy) begin
-        fail($sformatf("release of idle tracker %0d", t));
-      end else begin
-        if (!model[t].final_sent || !settled(t) || (ack_owed(t) && !model[t].ack_in))
-          fail($sformatf("release of tracker %0d before it is done", t));
-        if (ack_owed(t) && !model[t].grantable)
-          fail($sformatf("release of tracker %0d before it was reported grantable", t));
-        model[t].busy  = 1'b0;
-        released_at[t] = cycle;
-        seen_releases++;
-      end
-    end
-
     // forwards that brought no line
     if (err_valid) begin
       err_expect_t e;
@@ -1012,6 +1014,36 @@ module tb_shn_tracker_table;
     if (err_q.size() > 0 && cycle > err_q[0].due) begin
       fail($sformatf("ErrFwdMissing of tracker %0d never logged", err_q[0].trk));
       void'(err_q.pop_front());
+    end
+  endtask
+
+  task automatic take_releases();
+    if (&release_valid) seen_two_releases++;
+    for (int r = 0; r < NumRelease; r++) begin
+      if (release_valid[r]) begin
+        trk_t t;
+        t = release_trk[r];
+        checks++;
+        if (!model[t].busy) begin
+          fail($sformatf("release of idle tracker %0d", t));
+        end else begin
+          if (!model[t].final_sent || !settled(t) || (ack_owed(t) && !model[t].ack_in))
+            fail($sformatf("release of tracker %0d before it is done", t));
+          if (ack_owed(t) && !model[t].grantable)
+            fail($sformatf("release of tracker %0d before it was reported grantable", t));
+          if (ack_release_at[t] == cycle - 1) seen_ack_release++;
+          model[t].busy  = 1'b0;
+          released_at[t] = cycle;
+          ack_release_at[t] = -1;
+          seen_releases++;
+        end
+      end
+    end
+    for (int t = 0; t < NumTrk; t++) begin
+      if (ack_release_at[t] >= 0 && ack_release_at[t] < cycle) begin
+        fail($sformatf("tracker %0d not released in the cycle after its CompAck", t));
+        ack_release_at[t] = -1;
+      end
     end
   endtask
 
@@ -1040,6 +1072,12 @@ module tb_shn_tracker_table;
     #1;
     take_outputs();
     check_bounds();
+
+    // trackers that owe nothing but CompAck from the next cycle on
+    for (int t = 0; t < NumTrk; t++) begin
+      only_ack[t] = model[t].busy && ack_owed(trk_t'(t)) && model[t].final_sent &&
+          settled(trk_t'(t)) && model[t].grantable && !model[t].ack_in;
+    end
   endtask
 
   task automatic run(input int count);
@@ -1105,6 +1143,8 @@ module tb_shn_tracker_table;
     for (int t = 0; t < NumTrk; t++) begin
       model[t] = '{default: '0};
       released_at[t] = -1;
+      ack_release_at[t] = -1;
+      only_ack[t] = 1'b0;
     end
     for (int s = 0; s < NumScenarios; s++) seen_scenario[s] = 0;
     seen_chained = 0;
@@ -1116,6 +1156,10 @@ module tb_shn_tracker_table;
     seen_early_ack = 0;
     seen_rerr = 0;
     seen_releases = 0;
+    seen_two_acks = 0;
+    seen_two_releases = 0;
+    seen_ack_release = 0;
+    seen_realloc = 0;
     seen_repair = 0;
     seen_second_job = 0;
     seen_fwd_err = 0;
@@ -1180,11 +1224,15 @@ module tb_shn_tracker_table;
         cycle, seen_scenario[ScCleanUnique], seen_scenario[ScWrite], seen_scenario[ScReqErr]);
     $display("[cycle %0d] second passes %0d, second jobs by port %0d, ErrFwdMissing %0d", cycle,
              seen_repair, seen_second_job, seen_fwd_err);
+    $display(
+        "[cycle %0d] CompAcks on both lanes %0d, two releases %0d, CompAck releases %0d, reused at once %0d",
+        cycle, seen_two_acks, seen_two_releases, seen_ack_release, seen_realloc);
     for (int s = 0; s < NumScenarios; s++)
     if (seen_scenario[s] == 0) fail("a scenario was never drawn");
     if (seen_chained == 0 || seen_retry == 0 || seen_spec == 0 || seen_bypass == 0
         || seen_rd_port == 0 || seen_job_port == 0 || seen_early_ack == 0 || seen_rerr == 0
-        || seen_repair == 0 || seen_second_job == 0 || seen_fwd_err == 0)
+        || seen_repair == 0 || seen_second_job == 0 || seen_fwd_err == 0 || seen_two_acks == 0
+        || seen_two_releases == 0 || seen_ack_release == 0 || seen_realloc == 0)
       fail("a case was never reached");
 
     if (errors == 0) begin
