@@ -7,7 +7,8 @@ full queues, errors and resets in mid-operation, and the budgets. Each row
 below is a case that broke the plan as first written, the fix that was made
 and the test or run that covers it. Rows DR-1 to DR-11 come from the first
 review of the architecture and rows R2-1 to R2-5 from a second review of the
-amended plan. Tests are top-level tests (``+TEST=<name>``), described in
+amended plan. Rows from DR-12 on come from the review of the change that
+gives the inbound RSP channel two lanes and registers the tracker release. Tests are top-level tests (``+TEST=<name>``), described in
 :doc:`testplan`.
 
 .. list-table::
@@ -150,6 +151,30 @@ amended plan. Tests are top-level tests (``+TEST=<name>``), described in
      - The memory write is cancelled, CompData carries the error flag and
        the line is released.
      - ``atomic_rresp``
+   * - DR-12
+     - Two agents hammered one line. The CompAck of B completed its tracker
+       and the release sat in the release register, while A's new
+       ReadUnique compared against the line, still saw B's tracker and was
+       chained behind it. That tracker never released again, so A and every
+       later request on the line hung. An eviction entry inserted behind it
+       in the same window never freed either.
+     - high
+     - A CAM hit on an entry whose release is in the register, or that is
+       released in the cycle of the compare, is ignored when a new tracker
+       is linked and when an eviction entry is inserted.
+     - unit test ``hazard`` (small, large), ``perf_hammer``
+   * - DR-14
+     - The small build had no margin at 45% with a full filter, and a
+       registered release added a cycle to the tracker hold of every
+       streaming read, which took it below its target.
+     - high
+     - Ingress, the hazard unit and maintenance act on the release register
+       in the cycle it is shown, so a tracker is allocated or granted again
+       in the same cycle as with the release of the CompAck cycle. A
+       tracker that owes only CompAck is released in the cycle after the
+       CompAck, from either lane.
+     - ``perf_stream``, ``perf_stream_full``, ``dr8_grant``, unit tests
+       ``tracker_table`` and ``ingress``
 
 Protocol model
 --------------

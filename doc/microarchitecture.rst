@@ -120,23 +120,40 @@ Release and wake-up
 ~~~~~~~~~~~~~~~~~~~
 
 A tracker completes when everything owed to it has arrived and every
-message it owes has been sent. The tracker table then raises
-``release_valid`` for it, one tracker a cycle. Release frees the line in
-the hazard unit and returns the tracker to ingress, which may allocate it
-again from the next cycle. If the released tracker had a successor in its
-line chain, the hazard unit raises ``wake`` for the successor, which then
-replays. An allocation and the release of the last tracker on the same line
-can fall in the same cycle or one cycle apart; the hazard unit resolves the
-race so that the new tracker is either head at once or chained and later
-woken, never chained and forgotten.
+message it owes has been sent. The tracker table decides its release in
+that cycle and loads it into the release register (``release_valid[r]``,
+``release_trk[r]``, ``NumRelease`` slots). The tracker is idle from the
+next cycle, in which the register is shown to ingress, the hazard unit and
+the maintenance block. Each of them acts on the register in that cycle
+without registering it again, so ingress can allocate or grant the tracker
+in the cycle its release is shown. Up to two trackers are released a
+cycle. The release arbiter takes the first slot, one tracker a cycle, and
+CompAck releases fill the rest.
+
+Release frees the line in the hazard unit. If the released tracker had a
+successor in its line chain, the hazard unit raises ``wake`` for the
+successor, which then replays. An allocation and the release of the last
+tracker on the same line can fall in the same cycle or one cycle apart; the
+hazard unit resolves the race so that the new tracker is either head at once
+or chained and later woken, never chained and forgotten. A CAM hit on an
+entry whose release is in the register, or on an eviction entry released
+in the cycle of the compare, is ignored, both when a new tracker is linked
+and when an eviction entry is inserted. The entry's tracker may even be the
+one allocated in that cycle.
 
 ``trk_grantable`` tells ingress that a tracker has sent its last data and
 waits only for CompAck, so ingress can grant it to a retried requester ahead
 of its release. A read whose memory data bypasses to DAT is reported in the
-cycle the data is offered to egress, and a tracker that waits only for
-CompAck is released in the cycle the CompAck leaves the RSP buffer, both
-ahead of the one-a-cycle arbiters. Ingress can grant a tracker in the cycle
-it is reported grantable.
+cycle the data is offered to egress, ahead of the one-a-cycle arbiter, and
+ingress can grant a tracker in the cycle it is reported grantable. A
+tracker that waits only for CompAck has its release decided in the cycle
+the CompAck leaves the RSP buffer, on either lane, so it is shown in the
+next cycle and never waits for the arbiter.
+
+The release register keeps the RSP buffer head and the CompAck match out
+of the free-tracker state of ingress and the hazard unit's wake-up logic.
+The combinational release that it replaces failed setup at 600 MHz by
+733.8 ps after detailed placement (``make pnr``, small slice).
 
 Writes
 ~~~~~~
@@ -598,8 +615,8 @@ allocation to the AR handshake                  6
 AR handshake to the R beat taken                81
 R beat to CompData on the DAT link (bypass)     1
 CompData to CompAck at the RSP port             9
-CompAck through the RSP buffer to release       1
-release to the next allocation                  1
+CompAck through the RSP buffer, release decided 1
+release register shown, tracker allocated again 1
 total                                           99
 =============================================== ======
 
@@ -607,8 +624,8 @@ When every tracker is held, the next user of a tracker is a retried
 request. The tracker is grantable in the cycle after the R beat, its
 CreditGrant is on the RSP link one cycle later, and the resend reaches the
 REQ port 9 cycles after that. It is allocated in the next cycle, which is
-also the cycle after the release, so the grant round trip adds nothing to
-the hold. With one QoS class in use, 45 trackers of the small build and 125
+also the cycle in which the release register shows the tracker, so the
+grant round trip adds nothing to the hold. With one QoS class in use, 45 trackers of the small build and 125
 of the large build can be held at once. The small build therefore sustains
 45 lines in 99 cycles, just above its 45% target, and the large build does
 not run out of trackers on this traffic. Every further cycle from request
@@ -638,3 +655,10 @@ it may be dirty data recalled from its owner.
 An Atomic on E or O whose owner answers SnpCleanInv without data reads
 memory. The architecture reads memory only on I and S, which would have
 left the slot empty when an E owner had dropped its clean line.
+
+The registered release does not match CompAck as it enters the RSP buffer
+and does not free the tracker at its last data. Instead the users of the
+release register act on it in the cycle it is shown, which keeps the hold
+of a streaming read at the same length as with the release of the CompAck
+cycle. The hazard unit frees the line one cycle later than before, which
+delays only the wake of a chained successor.

@@ -579,7 +579,9 @@ listed as ``<build> unit <unit> <seed>`` and runs with assertions on.
 Unit               What its model checks
 ================== ==============================================================
 ``ingress``        Link credits, allocation, RetryAck and CreditGrant order per
-                   class, and the request error checks.
+                   class, and the request error checks. Up to two trackers are
+                   freed a cycle, and a resend takes its tracker in the cycle
+                   the free is shown.
 ``hazard``         Line chains in arrival order with eviction entries inserted
                    at the head or behind a head that has looked up, results,
                    wake-ups and re-reports within their bounds. For I/O write
@@ -588,6 +590,11 @@ Unit               What its model checks
                    is allowed in the cycle after the last of them did, that
                    other requests are never held, and that each of four streams
                    reaches at least 8 writes in flight. Resets in mid-traffic.
+                   Up to two releases a cycle, a released tracker allocated
+                   again in its release cycle, and a phase on one line with a
+                   request and an eviction in every cycle, which must meet a
+                   tracker release at every distance from two cycles before to
+                   two cycles after.
 ``sf_pipe``        Every decision, victim and maintenance result of the filter
                    pipeline against its own directory and LRU model, with random
                    replays, new requests, cancelled lookups, stale replays,
@@ -642,7 +649,10 @@ Unit               What its model checks
                    memory data and RRESP errors. Each replay, job, read, post,
                    DataReq, Comp and CompData against the decision, and every
                    release and grantable report against what the tracker
-                   still owes. Atomics and the I/O stream holds are not
+                   still owes. CompAcks arrive on both lanes, a tracker that
+                   owes only its CompAck must be released in the next cycle,
+                   and an idle tracker is allocated again in the cycle its
+                   release is shown. Atomics and the I/O stream holds are not
                    driven.
 ================== ==============================================================
 

@@ -105,10 +105,22 @@ def shuffled(lines, seed):
     return result.stdout.splitlines()
 
 
-def draw(count, seed, units=()):
+def in_ranges(path, number, ranges):
+    """True when no ranges are given or path:number falls in one of them."""
+    if not ranges:
+        return True
+    for entry in ranges:
+        where, span = entry.rsplit(":", 1)
+        first, _, last = span.partition("-")
+        if where == path and int(first) <= number <= int(last or first):
+            return True
+    return False
+
+
+def draw(count, seed, units=(), ranges=()):
     existing = read_table()
     taken = {(row["file"], int(row["line"])) for row in existing}
-    pool = candidates(units)
+    pool = [row for row in candidates(units) if in_ranges(row[0], row[1], ranges)]
     keys = [f"{path}:{number}" for path, number, *_ in pool]
     order = shuffled(keys, seed)
     by_key = {f"{entry[0]}:{entry[1]}": entry for entry in pool}
@@ -607,6 +619,8 @@ def main():
     d.add_argument("--count", type=int, default=30)
     d.add_argument("--seed", type=int, default=1)
     d.add_argument("--units", nargs="*", default=[])
+    # draw only from these lines, given as file:first-last
+    d.add_argument("--lines", nargs="*", default=[])
     r = sub.add_parser("run")
     r.add_argument("--units", nargs="*", default=[])
     r.add_argument("--only", nargs="*", default=[])
@@ -618,7 +632,7 @@ def main():
     r.add_argument("--out", default="build/mutants")
     args = parser.parse_args()
     if args.cmd == "draw":
-        draw(args.count, args.seed, args.units)
+        draw(args.count, args.seed, args.units, args.lines)
         return 0
     return run(args)
 

@@ -205,7 +205,9 @@ module shn_hazard_stream
   // Assertions
   // ------------------------------------------------------------------
 
-  `SHN_ASSERT(alloc_not_member_a, alloc_valid_i |-> !member_q[alloc_i.trk])
+  `SHN_ASSERT(
+      alloc_not_member_a,
+      alloc_valid_i |-> !member_q[alloc_i.trk] || (release_valid_i && release_trk_i == alloc_i.trk))
   `SHN_ASSERT(post_allowed_a, post_valid_i |-> !post_hold_o[post_trk_i])
   `SHN_ASSERT(comp_allowed_a, comp_valid_i |-> !comp_hold_o[comp_trk_i])
   `SHN_ASSERT(release_allowed_a, release_valid_i |-> !release_hold_o[release_trk_i])

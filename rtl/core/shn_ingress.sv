@@ -6,33 +6,33 @@ module shn_ingress
     parameter int NumSlices = 1,
     parameter int SliceId   = 0
 ) (
-    input  logic        clk_i,
-    input  logic        rst_ni,
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
     // REQ link
-    input  logic        req_valid_i,
-    input  req_flit_t   req_flit_i,
-    output logic        req_credit_o,
+    input  logic                         req_valid_i,
+    input  req_flit_t                    req_flit_i,
+    output logic                         req_credit_o,
     // new tracker
-    output logic        alloc_valid_o,
-    output alloc_t      alloc_o,
+    output logic                         alloc_valid_o,
+    output alloc_t                       alloc_o,
     // tracker life
     input  logic        [NumRelease-1:0] trk_free_valid_i,
     input  trk_t        [NumRelease-1:0] trk_free_i,
-    input  logic        trk_grantable_valid_i,
-    input  trk_t        trk_grantable_i,
+    input  logic                         trk_grantable_valid_i,
+    input  trk_t                         trk_grantable_i,
     // RetryAck and CreditGrant
-    output logic        rsp_valid_o,
-    output rsp_flit_t   rsp_o,
-    input  logic        rsp_ready_i,
+    output logic                         rsp_valid_o,
+    output rsp_flit_t                    rsp_o,
+    input  logic                         rsp_ready_i,
     // control
-    input  logic        init_busy_i,
-    input  agent_mask_t active_i,
+    input  logic                         init_busy_i,
+    input  agent_mask_t                  active_i,
     // offboarding
-    input  logic        offb_valid_i,
-    input  agent_t      offb_agent_i,
-    output logic        offb_clear_o,
-    output logic        err_valid_o,
-    output err_evt_t    err_o
+    input  logic                         offb_valid_i,
+    input  agent_t                       offb_agent_i,
+    output logic                         offb_clear_o,
+    output logic                         err_valid_o,
+    output err_evt_t                     err_o
 );
 
   `include "shn_assert.svh"
@@ -726,8 +726,7 @@ module shn_ingress
   `SHN_ASSERT(free_busy_disjoint_a, (free_q & (busy_q | hold_q)) == '0)
   `SHN_ASSERT(trk_count_a, $countones(free_q) + $countones(busy_q) + $countones(hold_q & ~busy_q)
               == NumTrk)
-  `SHN_ASSERT(release_distinct_a,
-              &trk_free_valid_i |-> trk_free_i[0] != trk_free_i[NumRelease-1])
+  `SHN_ASSERT(release_distinct_a, &trk_free_valid_i |-> trk_free_i[0] != trk_free_i[NumRelease-1])
   `SHN_ASSERT(grantable_when_busy_a, trk_grantable_valid_i |-> busy_q[trk_grantable_i])
   `SHN_ASSERT(retry_count_bound_a, !(retry_queue && !grant_same && retry_old == '1))
   `SHN_ASSERT(rsp_no_overflow_a, int'(rsp_count_q) <= RspDepth)

@@ -7,44 +7,44 @@ module shn_maint
     parameter int SliceId   = 0,
     parameter int NumErrSrc = 6
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
     // APB
-    input  logic                        psel_i,
-    input  logic                        penable_i,
-    input  logic                        pwrite_i,
-    input  logic        [         11:0] paddr_i,
-    input  logic        [         31:0] pwdata_i,
-    output logic        [         31:0] prdata_o,
-    output logic                        pready_o,
-    output logic                        pslverr_o,
+    input  logic                         psel_i,
+    input  logic                         penable_i,
+    input  logic                         pwrite_i,
+    input  logic        [          11:0] paddr_i,
+    input  logic        [          31:0] pwdata_i,
+    output logic        [          31:0] prdata_o,
+    output logic                         pready_o,
+    output logic                         pslverr_o,
     // error events
-    input  logic        [NumErrSrc-1:0] err_valid_i,
-    input  err_evt_t    [NumErrSrc-1:0] err_i,
+    input  logic        [ NumErrSrc-1:0] err_valid_i,
+    input  err_evt_t    [ NumErrSrc-1:0] err_i,
     // status and control
-    input  logic                        init_busy_i,
-    output agent_mask_t                 active_o,
-    output logic                        irq_o,
+    input  logic                         init_busy_i,
+    output agent_mask_t                  active_o,
+    output logic                         irq_o,
     // filter pipeline maintenance operations
-    output logic                        maint_valid_o,
-    output maint_op_t                   maint_op_o,
-    input  logic                        maint_ready_i,
-    input  logic                        maint_done_valid_i,
-    input  maint_done_t                 maint_done_i,
+    output logic                         maint_valid_o,
+    output maint_op_t                    maint_op_o,
+    input  logic                         maint_ready_i,
+    input  logic                         maint_done_valid_i,
+    input  maint_done_t                  maint_done_i,
     // trackers
-    input  logic                        alloc_valid_i,
-    input  trk_t                        alloc_trk_i,
+    input  logic                         alloc_valid_i,
+    input  trk_t                         alloc_trk_i,
     input  logic        [NumRelease-1:0] release_valid_i,
     input  trk_t        [NumRelease-1:0] release_trk_i,
     // eviction entries in use
-    input  logic        [ NumEvict-1:0] evict_valid_i,
+    input  logic        [  NumEvict-1:0] evict_valid_i,
     // snoop responses owed
-    input  logic        [   NumTrk-1:0] snp_exp_trk_i,
-    input  logic        [ NumEvict-1:0] snp_exp_evict_i,
+    input  logic        [    NumTrk-1:0] snp_exp_trk_i,
+    input  logic        [  NumEvict-1:0] snp_exp_evict_i,
     // offboarding towards ingress
-    output logic                        offb_valid_o,
-    output agent_t                      offb_agent_o,
-    input  logic                        offb_clear_i
+    output logic                         offb_valid_o,
+    output agent_t                       offb_agent_o,
+    input  logic                         offb_clear_i
 );
 
   `include "shn_assert.svh"

@@ -3,39 +3,39 @@ module shn_maint_ctrl
   import shn_pkg::*;
   import shn_cfg_pkg::*;
 (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
     // commands, already checked; the fields hold while busy
-    input  logic                       flush_start_i,
-    input  logic        [    SetW-1:0] flush_set_i,
-    input  logic        [    WayW-1:0] flush_way_i,
-    input  logic                       offb_start_i,
-    input  agent_t                     offb_agent_i,
+    input  logic                         flush_start_i,
+    input  logic        [      SetW-1:0] flush_set_i,
+    input  logic        [      WayW-1:0] flush_way_i,
+    input  logic                         offb_start_i,
+    input  agent_t                       offb_agent_i,
     // progress
-    output logic                       flush_busy_o,
-    output logic                       flush_end_o,
-    output logic                       offb_busy_o,
-    output logic        [         2:0] offb_step_o,
-    output logic                       offb_end_o,
-    output logic                       offb_deactivate_o,
+    output logic                         flush_busy_o,
+    output logic                         flush_end_o,
+    output logic                         offb_busy_o,
+    output logic        [           2:0] offb_step_o,
+    output logic                         offb_end_o,
+    output logic                         offb_deactivate_o,
     // filter pipeline
-    output logic                       maint_valid_o,
-    output maint_op_t                  maint_op_o,
-    input  logic                       maint_ready_i,
-    input  logic                       maint_done_valid_i,
-    input  maint_done_t                maint_done_i,
+    output logic                         maint_valid_o,
+    output maint_op_t                    maint_op_o,
+    input  logic                         maint_ready_i,
+    input  logic                         maint_done_valid_i,
+    input  maint_done_t                  maint_done_i,
     // trackers and eviction entries
-    input  logic                       alloc_valid_i,
-    input  trk_t                       alloc_trk_i,
+    input  logic                         alloc_valid_i,
+    input  trk_t                         alloc_trk_i,
     input  logic        [NumRelease-1:0] release_valid_i,
     input  trk_t        [NumRelease-1:0] release_trk_i,
-    input  logic        [NumEvict-1:0] evict_valid_i,
+    input  logic        [  NumEvict-1:0] evict_valid_i,
     // snoop responses owed per home transaction
-    input  logic        [  NumTrk-1:0] snp_exp_trk_i,
-    input  logic        [NumEvict-1:0] snp_exp_evict_i,
+    input  logic        [    NumTrk-1:0] snp_exp_trk_i,
+    input  logic        [  NumEvict-1:0] snp_exp_evict_i,
     // ingress
-    output logic                       ing_offb_valid_o,
-    input  logic                       ing_offb_clear_i
+    output logic                         ing_offb_valid_o,
+    input  logic                         ing_offb_clear_i
 );
 
   `include "shn_assert.svh"

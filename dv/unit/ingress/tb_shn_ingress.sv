@@ -20,8 +20,8 @@ module tb_shn_ingress;
   logic req_credit;
   logic alloc_valid;
   alloc_t alloc;
-  logic trk_free_valid;
-  trk_t trk_free;
+  logic [NumRelease-1:0] trk_free_valid;
+  trk_t [NumRelease-1:0] trk_free;
   logic trk_grantable_valid;
   trk_t trk_grantable;
   logic rsp_valid;
@@ -191,6 +191,7 @@ module tb_shn_ingress;
   int grant_shared = 0;
   int grant_reserved = 0;
   int grantable_sent = 0;
+  int two_frees = 0;
   int err_seen[16] = '{default: 0};
   int injected[7] = '{default: 0};
 
@@ -574,39 +575,44 @@ module tb_shn_ingress;
 
   task automatic drive_tracker();
     int grant_pick;
-    int free_pick;
+    int free_pick[NumRelease];
+    int frees;
     trk_grantable_valid <= 1'b0;
-    trk_free_valid <= 1'b0;
+    trk_free_valid <= '0;
     grant_pick = -1;
-    free_pick  = -1;
+    frees = 0;
 
-    // one grantable and one free report a cycle, never both for one tracker
+    // one grantable and up to two free reports a cycle, never both for one tracker
     for (int t = 0; t < NumTrk; t++) begin
       if (trk_busy[t] && trk_grant_at[t] >= 0 && trk_grant_at[t] <= cycle && grant_pick < 0)
         grant_pick = t;
     end
-    if (free_now.size() != 0) begin
-      free_pick = free_now.pop_front();
-    end else begin
-      for (int t = 0; t < NumTrk; t++) begin
-        if (trk_busy[t] && trk_free_at[t] >= 0 && trk_free_at[t] <= cycle && free_pick < 0 &&
-            t != grant_pick && trk_grant_at[t] < 0)
-          free_pick = t;
+    while (free_now.size() != 0 && frees < NumRelease) begin
+      free_pick[frees] = free_now.pop_front();
+      frees++;
+    end
+    for (int t = 0; t < NumTrk && frees < NumRelease; t++) begin
+      if (trk_busy[t] && trk_free_at[t] >= 0 && trk_free_at[t] <= cycle && t != grant_pick &&
+          trk_grant_at[t] < 0 && !(frees > 0 && free_pick[0] == t)) begin
+        free_pick[frees] = t;
+        frees++;
       end
     end
-    if (grant_pick >= 0 && grant_pick != free_pick) begin
+    if (grant_pick >= 0 && !(frees > 0 && free_pick[0] == grant_pick) &&
+        !(frees > 1 && free_pick[1] == grant_pick)) begin
       trk_grant_at[grant_pick] = -1;
       grantable_sent++;
       trk_grantable_valid <= 1'b1;
       trk_grantable <= trk_t'(grant_pick);
     end
-    if (free_pick >= 0) begin
-      if (!trk_busy[free_pick]) fail($sformatf("testbench frees idle tracker %0d", free_pick));
-      trk_busy[free_pick] = 1'b0;
-      trk_free_at[free_pick] = -1;
-      trk_grant_at[free_pick] = -1;
-      trk_free_valid <= 1'b1;
-      trk_free <= trk_t'(free_pick);
+    if (frees > 1) two_frees++;
+    for (int r = 0; r < frees; r++) begin
+      if (!trk_busy[free_pick[r]]) fail($sformatf("testbench frees idle tracker %0d", free_pick[r]));
+      trk_busy[free_pick[r]] = 1'b0;
+      trk_free_at[free_pick[r]] = -1;
+      trk_grant_at[free_pick[r]] = -1;
+      trk_free_valid[r] <= 1'b1;
+      trk_free[r] <= trk_t'(free_pick[r]);
     end
   endtask
 
@@ -615,7 +621,7 @@ module tb_shn_ingress;
       if (req_credit || alloc_valid || rsp_valid || err_valid) fail("output active in reset");
       clear_models();
       req_valid <= 1'b0;
-      trk_free_valid <= 1'b0;
+      trk_free_valid <= '0;
       trk_grantable_valid <= 1'b0;
     end else begin
       cycle++;
@@ -992,7 +998,9 @@ module tb_shn_ingress;
     freed_at = cycle;
     wait_allocs(1);
     if (int'(alloc_log[0].trk) != shared_trk) fail("resend took another tracker");
-    if (alloc_log[0].at != freed_at + 2)
+    // The free input is the tracker table's release register, so the resend
+    // must take the tracker in the cycle the free is shown.
+    if (alloc_log[0].at != freed_at + 1)
       fail($sformatf("resend allocated %0d cycles after the free", alloc_log[0].at - freed_at));
     wait_rsps(3);
     expect_rsp(2, RspRetryAck, 6, 1);
@@ -1145,7 +1153,7 @@ module tb_shn_ingress;
     init_busy = 1'b1;
     req_valid = 1'b0;
     req_flit = '0;
-    trk_free_valid = 1'b0;
+    trk_free_valid = '0;
     trk_free = '0;
     trk_grantable_valid = 1'b0;
     trk_grantable = '0;
@@ -1198,6 +1206,8 @@ module tb_shn_ingress;
     $display("[%0d] grants: %0d shared, %0d reserved, %0d grantable reports", cycle, grant_shared,
              grant_reserved, grantable_sent);
     if (grant_shared == 0 || grant_reserved == 0) fail("a grant kind was never exercised");
+    $display("[%0d] cycles with two trackers freed: %0d", cycle, two_frees);
+    if (two_frees == 0) fail("two trackers were never freed in one cycle");
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
