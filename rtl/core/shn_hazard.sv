@@ -18,6 +18,8 @@ module shn_hazard
     output logic                    hz_res_valid_o,
     output trk_t                    hz_res_trk_o,
     output logic                    hz_res_chained_o,
+    output logic                    hz_rereport_valid_o,
+    output trk_t                    hz_rereport_trk_o,
     output logic   [    NumTrk-1:0] hz_chained_o,
     output logic   [    NumTrk-1:0] hz_waiting_o,
     // head of a chain handed to the next tracker
@@ -426,19 +428,21 @@ module shn_hazard
   // Result port
   // ------------------------------------------------------------------
 
-  // An allocation result is due two cycles after allocation and always
-  // takes the port. A tracker displaced from the head by an eviction is
-  // re-reported in the next free cycle, and displacements that meet a
-  // re-report still queued share it.
+  // An allocation result is due two cycles after allocation. A tracker
+  // displaced from the head by an eviction is re-reported on a port of its
+  // own, so that allocations in every cycle never hold it back, and
+  // displacements that meet a re-report still queued share it.
   logic result_valid_q;
   trk_t result_trk_q;
   logic result_chained_q;
   logic rereport_fire;
   trk_t rereport_pick;
   trk_t rereport_last_q;
+  logic rereport_valid_q;
+  trk_t rereport_trk_q;
 
   assign rereport_pick = pick_trk(rereport_pending_q, rereport_last_q);
-  assign rereport_fire = !alloc_ins_valid_q && |rereport_pending_q;
+  assign rereport_fire = |rereport_pending_q;
 
   always_comb begin
     rereport_pending_d = rereport_pending_q | rereport_set;
@@ -452,23 +456,28 @@ module shn_hazard
       result_chained_q   <= 1'b0;
       rereport_pending_q <= '0;
       rereport_last_q    <= '0;
+      rereport_valid_q   <= 1'b0;
+      rereport_trk_q     <= '0;
     end else begin
-      result_valid_q     <= alloc_ins_valid_q || rereport_fire;
+      result_valid_q     <= alloc_ins_valid_q;
       rereport_pending_q <= rereport_pending_d;
+      rereport_valid_q   <= rereport_fire;
       if (alloc_ins_valid_q) begin
         result_trk_q     <= alloc_ins_trk_q;
         result_chained_q <= alloc_waiting;
-      end else if (rereport_fire) begin
-        result_trk_q     <= rereport_pick;
-        result_chained_q <= 1'b1;
-        rereport_last_q  <= rereport_pick;
+      end
+      if (rereport_fire) begin
+        rereport_trk_q  <= rereport_pick;
+        rereport_last_q <= rereport_pick;
       end
     end
   end
 
-  assign hz_res_valid_o   = result_valid_q;
-  assign hz_res_trk_o     = result_trk_q;
-  assign hz_res_chained_o = result_chained_q;
+  assign hz_res_valid_o      = result_valid_q;
+  assign hz_res_trk_o        = result_trk_q;
+  assign hz_res_chained_o    = result_chained_q;
+  assign hz_rereport_valid_o = rereport_valid_q;
+  assign hz_rereport_trk_o   = rereport_trk_q;
 
   // ------------------------------------------------------------------
   // Wake ports
@@ -633,7 +642,10 @@ module shn_hazard
   `SHN_ASSERT(ahead_not_released_a, evict_ahead |-> !evict_head_released)
   `SHN_ASSERT(wake_live_a, wake_valid_o |-> valid_q[trk_entry(wake_trk_o)])
   `SHN_ASSERT(chained_live_a, (hz_chained_o & ~valid_q[NumTrk-1:0]) == '0)
-  `SHN_ASSERT_KNOWN(res_known_a, {hz_res_valid_o, wake_valid_o, evict_wake_valid_o})
+  `SHN_ASSERT_KNOWN(res_known_a, {hz_res_valid_o, hz_rereport_valid_o, wake_valid_o,
+                                  evict_wake_valid_o})
+  `SHN_ASSERT(rereport_not_result_a,
+              hz_res_valid_o && hz_rereport_valid_o |-> hz_res_trk_o != hz_rereport_trk_o)
   `SHN_ASSERT_KNOWN(res_trk_known_a, hz_res_valid_o ? hz_res_trk_o : '0)
 
 endmodule

@@ -16,6 +16,8 @@ module shn_tracker_table
     input  logic                           hz_res_valid_i,
     input  trk_t                           hz_res_trk_i,
     input  logic                           hz_res_chained_i,
+    input  logic                           hz_rereport_valid_i,
+    input  trk_t                           hz_rereport_trk_i,
     input  logic                           wake_valid_i,
     input  trk_t                           wake_trk_i,
     input  logic          [    NumTrk-1:0] hz_waiting_i,
@@ -102,6 +104,7 @@ module shn_tracker_table
   logic [NumTrk-1:0] alloc_hit;
   logic [NumTrk-1:0] spec_hit;
   logic [NumTrk-1:0] hz_hit;
+  logic [NumTrk-1:0] hz_chained;
   logic [NumTrk-1:0] wake_hit;
   logic [NumTrk-1:0] dec_hit;
   logic [NumTrk-1:0] done_hit;
@@ -218,6 +221,11 @@ module shn_tracker_table
       alloc_hit[t] = alloc_valid_i && alloc_i.trk == trk_t'(t);
       spec_hit[t] = alloc_spec_taken_i && alloc_spec_trk_i == trk_t'(t);
       hz_hit[t] = hz_res_valid_i && hz_res_trk_i == trk_t'(t);
+      hz_chained[t] = hz_res_chained_i;
+      if (hz_rereport_valid_i && hz_rereport_trk_i == trk_t'(t)) begin
+        hz_hit[t] = 1'b1;
+        hz_chained[t] = 1'b1;
+      end
       wake_hit[t] = wake_valid_i && wake_trk_i == trk_t'(t);
       dec_hit[t] = dec_valid_i && dec_i.trk == trk_t'(t);
       done_hit[t] = snp_done_valid_i && snp_done_i.htxn == trk_htxn(trk_t'(t));
@@ -243,7 +251,7 @@ module shn_tracker_table
         .alloc_err_i     (alloc_i.err != ReqOk),
         .spec_i          (spec_hit[t]),
         .hz_res_i        (hz_hit[t]),
-        .hz_chained_i    (hz_res_chained_i),
+        .hz_chained_i    (hz_chained[t]),
         .wake_i          (wake_hit[t]),
         .waiting_i       (hz_waiting_i[t]),
         .dec_i           (dec_hit[t]),

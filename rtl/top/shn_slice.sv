@@ -74,6 +74,8 @@ module shn_slice
   logic hz_res_valid;
   trk_t hz_res_trk;
   logic hz_res_chained;
+  logic hz_rereport_valid;
+  trk_t hz_rereport_trk;
   logic [NumTrk-1:0] hz_chained;
   logic [NumTrk-1:0] hz_waiting;
   logic wake_valid;
@@ -263,6 +265,8 @@ module shn_slice
       .hz_res_valid_o       (hz_res_valid),
       .hz_res_trk_o         (hz_res_trk),
       .hz_res_chained_o     (hz_res_chained),
+      .hz_rereport_valid_o  (hz_rereport_valid),
+      .hz_rereport_trk_o    (hz_rereport_trk),
       .hz_chained_o         (hz_chained),
       .hz_waiting_o         (hz_waiting),
       .wake_valid_o         (wake_valid),
@@ -363,6 +367,8 @@ module shn_slice
       .hz_res_valid_i       (hz_res_valid),
       .hz_res_trk_i         (hz_res_trk),
       .hz_res_chained_i     (hz_res_chained),
+      .hz_rereport_valid_i  (hz_rereport_valid),
+      .hz_rereport_trk_i    (hz_rereport_trk),
       .wake_valid_i         (wake_valid),
       .wake_trk_i           (wake_trk),
       .hz_waiting_i         (hz_waiting),

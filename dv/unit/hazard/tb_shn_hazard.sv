@@ -27,11 +27,13 @@ module tb_shn_hazard;
   alloc_t alloc;
   logic lookup_valid;
   trk_t lookup_trk;
-  logic release_valid;
-  trk_t release_trk;
+  logic [NumRelease-1:0] release_valid;
+  trk_t [NumRelease-1:0] release_trk;
   logic hz_res_valid;
   trk_t hz_res_trk;
   logic hz_res_chained;
+  logic hz_rereport_valid;
+  trk_t hz_rereport_trk;
   logic [NumTrk-1:0] hz_chained;
   logic wake_valid;
   trk_t wake_trk;
@@ -62,6 +64,8 @@ module tb_shn_hazard;
       .hz_res_valid_o       (hz_res_valid),
       .hz_res_trk_o         (hz_res_trk),
       .hz_res_chained_o     (hz_res_chained),
+      .hz_rereport_valid_o  (hz_rereport_valid),
+      .hz_rereport_trk_o    (hz_rereport_trk),
       .hz_chained_o         (hz_chained),
       .wake_valid_o         (wake_valid),
       .wake_trk_o           (wake_trk),
@@ -96,6 +100,7 @@ module tb_shn_hazard;
   line_t line_addr[NumLines];
   longint line_evict_cycle[NumLines];
   longint line_release_cycle[NumLines];
+  longint line_trk_release_cycle[NumLines];
 
   bit entry_valid[NumEntries];
   int entry_line[NumEntries];
@@ -166,6 +171,10 @@ module tb_shn_hazard;
   int seen_chained;
   int seen_wakes;
   int seen_evict_wakes;
+  int seen_two_releases;
+  int seen_reuse;
+  int seen_alloc_around[5];
+  int seen_evict_around[5];
 
   function automatic void fail(input string msg);
     errors++;
@@ -224,6 +233,7 @@ module tb_shn_hazard;
       line_q[l].delete();
       line_evict_cycle[l]   = -100;
       line_release_cycle[l] = -100;
+      line_trk_release_cycle[l] = -100;
     end
     for (int i = 0; i < num_entries; i++) begin
       entry_valid[i] = 1'b0;
@@ -286,7 +296,7 @@ module tb_shn_hazard;
   // ------------------------------------------------------------------
 
   task automatic check_outputs();
-    // results of allocations and re-reports
+    // results of allocations
     if (hz_res_valid) begin
       int t;
       t = int'(hz_res_trk);
@@ -313,11 +323,25 @@ module tb_shn_hazard;
           check_grant(t);
         end
       end else begin
+        fail($sformatf("second result for tracker %0d", t));
+      end
+    end
+
+    // re-reports, on their own port
+    if (hz_rereport_valid) begin
+      int t;
+      t = int'(hz_rereport_trk);
+      checks++;
+      if (!entry_valid[t]) begin
+        fail($sformatf("re-report for idle tracker %0d", t));
+      end else if (trk_res_pending[t] && !(hz_res_valid && int'(hz_res_trk) == t)) begin
+        fail($sformatf("re-report for tracker %0d ahead of its result", t));
+      end else begin
         // A re-report is owed only by a tracker that an eviction passed.
         // Passes that meet a re-report still queued may share it, and a
         // pass just after one was sent may add another.
         seen_rereport++;
-        if (!hz_res_chained) fail($sformatf("tracker %0d reported head twice", t));
+        if (!hz_chained[t]) fail($sformatf("tracker %0d re-reported but not chained", t));
         if (!trk_rereport_owed[t] && cycle > trk_displaced[t] + RereportBound) begin
           fail($sformatf("tracker %0d re-reported unasked", t));
         end
@@ -455,6 +479,7 @@ module tb_shn_hazard;
   int err_pct;
   int race_pct;
   int stream_pct;
+  int reuse_pct;
   int num_lines;
   int num_streams;
   bit force_alloc;
@@ -498,7 +523,7 @@ module tb_shn_hazard;
     alloc = '0;
     lookup_valid = 1'b0;
     lookup_trk = '0;
-    release_valid = 1'b0;
+    release_valid = '0;
     release_trk = '0;
     evict_ins_valid = 1'b0;
     evict_ins_idx = '0;
@@ -540,17 +565,20 @@ module tb_shn_hazard;
       if (evict_id >= 0 && $urandom_range(99) < race_pct) schedule_race(evict_line, 1);
     end
 
-    // release one tracker that is due
-    candidates.delete();
-    for (int t = 0; t < num_trk; t++) begin
-      if ((entry_valid[t] || trk_err[t]) && entry_release_at[t] >= 0 && entry_release_at[t] <= cycle
-          && !(entry_valid[t] && trk_member[t] && release_hold[t]))
-        candidates.push_back(t);
-    end
-    if (candidates.size() > 0) begin
+    // Release up to two trackers that are due. I/O writes owe no CompAck,
+    // so only the first slot carries them.
+    for (int r = 0; r < NumRelease; r++) begin
+      candidates.delete();
+      for (int t = 0; t < num_trk; t++) begin
+        if ((entry_valid[t] || trk_err[t]) && entry_release_at[t] >= 0 && entry_release_at[t] <= cycle
+            && !(entry_valid[t] && trk_member[t] && (release_hold[t] || r > 0)))
+          candidates.push_back(t);
+      end
+      if (candidates.size() == 0) break;
       pick = candidates[$urandom_range(candidates.size()-1)];
-      release_valid = 1'b1;
-      release_trk = trk_t'(pick);
+      release_valid[r] = 1'b1;
+      release_trk[r] = trk_t'(pick);
+      if (r > 0) seen_two_releases++;
       entry_release_at[pick] = -1;
       entry_free_cycle[pick] = cycle;
       if (trk_err[pick]) begin
@@ -563,6 +591,7 @@ module tb_shn_hazard;
         void'(line_q[line].pop_front());
         entry_valid[pick] = 1'b0;
         line_release_cycle[line] = cycle;
+        line_trk_release_cycle[line] = cycle;
         if (trk_member[pick]) begin
           trk_step_at[pick][StepRelease] = cycle;
           seen_member_steps++;
@@ -582,7 +611,20 @@ module tb_shn_hazard;
           if (next < NumTrk && !entry_granted[next] && cycle - entry_since[next] inside {[1 : 2]})
             seen_race[cycle-entry_since[next]]++;
         end
+        // count entries of this line that arrived one or two cycles before
+        foreach (line_q[line][p]) begin
+          int id;
+          longint ago;
+          id  = line_q[line][p];
+          ago = cycle - entry_since[id];
+          if (ago inside {[1 : 2]}) begin
+            if (is_evict(id)) seen_evict_around[2-ago]++;
+            else seen_alloc_around[2-ago]++;
+          end
+        end
       end
+      // reuse the tracker at once for the allocation of this cycle
+      if (new_trk >= 0 && !trk_err[pick] && $urandom_range(99) < reuse_pct) new_trk = pick;
     end
 
     // release one eviction entry that is due
@@ -703,6 +745,8 @@ module tb_shn_hazard;
       entry_since[evict_id] = cycle;
       entry_release_at[evict_id] = -1;
       line_evict_cycle[evict_line] = cycle;
+      if (cycle - line_trk_release_cycle[evict_line] inside {[0 : 2]})
+        seen_evict_around[2+cycle-line_trk_release_cycle[evict_line]]++;
       if (line_q[evict_line].size() == 0) begin
         seen_evict_alone++;
         line_q[evict_line].push_back(evict_id);
@@ -756,6 +800,7 @@ module tb_shn_hazard;
           stream_max_in_flight[s] = stream_q[s].size();
       end
       alloc.err = new_err ? ReqErrOpcode : ReqOk;
+      if (entry_free_cycle[new_trk] == cycle) seen_reuse++;
       entry_free_cycle[new_trk] = cycle;
       if (new_err) begin
         // the hazard unit ignores it, and its tracker still releases
@@ -764,6 +809,9 @@ module tb_shn_hazard;
         alloc.req.addr = line_addr[$urandom_range(num_lines-1)] ^ line_t'($urandom_range(1));
       end else begin
         if (line_q[new_line].size() == 0 && line_release_cycle[new_line] == cycle) seen_race[0]++;
+        if (cycle - line_trk_release_cycle[new_line] inside {[0 : 2]})
+          seen_alloc_around[2+cycle-line_trk_release_cycle[new_line]]++;
+
         if (evict_id >= 0 && evict_line == new_line) seen_evict_with_alloc++;
         entry_valid[new_trk] = 1'b1;
         entry_line[new_trk] = new_line;
@@ -853,6 +901,13 @@ module tb_shn_hazard;
     seen_other_steps = 0;
     seen_stream_waits = 0;
     seen_step_same_cycle = 0;
+    seen_two_releases = 0;
+    seen_reuse = 0;
+    for (int d = 0; d < 5; d++) begin
+      seen_alloc_around[d] = 0;
+      seen_evict_around[d] = 0;
+    end
+    reuse_pct = 30;
     for (int s = 0; s < NumStreamsUsed; s++) stream_max_in_flight[s] = 0;
     rst_cycles = 0;
     rst_n = 1'b0;
@@ -914,6 +969,20 @@ module tb_shn_hazard;
     run_cycles(PhaseCycles / 8, 1'b1);
     drain("phase 5");
 
+    // A request and an eviction on one busy line in every cycle, so that
+    // both meet each release from two cycles before to two cycles after.
+    $display("[cycle %0d] phase 6: one line, a request and an eviction every cycle", cycle);
+    num_lines  = 1;
+    num_streams = 2;
+    alloc_pct  = 100;
+    evict_pct  = 100;
+    err_pct    = 5;
+    race_pct   = 60;
+    stream_pct = 10;
+    reuse_pct  = 50;
+    run_cycles(PhaseCycles / 2, 1'b1);
+    drain("phase 6");
+
     $display("[cycle %0d] scenarios: race release +0 %0d, +1 %0d, +2 %0d", cycle, seen_race[0],
              seen_race[1], seen_race[2]);
     $display("[cycle %0d] scenarios: chained %0d, wakes %0d, eviction wakes %0d, re-reports %0d",
@@ -935,6 +1004,18 @@ module tb_shn_hazard;
       fail("a stream scenario was never reached");
     if (seen_race[0] == 0 || seen_race[1] == 0 || seen_race[2] == 0)
       fail("a release race was never reached");
+    $display("[cycle %0d] releases: two in a cycle %0d, tracker reused in its release cycle %0d",
+             cycle, seen_two_releases, seen_reuse);
+    $display(
+        "[cycle %0d] same-line requests at release -2..+2: %0d %0d %0d %0d %0d, evictions: %0d %0d %0d %0d %0d",
+        cycle, seen_alloc_around[0], seen_alloc_around[1], seen_alloc_around[2],
+        seen_alloc_around[3], seen_alloc_around[4], seen_evict_around[0], seen_evict_around[1],
+        seen_evict_around[2], seen_evict_around[3], seen_evict_around[4]);
+    if (seen_two_releases == 0 || seen_reuse == 0) fail("a release case was never reached");
+    for (int d = 0; d < 5; d++) begin
+      if (seen_alloc_around[d] == 0 || seen_evict_around[d] == 0)
+        fail($sformatf("no request or eviction %0d cycles from a release", d - 2));
+    end
     if (seen_evict_alone == 0 || seen_evict_ahead == 0 || seen_evict_behind == 0
         || seen_evict_behind_release == 0 || seen_evict_with_alloc == 0 || seen_rereport == 0)
       fail("an eviction scenario was never reached");

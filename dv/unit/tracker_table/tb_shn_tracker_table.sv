@@ -111,6 +111,8 @@ module tb_shn_tracker_table;
       .hz_res_valid_i       (hz_res_valid),
       .hz_res_trk_i         (hz_res_trk),
       .hz_res_chained_i     (hz_res_chained),
+      .hz_rereport_valid_i  (1'b0),
+      .hz_rereport_trk_i    ('0),
       .wake_valid_i         (wake_valid),
       .wake_trk_i           (wake_trk),
       .hz_waiting_i         (hz_waiting),
