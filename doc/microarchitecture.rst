@@ -114,7 +114,11 @@ eviction entry in the same cycle and reduces the result in the next. It
 reports ``hz_res`` (chained or head) at most two cycles after allocation,
 and sets ``hz_chained[t]`` no later than that. The bit stays set until the
 tracker is released, so that S4 cancels a speculative lookup of a chained
-tracker (``dec.retry``).
+tracker (``dec.retry``). An eviction entry inserted ahead of a head tracker
+that has not looked up makes it chained again. The hazard unit reports this
+on ``hz_rereport``, a port of its own, so that allocations in every cycle
+cannot hold the report back, and it sends no wake for that tracker before
+the report.
 
 Release and wake-up
 ~~~~~~~~~~~~~~~~~~~
