@@ -3,42 +3,44 @@ module shn_hazard
   import shn_pkg::*;
   import shn_cfg_pkg::*;
 (
-    input  logic                clk_i,
-    input  logic                rst_ni,
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
     // new tracker
-    input  logic                alloc_valid_i,
-    input  alloc_t              alloc_i,
+    input  logic                    alloc_valid_i,
+    input  alloc_t                  alloc_i,
     // filter lookup acted on
-    input  logic                lookup_valid_i,
-    input  trk_t                lookup_trk_i,
+    input  logic                    lookup_valid_i,
+    input  trk_t                    lookup_trk_i,
     // tracker completion
-    input  logic                release_valid_i,
-    input  trk_t                release_trk_i,
+    input  logic   [NumRelease-1:0] release_valid_i,
+    input  trk_t   [NumRelease-1:0] release_trk_i,
     // chain place of each new tracker
-    output logic                hz_res_valid_o,
-    output trk_t                hz_res_trk_o,
-    output logic                hz_res_chained_o,
-    output logic   [NumTrk-1:0] hz_chained_o,
-    output logic   [NumTrk-1:0] hz_waiting_o,
+    output logic                    hz_res_valid_o,
+    output trk_t                    hz_res_trk_o,
+    output logic                    hz_res_chained_o,
+    output logic                    hz_rereport_valid_o,
+    output trk_t                    hz_rereport_trk_o,
+    output logic   [    NumTrk-1:0] hz_chained_o,
+    output logic   [    NumTrk-1:0] hz_waiting_o,
     // head of a chain handed to the next tracker
-    output logic                wake_valid_o,
-    output trk_t                wake_trk_o,
+    output logic                    wake_valid_o,
+    output trk_t                    wake_trk_o,
     // eviction entries
-    input  logic                evict_ins_valid_i,
-    input  evict_t              evict_ins_idx_i,
-    input  line_t               evict_ins_addr_i,
-    input  logic                evict_release_valid_i,
-    input  evict_t              evict_release_idx_i,
-    output logic                evict_wake_valid_o,
-    output evict_t              evict_wake_idx_o,
+    input  logic                    evict_ins_valid_i,
+    input  evict_t                  evict_ins_idx_i,
+    input  line_t                   evict_ins_addr_i,
+    input  logic                    evict_release_valid_i,
+    input  evict_t                  evict_release_idx_i,
+    output logic                    evict_wake_valid_o,
+    output evict_t                  evict_wake_idx_o,
     // I/O write stream commit steps
-    input  logic                post_valid_i,
-    input  trk_t                post_trk_i,
-    input  logic                comp_valid_i,
-    input  trk_t                comp_trk_i,
-    output logic   [NumTrk-1:0] post_hold_o,
-    output logic   [NumTrk-1:0] comp_hold_o,
-    output logic   [NumTrk-1:0] release_hold_o
+    input  logic                    post_valid_i,
+    input  trk_t                    post_trk_i,
+    input  logic                    comp_valid_i,
+    input  trk_t                    comp_trk_i,
+    output logic   [    NumTrk-1:0] post_hold_o,
+    output logic   [    NumTrk-1:0] comp_hold_o,
+    output logic   [    NumTrk-1:0] release_hold_o
 );
 
   `include "shn_assert.svh"
@@ -118,6 +120,37 @@ module shn_hazard
   logic [NumTrk-1:0] chained_d;
 
   // ------------------------------------------------------------------
+  // Releases
+  // ------------------------------------------------------------------
+
+  logic [NumRelease-1:0] trk_released;
+  entry_idx_t [NumRelease-1:0] release_trk_entry;
+  entry_idx_t release_evict_entry;
+  logic evict_released;
+  entry_vec_t release_vec;
+  entry_vec_t looked_vec;
+
+  // A tracker whose request had an error never entered the unit, and its
+  // release is ignored.
+  always_comb begin
+    for (int r = 0; r < NumRelease; r++) begin
+      release_trk_entry[r] = trk_entry(release_trk_i[r]);
+      trk_released[r] = release_valid_i[r] && valid_q[release_trk_entry[r]];
+    end
+  end
+
+  assign release_evict_entry = evict_entry(evict_release_idx_i);
+  assign evict_released = evict_release_valid_i;
+
+  always_comb begin
+    release_vec = '0;
+    for (int r = 0; r < NumRelease; r++) begin
+      if (trk_released[r]) release_vec[release_trk_entry[r]] = 1'b1;
+    end
+    if (evict_released) release_vec[release_evict_entry] = 1'b1;
+  end
+
+  // ------------------------------------------------------------------
   // Compare stage
   // ------------------------------------------------------------------
 
@@ -148,10 +181,14 @@ module shn_hazard
 
   // Compare the new line against every held line. An eviction inserted in
   // the same cycle goes ahead of the allocation, so it is compared too.
+  // An entry released in this cycle is skipped, because its tracker has
+  // already completed and would never wake a successor. Its tracker may
+  // even be the one allocated now.
   always_comb begin
     for (int i = 0; i < NumEntries; i++) begin
-      alloc_match[i] = (valid_q[i] || pending_evict[i]) && addr[i] == alloc_i.req.addr;
-      evict_match[i] = valid_q[i] && addr[i] == evict_ins_addr_i;
+      alloc_match[i] = (valid_q[i] || pending_evict[i]) && !release_vec[i] &&
+                       addr[i] == alloc_i.req.addr;
+      evict_match[i] = valid_q[i] && !release_vec[i] && addr[i] == evict_ins_addr_i;
     end
     if (evict_ins_valid_i && evict_ins_addr_i == alloc_i.req.addr) begin
       alloc_match[evict_new_entry] = 1'b1;
@@ -193,31 +230,6 @@ module shn_hazard
   end
 
   assign addr = {evict_addr_q, trk_addr_q};
-
-  // ------------------------------------------------------------------
-  // Releases
-  // ------------------------------------------------------------------
-
-  entry_idx_t release_trk_entry;
-  entry_idx_t release_evict_entry;
-  logic trk_released;
-  logic evict_released;
-  entry_vec_t release_vec;
-  entry_vec_t looked_vec;
-
-  assign release_trk_entry = trk_entry(release_trk_i);
-  assign release_evict_entry = evict_entry(evict_release_idx_i);
-
-  // A tracker whose request had an error never entered the unit, and its
-  // release is ignored.
-  assign trk_released = release_valid_i && valid_q[release_trk_entry];
-  assign evict_released = evict_release_valid_i;
-
-  always_comb begin
-    release_vec = '0;
-    if (trk_released) release_vec[release_trk_entry] = 1'b1;
-    if (evict_released) release_vec[release_evict_entry] = 1'b1;
-  end
 
   // Treat an eviction entry as looked up, and count a lookup of this cycle.
   always_comb begin
@@ -311,9 +323,11 @@ module shn_hazard
 
   always_comb begin
     for (int s = 0; s < NumEntries; s++) begin
-      woken[s] = waiting_q[s] && !(evict_behind && waits_on_q[s] == evict_head)
-          && ((trk_released && waits_on_q[s] == release_trk_entry)
-          || (evict_released && waits_on_q[s] == release_evict_entry));
+      woken[s] = evict_released && waits_on_q[s] == release_evict_entry;
+      for (int r = 0; r < NumRelease; r++) begin
+        if (trk_released[r] && waits_on_q[s] == release_trk_entry[r]) woken[s] = 1'b1;
+      end
+      woken[s] = woken[s] && waiting_q[s] && !(evict_behind && waits_on_q[s] == evict_head);
     end
   end
 
@@ -414,19 +428,21 @@ module shn_hazard
   // Result port
   // ------------------------------------------------------------------
 
-  // An allocation result is due two cycles after allocation and always
-  // takes the port. A tracker displaced from the head by an eviction is
-  // re-reported in the next free cycle, and displacements that meet a
-  // re-report still queued share it.
+  // An allocation result is due two cycles after allocation. A tracker
+  // displaced from the head by an eviction is re-reported on a port of its
+  // own, so that allocations in every cycle never hold it back, and
+  // displacements that meet a re-report still queued share it.
   logic result_valid_q;
   trk_t result_trk_q;
   logic result_chained_q;
   logic rereport_fire;
   trk_t rereport_pick;
   trk_t rereport_last_q;
+  logic rereport_valid_q;
+  trk_t rereport_trk_q;
 
   assign rereport_pick = pick_trk(rereport_pending_q, rereport_last_q);
-  assign rereport_fire = !alloc_ins_valid_q && |rereport_pending_q;
+  assign rereport_fire = |rereport_pending_q;
 
   always_comb begin
     rereport_pending_d = rereport_pending_q | rereport_set;
@@ -440,23 +456,28 @@ module shn_hazard
       result_chained_q   <= 1'b0;
       rereport_pending_q <= '0;
       rereport_last_q    <= '0;
+      rereport_valid_q   <= 1'b0;
+      rereport_trk_q     <= '0;
     end else begin
-      result_valid_q     <= alloc_ins_valid_q || rereport_fire;
+      result_valid_q     <= alloc_ins_valid_q;
       rereport_pending_q <= rereport_pending_d;
+      rereport_valid_q   <= rereport_fire;
       if (alloc_ins_valid_q) begin
         result_trk_q     <= alloc_ins_trk_q;
         result_chained_q <= alloc_waiting;
-      end else if (rereport_fire) begin
-        result_trk_q     <= rereport_pick;
-        result_chained_q <= 1'b1;
-        rereport_last_q  <= rereport_pick;
+      end
+      if (rereport_fire) begin
+        rereport_trk_q  <= rereport_pick;
+        rereport_last_q <= rereport_pick;
       end
     end
   end
 
-  assign hz_res_valid_o   = result_valid_q;
-  assign hz_res_trk_o     = result_trk_q;
-  assign hz_res_chained_o = result_chained_q;
+  assign hz_res_valid_o      = result_valid_q;
+  assign hz_res_trk_o        = result_trk_q;
+  assign hz_res_chained_o    = result_chained_q;
+  assign hz_rereport_valid_o = rereport_valid_q;
+  assign hz_rereport_trk_o   = rereport_trk_q;
 
   // ------------------------------------------------------------------
   // Wake ports
@@ -523,6 +544,8 @@ module shn_hazard
   // I/O write streams
   // ------------------------------------------------------------------
 
+  // I/O writes owe no CompAck, so their releases always come from the
+  // release arbiter, which takes the first slot of the register.
   shn_hazard_stream u_stream (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -532,8 +555,8 @@ module shn_hazard
       .post_trk_i     (post_trk_i),
       .comp_valid_i   (comp_valid_i),
       .comp_trk_i     (comp_trk_i),
-      .release_valid_i(release_valid_i),
-      .release_trk_i  (release_trk_i),
+      .release_valid_i(release_valid_i[0]),
+      .release_trk_i  (release_trk_i[0]),
       .post_hold_o    (post_hold_o),
       .comp_hold_o    (comp_hold_o),
       .release_hold_o (release_hold_o)
@@ -599,15 +622,18 @@ module shn_hazard
 
   `SHN_ASSERT_ONEHOT0(one_tail_a, alloc_tail_vec)
   `SHN_ASSERT_ONEHOT0(one_head_a, evict_head_vec)
-  `SHN_ASSERT(alloc_free_a, alloc_ok |-> !valid_q[alloc_entry])
+  `SHN_ASSERT(alloc_free_a, alloc_ok |-> !valid_q[alloc_entry] || release_vec[alloc_entry])
   `SHN_ASSERT(evict_ins_free_a,
               evict_ins_valid_i |-> !valid_q[evict_new_entry] && !pending_evict[evict_new_entry])
   `SHN_ASSERT(evict_ins_line_a,
               evict_ins_valid_i && evict_ins_valid_q |-> evict_ins_addr_i != addr[evict_ins_entry])
-  `SHN_ASSERT(
-      release_head_a,
-      trk_released |-> !waiting_q[release_trk_entry] && looked_q[release_trk_i] && !(alloc_ins_valid_q && alloc_ins_trk_q == release_trk_i))
-  `SHN_ASSERT(release_not_new_a, release_valid_i && alloc_ok |-> release_trk_i != alloc_i.trk)
+  for (genvar r = 0; r < NumRelease; r++) begin : gen_release_check
+    `SHN_ASSERT(release_head_a,
+                trk_released[r] |-> !waiting_q[release_trk_entry[r]] &&
+                    looked_q[release_trk_i[r]] &&
+                    !(alloc_ins_valid_q && alloc_ins_trk_q == release_trk_i[r]))
+  end
+
   `SHN_ASSERT(
       evict_release_head_a,
       evict_released |-> valid_q[release_evict_entry] && !waiting_q[release_evict_entry] && !evict_wake_pending_q[evict_release_idx_i])
@@ -616,7 +642,10 @@ module shn_hazard
   `SHN_ASSERT(ahead_not_released_a, evict_ahead |-> !evict_head_released)
   `SHN_ASSERT(wake_live_a, wake_valid_o |-> valid_q[trk_entry(wake_trk_o)])
   `SHN_ASSERT(chained_live_a, (hz_chained_o & ~valid_q[NumTrk-1:0]) == '0)
-  `SHN_ASSERT_KNOWN(res_known_a, {hz_res_valid_o, wake_valid_o, evict_wake_valid_o})
+  `SHN_ASSERT_KNOWN(res_known_a, {hz_res_valid_o, hz_rereport_valid_o, wake_valid_o,
+                                  evict_wake_valid_o})
+  `SHN_ASSERT(rereport_not_result_a,
+              hz_res_valid_o && hz_rereport_valid_o |-> hz_res_trk_o != hz_rereport_trk_o)
   `SHN_ASSERT_KNOWN(res_trk_known_a, hz_res_valid_o ? hz_res_trk_o : '0)
 
 endmodule

@@ -5,92 +5,94 @@ module shn_tracker_table
 #(
     parameter int SliceId = 0
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
     // new tracker
-    input  logic                       alloc_valid_i,
-    input  alloc_t                     alloc_i,
-    input  logic                       alloc_spec_taken_i,
-    input  trk_t                       alloc_spec_trk_i,
+    input  logic                           alloc_valid_i,
+    input  alloc_t                         alloc_i,
+    input  logic                           alloc_spec_taken_i,
+    input  trk_t                           alloc_spec_trk_i,
     // hazard unit
-    input  logic                       hz_res_valid_i,
-    input  trk_t                       hz_res_trk_i,
-    input  logic                       hz_res_chained_i,
-    input  logic                       wake_valid_i,
-    input  trk_t                       wake_trk_i,
-    input  logic          [NumTrk-1:0] hz_waiting_i,
-    output logic                       release_valid_o,
-    output trk_t                       release_trk_o,
+    input  logic                           hz_res_valid_i,
+    input  trk_t                           hz_res_trk_i,
+    input  logic                           hz_res_chained_i,
+    input  logic                           hz_rereport_valid_i,
+    input  trk_t                           hz_rereport_trk_i,
+    input  logic                           wake_valid_i,
+    input  trk_t                           wake_trk_i,
+    input  logic          [    NumTrk-1:0] hz_waiting_i,
+    output logic          [NumRelease-1:0] release_valid_o,
+    output trk_t          [NumRelease-1:0] release_trk_o,
     // I/O stream order
-    output logic                       post_valid_o,
-    output trk_t                       post_trk_o,
-    output logic                       comp_valid_o,
-    output trk_t                       comp_trk_o,
-    input  logic          [NumTrk-1:0] post_hold_i,
-    input  logic          [NumTrk-1:0] comp_hold_i,
-    input  logic          [NumTrk-1:0] release_hold_i,
+    output logic                           post_valid_o,
+    output trk_t                           post_trk_o,
+    output logic                           comp_valid_o,
+    output trk_t                           comp_trk_o,
+    input  logic          [    NumTrk-1:0] post_hold_i,
+    input  logic          [    NumTrk-1:0] comp_hold_i,
+    input  logic          [    NumTrk-1:0] release_hold_i,
     // ingress
-    output logic                       trk_grantable_valid_o,
-    output trk_t                       trk_grantable_o,
+    output logic                           trk_grantable_valid_o,
+    output trk_t                           trk_grantable_o,
     // filter pipeline
-    output logic                       replay_valid_o,
-    output alloc_t                     replay_o,
-    output logic                       replay_repair_o,
-    input  logic                       replay_ready_i,
-    input  logic                       dec_valid_i,
-    input  sf_dec_t                    dec_i,
-    input  logic                       evict_free_i,
+    output logic                           replay_valid_o,
+    output alloc_t                         replay_o,
+    output logic                           replay_repair_o,
+    input  logic                           replay_ready_i,
+    input  logic                           dec_valid_i,
+    input  sf_dec_t                        dec_i,
+    input  logic                           evict_free_i,
     // snoop unit
-    output logic                       job_valid_o,
-    output snp_job_t                   job_o,
-    input  logic                       job_ready_i,
-    input  logic                       snp_done_valid_i,
-    input  snp_done_t                  snp_done_i,
+    output logic                           job_valid_o,
+    output snp_job_t                       job_o,
+    input  logic                           job_ready_i,
+    input  logic                           snp_done_valid_i,
+    input  snp_done_t                      snp_done_i,
     // AXI master
-    output logic                       rd_req_valid_o,
-    output rd_req_t                    rd_req_o,
-    input  logic                       rd_req_ready_i,
-    output logic                       wr_req_valid_o,
-    output wr_req_t                    wr_req_o,
-    input  logic                       wr_req_ready_i,
-    input  logic                       rd_done_valid_i,
-    input  rd_done_t                   rd_done_i,
-    input  logic                       wr_posted_valid_i,
-    input  slot_t                      wr_posted_i,
-    input  logic                       hdr_req_valid_i,
-    input  trk_t                       hdr_req_trk_i,
-    output r_hdr_t                     hdr_o,
+    output logic                           rd_req_valid_o,
+    output rd_req_t                        rd_req_o,
+    input  logic                           rd_req_ready_i,
+    output logic                           wr_req_valid_o,
+    output wr_req_t                        wr_req_o,
+    input  logic                           wr_req_ready_i,
+    input  logic                           rd_done_valid_i,
+    input  rd_done_t                       rd_done_i,
+    input  logic                           wr_posted_valid_i,
+    input  slot_t                          wr_posted_i,
+    input  logic                           hdr_req_valid_i,
+    input  trk_t                           hdr_req_trk_i,
+    output r_hdr_t                         hdr_o,
     // inbound responses
-    input  logic                       compack_valid_i,
-    input  trk_t                       compack_trk_i,
-    input  logic                       wdata_valid_i,
-    input  trk_t                       wdata_trk_i,
-    output logic          [NumTrk-1:0] ack_exp_o,
-    output logic          [NumTrk-1:0] wdata_exp_o,
-    output logic          [NumTrk-1:0] opnd_exp_o,
+    input  logic          [RspInLanes-1:0] compack_valid_i,
+    input  trk_t          [RspInLanes-1:0] compack_trk_i,
+    input  logic                           wdata_valid_i,
+    input  trk_t                           wdata_trk_i,
+    output logic          [    NumTrk-1:0] ack_exp_o,
+    output logic          [    NumTrk-1:0] wdata_exp_o,
+    output logic          [    NumTrk-1:0] opnd_exp_o,
     // atomic unit
-    output logic                       opnd_req_valid_o,
-    output trk_t                       opnd_req_trk_o,
-    input  logic                       opnd_req_ready_i,
-    output logic                       exec_valid_o,
-    output trk_t                       exec_trk_o,
-    output logic                       exec_discard_o,
-    input  logic                       exec_ready_i,
-    input  logic                       alu_done_valid_i,
-    input  trk_t                       alu_done_trk_i,
+    output logic                           opnd_req_valid_o,
+    output trk_t                           opnd_req_trk_o,
+    input  logic                           opnd_req_ready_i,
+    output logic                           exec_valid_o,
+    output trk_t                           exec_trk_o,
+    output logic                           exec_discard_o,
+    input  logic                           exec_ready_i,
+    input  logic                           alu_done_valid_i,
+    input  trk_t                           alu_done_trk_i,
     // egress
-    output logic                       rsp_valid_o,
-    output rsp_flit_t                  rsp_o,
-    input  logic                       rsp_ready_i,
-    output logic                       dat_valid_o,
-    output dat_slot_req_t              dat_o,
-    input  logic                       dat_ready_i,
+    output logic                           rsp_valid_o,
+    output rsp_flit_t                      rsp_o,
+    input  logic                           rsp_ready_i,
+    output logic                           dat_valid_o,
+    output dat_slot_req_t                  dat_o,
+    input  logic                           dat_ready_i,
     // data buffer
-    output logic                       buf_clr_valid_o,
-    output slot_t                      buf_clr_slot_o,
+    output logic                           buf_clr_valid_o,
+    output slot_t                          buf_clr_slot_o,
     // errors
-    output logic                       err_valid_o,
-    output err_evt_t                   err_o
+    output logic                           err_valid_o,
+    output err_evt_t                       err_o
 );
   `include "shn_assert.svh"
 
@@ -102,6 +104,7 @@ module shn_tracker_table
   logic [NumTrk-1:0] alloc_hit;
   logic [NumTrk-1:0] spec_hit;
   logic [NumTrk-1:0] hz_hit;
+  logic [NumTrk-1:0] hz_chained;
   logic [NumTrk-1:0] wake_hit;
   logic [NumTrk-1:0] dec_hit;
   logic [NumTrk-1:0] done_hit;
@@ -218,12 +221,20 @@ module shn_tracker_table
       alloc_hit[t] = alloc_valid_i && alloc_i.trk == trk_t'(t);
       spec_hit[t] = alloc_spec_taken_i && alloc_spec_trk_i == trk_t'(t);
       hz_hit[t] = hz_res_valid_i && hz_res_trk_i == trk_t'(t);
+      hz_chained[t] = hz_res_chained_i;
+      if (hz_rereport_valid_i && hz_rereport_trk_i == trk_t'(t)) begin
+        hz_hit[t] = 1'b1;
+        hz_chained[t] = 1'b1;
+      end
       wake_hit[t] = wake_valid_i && wake_trk_i == trk_t'(t);
       dec_hit[t] = dec_valid_i && dec_i.trk == trk_t'(t);
       done_hit[t] = snp_done_valid_i && snp_done_i.htxn == trk_htxn(trk_t'(t));
       rd_done_hit[t] = rd_done_valid_i && rd_done_i.trk == trk_t'(t);
       posted_hit[t] = wr_posted_valid_i && wr_posted_i == trk_slot(trk_t'(t));
-      compack_hit[t] = compack_valid_i && compack_trk_i == trk_t'(t);
+      compack_hit[t] = 1'b0;
+      for (int l = 0; l < RspInLanes; l++) begin
+        if (compack_valid_i[l] && compack_trk_i[l] == trk_t'(t)) compack_hit[t] = 1'b1;
+      end
       wdata_hit[t] = wdata_valid_i && wdata_trk_i == trk_t'(t);
       alu_done_hit[t] = alu_done_valid_i && alu_done_trk_i == trk_t'(t);
     end
@@ -240,7 +251,7 @@ module shn_tracker_table
         .alloc_err_i     (alloc_i.err != ReqOk),
         .spec_i          (spec_hit[t]),
         .hz_res_i        (hz_hit[t]),
-        .hz_chained_i    (hz_res_chained_i),
+        .hz_chained_i    (hz_chained[t]),
         .wake_i          (wake_hit[t]),
         .waiting_i       (hz_waiting_i[t]),
         .dec_i           (dec_hit[t]),
@@ -578,17 +589,62 @@ module shn_tracker_table
 
   // Release a tracker that waits only for its CompAck in the cycle the
   // CompAck arrives, ahead of the arbiter, because this hold sets the rate
-  // of streaming reads. The arbiter output waits for that cycle.
-  logic ack_release_now;
+  // of streaming reads. The arbiter output waits while every slot of the
+  // release register is taken by CompAcks.
+  logic [RspInLanes-1:0] ack_release_now;
+  logic [NumRelease-1:0] release_valid_d;
+  trk_t [NumRelease-1:0] release_trk_d;
+  logic [NumRelease-1:0] release_valid_q;
+  trk_t [NumRelease-1:0] release_trk_q;
   logic [NumTrk-1:0] arb_release_sent;
   logic arb_release_valid;
+  logic arb_release_ready;
   trk_t arb_release_trk;
+  int ack_release_count;
 
-  assign ack_release_now = compack_valid_i && ack_release[compack_trk_i];
+  if (NumRelease < RspInLanes) begin : gen_release_slots
+    $error("every CompAck lane needs a release slot");
+  end
+
+  // Take each CompAck that releases, once per tracker. A faulty agent may
+  // send the same CompAck on both lanes.
+  always_comb begin
+    ack_release_count = 0;
+    for (int l = 0; l < RspInLanes; l++) begin
+      ack_release_now[l] = compack_valid_i[l] && ack_release[compack_trk_i[l]];
+      for (int k = 0; k < l; k++) begin
+        if (compack_valid_i[k] && compack_trk_i[k] == compack_trk_i[l]) ack_release_now[l] = 1'b0;
+      end
+      ack_release_count += int'(ack_release_now[l]);
+    end
+    arb_release_ready = ack_release_count < NumRelease;
+  end
+
+  // fill the release slots, arbiter first
+  always_comb begin
+    int slot;
+    release_valid_d = '0;
+    release_trk_d = '0;
+    slot = 0;
+    if (arb_release_valid && arb_release_ready) begin
+      release_valid_d[0] = 1'b1;
+      release_trk_d[0] = arb_release_trk;
+      slot = 1;
+    end
+    for (int l = 0; l < RspInLanes; l++) begin
+      if (ack_release_now[l] && slot < NumRelease) begin
+        release_valid_d[slot] = 1'b1;
+        release_trk_d[slot]   = compack_trk_i[l];
+        slot++;
+      end
+    end
+  end
 
   always_comb begin
     release_sent = arb_release_sent;
-    if (ack_release_now) release_sent[compack_trk_i] = 1'b1;
+    for (int l = 0; l < RspInLanes; l++) begin
+      if (ack_release_now[l]) release_sent[compack_trk_i[l]] = 1'b1;
+    end
   end
 
   shn_tracker_arb #(
@@ -605,9 +661,26 @@ module shn_tracker_table
       .valid_o (arb_release_valid),
       .idx_o   (arb_release_trk),
       .info_o(unused_release_info),
-      .ready_i (!ack_release_now),
+      .ready_i (arb_release_ready),
       .sent_o  (arb_release_sent)
   );
+
+  // The tracker is idle from the cycle after its release is decided, and
+  // the register tells ingress, the hazard unit and maintenance in that
+  // cycle. Each of them uses the register directly, so a tracker can be
+  // allocated again as soon as before.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_valid_q <= '0;
+      release_trk_q   <= '0;
+    end else begin
+      release_valid_q <= release_valid_d;
+      release_trk_q   <= release_trk_d;
+    end
+  end
+
+  assign release_valid_o = release_valid_q;
+  assign release_trk_o   = release_trk_q;
 
   // atomic operand entries and executions
   shn_tracker_arb #(
@@ -645,9 +718,6 @@ module shn_tracker_table
       .ready_i (exec_ready_i),
       .sent_o  (exec_sent)
   );
-  assign release_valid_o = ack_release_now || arb_release_valid;
-  assign release_trk_o   = ack_release_now ? compack_trk_i : arb_release_trk;
-
   // CompData header for memory data, one cycle after the request
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -729,6 +799,7 @@ module shn_tracker_table
   `SHN_ASSERT_KNOWN(rsp_valid_known_a, rsp_valid_o)
   `SHN_ASSERT_KNOWN(dat_valid_known_a, dat_valid_o)
   `SHN_ASSERT_KNOWN(release_valid_known_a, release_valid_o)
+  `SHN_ASSERT_KNOWN(compack_valid_known_a, compack_valid_i)
   `SHN_ASSERT(replay_payload_known_a, replay_valid_o |-> !$isunknown(replay_o))
   `SHN_ASSERT(job_payload_known_a, job_valid_o |-> !$isunknown(job_o))
   `SHN_ASSERT(rd_payload_known_a, rd_req_valid_o |-> !$isunknown(rd_req_o))
@@ -747,13 +818,23 @@ module shn_tracker_table
   `SHN_ASSERT(alu_done_busy_a, alu_done_valid_i |-> busy[alu_done_trk_i])
   `SHN_ASSERT_STABLE(opnd_stable_a, opnd_req_valid_o, opnd_req_ready_i, opnd_req_trk_o)
   `SHN_ASSERT_STABLE(exec_stable_a, exec_valid_o, exec_ready_i, {exec_trk_o, exec_discard_o})
-  `SHN_ASSERT(release_busy_a, release_valid_o |-> busy[release_trk_o])
-  `SHN_ASSERT(ack_release_alone_a,
-              ack_release_now |-> !(arb_release_valid && arb_release_trk == compack_trk_i))
+  `SHN_ASSERT(release_busy_a, (release_sent & ~busy) == '0)
+  `SHN_ASSERT(release_distinct_a,
+              &release_valid_o |-> release_trk_o[0] != release_trk_o[NumRelease-1])
+  `SHN_ASSERT(release_in_order_a, |release_valid_o |-> release_valid_o[0])
+
+  for (genvar r = 0; r < NumRelease; r++) begin : gen_release_check
+    `SHN_ASSERT(release_idle_a, release_valid_o[r] |-> !busy[release_trk_o[r]])
+  end
+
+  for (genvar l = 0; l < RspInLanes; l++) begin : gen_ack_check
+    `SHN_ASSERT(ack_release_alone_a,
+                ack_release_now[l] |-> !(arb_release_valid && arb_release_trk == compack_trk_i[l]))
+  end
+
   `SHN_ASSERT(bypass_grant_busy_a, bypass_grant_q |-> busy[bypass_grant_trk_q])
   `SHN_ASSERT(bypass_grant_alone_a,
               bypass_grant_q |-> !(arb_grantable_valid && arb_grantable_trk == bypass_grant_trk_q))
-  `SHN_ASSERT(alloc_released_a, alloc_valid_i && release_valid_o |-> alloc_i.trk != release_trk_o)
   `SHN_ASSERT(hdr_busy_a, hdr_req_valid_i |-> busy[hdr_req_trk_i])
 
 endmodule

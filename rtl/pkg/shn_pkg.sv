@@ -66,6 +66,8 @@ package shn_pkg;
 
   // snoop response ports, the DAT response first and then the RSP lanes
   localparam int SnpRspPorts = RspInLanes + 1;
+  // tracker releases a cycle, from the release register
+  localparam int NumRelease = 2;
 
   // data buffer read latency, request to data
   localparam int BufRdLat = 2;
