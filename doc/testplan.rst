@@ -43,6 +43,10 @@ after its AR handshake and a write 80 cycles after its W handshake, and
 accepts one AR, one AW and one W a cycle. The performance and latency
 targets below assume these figures.
 
+Agents choose an RSP lane at random for every flit among the lanes that
+hold a credit, and send two flits in one cycle whenever two are due. A lane
+that has returned no credit is never used.
+
 Agents are reset together with the home. The random tests start from
 random register contents (``+verilator+rand+reset+2``) and use the seed
 given in the test list.
@@ -67,6 +71,15 @@ result.
    * - the same, small build
      - ``perf_stream``
      - at least 45%
+   * - R-channel use with a full filter, and on random sets with an empty
+       and a full filter, large build
+     - ``perf_stream_full``, ``perf_stream_random``,
+       ``perf_stream_random_full``
+     - at least 85%
+   * - the same, small build
+     - ``perf_stream_full``, ``perf_stream_random``,
+       ``perf_stream_random_full``
+     - at least 45%
    * - request to AR on an unloaded filter miss
      - ``lat_ar``
      - at most 8 cycles
@@ -88,6 +101,15 @@ has a ReadShared to a new line waiting to be sent, and drops each line
 silently after its CompAck. Each agent reads consecutive lines of its own
 region, and the regions are placed so that no set receives more than 16
 lines in the run.
+In the random-set streams each agent instead reads a line in a random set
+of slice 0, with a tag that it has never used, so that the four filter
+banks are hit at random rather than in turn.
+
+Every stream test also prints how many cycles of the window carried no RSP
+flit into slice 0, one flit or two, and how many cycles the write queue of
+each slice stalled (``u_sf_pipe.wq_stall``). The stall count needs the
+define ``SHN_TB_WQ_STALL`` in ``dv/top/tb.f``, and without it the test says
+that it did not count the stalls.
 
 In ``perf_hammer`` each agent sends ReadUnique for the line, and sends it
 again once a snoop has taken the line away. A completion is a CompData
@@ -316,6 +338,36 @@ Test                         What it shows
 ``req_err_causes``           An Atomic whose operand is not aligned to its size, and a request
                              from a node that is not defined, each answered with the error
                              flag and counted, and the line served afterwards.
+``lanes_two_acks``           Two reads answered, with both CompAcks sent in one cycle, one on
+                             each RSP lane. Both trackers release, and both lines are served
+                             again.
+``lanes_ack_snoop``          The CompAck of one read and the last SnpResp of a ReadUnique on
+                             another line, in one cycle on the two lanes.
+``lanes_evict_three``        A filter eviction of a dirty O line with two sharers. Both
+                             sharers' SnpResps and the owner's SnpRespData reach the home in
+                             one cycle, and the line is written to memory.
+``lanes_duplicate``          The one expected SnpResp of a ReadUnique on lane 0 and a copy
+                             on lane 1 in the same cycle. The copy is dropped and logged as
+                             ``ErrRspUnexpected`` once, and the ReadUnique completes.
+``lanes_unexpected``         Stray SnpResps on both lanes and a stray SnpRespData in one
+                             cycle. All three are counted as ``ErrRspUnexpected``.
+``lanes_credit_hold``        Random traffic while the fabric keeps the credits of one lane
+                             from the agents, first lane 0 and then lane 1. The other lane
+                             carries every response, nothing hangs, and both lanes hold all
+                             their credits once the traffic drains.
+``lanes_release``            A miss that evicts line V0 and a ReadUnique of V0, sent from 4
+                             cycles before to 12 cycles after the CompAck that releases the
+                             tracker holding V0. Every case drains, which covers a hazard
+                             match on a tracker whose release is registered.
+``lanes_reset``              Reset in the cycle after both lanes of slice 0 carried a flit.
+                             No credit is returned during reset, and a REQ and a stray
+                             SnpResp on each lane go out with the first credits after it.
+``lanes_offboard``           Offboarding an agent under traffic, with the departing agent's
+                             snoop responses placed on the two lanes in turn.
+``perf_stream_random``       As ``perf_stream``, with every agent reading fresh lines in
+                             random sets of slice 0.
+``perf_stream_random_full``  As ``perf_stream_random``, with every way of slice 0 valid as in
+                             ``perf_stream_full``.
 ``case:<name>``              A case file of ``dv/tests/cases/``, described below.
 ============================ ================================================================
 
@@ -539,6 +591,12 @@ where O without sharers counts as E), ``<request>`` a request opcode and
      - A reset asserted while traffic has not drained, an APB setup phase in
        the cycle after the release edge, and a REQ flit in the cycle after
        the home's first REQ credit.
+   * - inbound RSP lanes (``lanes.compack_lane1``, ``lanes.both``,
+       ``lanes.two_compacks``, ``lanes.three_to_one``)
+     - A CompAck on lane 1, flits on both lanes in one cycle, a CompAck on
+       each lane in one cycle, and a flit on each lane together with a
+       SnpRespData or WriteData that all name the same home transaction (a
+       tracker or an eviction entry) in one cycle.
 
 Backdoor
 --------

@@ -13,6 +13,10 @@ package shn_tb_pkg;
   localparam int ChDat = 2;
   localparam int ChSnp = 0;
 
+  // inbound credit counter of the second RSP lane
+  localparam int ChRspLane1 = 3;
+  localparam int InChannels = 4;
+
   // run-wide results
   int unsigned errors = 0;
   int unsigned completed = 0;
@@ -3041,6 +3045,7 @@ package shn_tb_pkg;
     longint due;
     line_t line;
     int req_key;
+    int lane;
   } tb_rsp_item_t;
   typedef struct {
     dat_flit_t f;
@@ -3072,12 +3077,22 @@ package shn_tb_pkg;
     data_t store[line_t];
     line_t stream_line = line_t'(42'h100000);
 
-    // inbound queues and the credits the fabric holds
+    // inbound queues and the credits the fabric holds, one counter per RSP lane
     tb_req_item_t req_q[TbSlices][$];
     tb_rsp_item_t rspi_q[TbSlices][$];
     tb_dat_item_t dati_q[TbSlices][$];
-    int credits[TbSlices][3];
+    int credits[TbSlices][InChannels];
     longint last_due[TbSlices][3];
+
+    // Inbound RSP and DAT flits still allowed to leave (negative for no limit), and lanes that
+    // the agents leave unused
+    int rsp_allow[TbSlices];
+    int dat_allow[TbSlices];
+    bit lane_held[TbSlices][RspInLanes];
+
+    // RSP lane use: cycles with 0, 1 and 2 flits, and flits per lane
+    longint lane_use[TbSlices][RspInLanes+1];
+    longint lane_flits[TbSlices][RspInLanes];
 
     // outbound buffers, flits owed credits, and credits to return
     tb_snp_item_t snp_buf[TbSlices][$];
@@ -3086,22 +3101,22 @@ package shn_tb_pkg;
     tb_dat_item_t fwd_q[$];
     tb_late_t late_q[$];
     int owed[TbSlices][3];
-    longint spent[TbSlices][3][$];
-    int init_credits[TbSlices][3];
+    longint spent[TbSlices][InChannels][$];
+    int init_credits[TbSlices][InChannels];
     int to_return[TbSlices][3];
     int granted[TbSlices][3];
     bit withhold[TbSlices][3];
     longint bp_until[TbSlices][3];
-    bit in_hold[TbSlices][3];
-    longint in_until[TbSlices][3];
-    longint lag_due[TbSlices][3][$];
-    int in_paused[TbSlices][3];
+    bit in_hold[TbSlices][InChannels];
+    longint in_until[TbSlices][InChannels];
+    longint lag_due[TbSlices][InChannels][$];
+    int in_paused[TbSlices][InChannels];
 
     // driven to the DUT
     logic [TbSlices-1:0] req_valid;
     req_flit_t req_flit[TbSlices];
-    logic [TbSlices-1:0] rsp_valid;
-    rsp_flit_t rsp_flit[TbSlices];
+    logic [RspInLanes-1:0] rsp_valid[TbSlices];
+    rsp_flit_t rsp_flit[TbSlices][RspInLanes];
     logic [TbSlices-1:0] dat_valid;
     dat_flit_t dat_flit[TbSlices];
     logic [TbSlices-1:0] snp_credit;
@@ -3138,23 +3153,28 @@ package shn_tb_pkg;
         rspo_buf[s].delete();
         dato_buf[s].delete();
         for (int c = 0; c < 3; c++) begin
-          credits[s][c]  = 0;
           last_due[s][c] = 0;
-          spent[s][c].delete();
-          init_credits[s][c] = 0;
           owed[s][c] = 0;
           to_return[s][c] = OutDepth;
           granted[s][c] = 0;
           withhold[s][c] = 0;
           bp_until[s][c] = 0;
+        end
+        for (int c = 0; c < InChannels; c++) begin
+          credits[s][c] = 0;
+          spent[s][c].delete();
+          init_credits[s][c] = 0;
           in_hold[s][c] = 0;
           in_until[s][c] = 0;
           lag_due[s][c].delete();
         end
+        rsp_allow[s] = -1;
+        dat_allow[s] = -1;
+        rsp_valid[s] = '0;
+        for (int l = 0; l < RspInLanes; l++) lane_held[s][l] = 0;
       end
       fwd_q.delete();
       req_valid   = '0;
-      rsp_valid   = '0;
       dat_valid   = '0;
       snp_credit  = '0;
       rspo_credit = '0;
@@ -3194,7 +3214,7 @@ package shn_tb_pkg;
       longint due;
       due = due_of(s, ChRsp) + extra;
       last_due[s][ChRsp] = due;
-      rspi_q[s].push_back('{f, due, line, req_key});
+      rspi_q[s].push_back('{f, due, line, req_key, -1});
     endfunction
 
     function automatic void send_dat(int s, dat_flit_t f, int extra = 0);
@@ -3290,7 +3310,8 @@ package shn_tb_pkg;
 
     // one cycle, sampled at the falling edge
     function automatic void step(logic [TbSlices-1:0] in_ready, logic [TbSlices-1:0] req_credit,
-                                 logic [TbSlices-1:0] rspi_credit, logic [TbSlices-1:0] dati_credit,
+                                 logic [TbSlices-1:0][RspInLanes-1:0] rspi_credit,
+                                 logic [TbSlices-1:0] dati_credit,
                                  logic [TbSlices-1:0] snp_valid, snp_flit_t snp[TbSlices],
                                  logic [TbSlices-1:0] rspo_valid, rsp_flit_t rspo[TbSlices],
                                  logic [TbSlices-1:0] dato_valid, dat_flit_t dato[TbSlices]);
@@ -3299,19 +3320,20 @@ package shn_tb_pkg;
       for (int s = 0; s < TbSlices; s++) begin
         // credits returned by the home
         if (req_credit[s]) credit_back(s, ChReq);
-        if (rspi_credit[s]) credit_back(s, ChRsp);
+        for (int l = 0; l < RspInLanes; l++) if (rspi_credit[s][l]) credit_back(s, rsp_channel(l));
         if (dati_credit[s]) credit_back(s, ChDat);
-        for (int c = ChRsp; c <= ChDat; c++)
+        for (int c = ChRsp; c < InChannels; c++)
         if (spent[s][c].size() > 0 && cycle - spent[s][c][0] == 10)
           fail($sformatf(
                "slice %0d held an inbound %s credit for more than 8 cycles",
                s,
-               c == ChRsp ? "RSP" : "DAT"
+               c == ChDat ? "DAT" : $sformatf("RSP lane %0d", c == ChRsp ? 0 : 1)
                ));
         if (credits[s][ChReq] > ReqBufDepth)
           fail($sformatf("slice %0d REQ credits exceed its buffer", s));
-        if (credits[s][ChRsp] > RspInDepth)
-          fail($sformatf("slice %0d RSP credits exceed its buffer", s));
+        for (int l = 0; l < RspInLanes; l++)
+        if (credits[s][rsp_channel(l)] > RspInDepth)
+          fail($sformatf("slice %0d RSP lane %0d credits exceed its buffer", s, l));
         if (credits[s][ChDat] > DatInDepth)
           fail($sformatf("slice %0d DAT credits exceed its buffer", s));
 
@@ -3326,7 +3348,7 @@ package shn_tb_pkg;
         end
         if (rspo_valid[s]) begin
           take_out(s, ChRsp, "RSP");
-          rspo_buf[s].push_back('{rspo[s], cycle + cfg.hop, '0, -1});
+          rspo_buf[s].push_back('{rspo[s], cycle + cfg.hop, '0, -1, -1});
           if (rspo[s].op == RspRetryAck) retry_seen++;
           ref_model.on_rsp_out(s, rspo[s]);
         end
@@ -3371,7 +3393,7 @@ package shn_tb_pkg;
       // drive inbound flits and outbound credits
       for (int s = 0; s < TbSlices; s++) begin
         req_valid[s] = 0;
-        rsp_valid[s] = 0;
+        rsp_valid[s] = '0;
         dat_valid[s] = 0;
         if (in_ready[s] && req_q[s].size() > 0 && req_q[s][0].due <= cycle && can_send(s, ChReq)) begin
           req_valid[s] = 1;
@@ -3393,20 +3415,10 @@ package shn_tb_pkg;
                  ));
           ref_model.on_req(s, req_flit[s]);
         end
-        if (in_ready[s] && rspi_q[s].size() > 0 && rspi_q[s][0].due <= cycle && can_send(s, ChRsp)) begin
-          rsp_valid[s] = 1;
-          ri = rspi_q[s].pop_front();
-          rsp_flit[s] = ri.f;
-          credits[s][ChRsp]--;
-          spent[s][ChRsp].push_back(cycle);
-          if (verbose)
-            note($sformatf(
-                 "slice %0d RSP in %s from %0d txn %0d", s, ri.f.op.name(), ri.f.src, ri.f.txn));
-          if (ri.f.op == RspSnpResp && int'(ri.f.src) < NumCaching)
-            last_snp_rsp[int'(ri.f.src)] = cycle;
-          ref_model.on_rsp_in(s, ri.f, ri.line, ri.req_key);
-        end
-        if (in_ready[s] && dati_q[s].size() > 0 && dati_q[s][0].due <= cycle && can_send(s, ChDat)) begin
+        if (in_ready[s]) send_rsp_lanes(s);
+        if (in_ready[s] && dat_allow[s] != 0 && dati_q[s].size() > 0 && dati_q[s][0].due <= cycle &&
+            can_send(s, ChDat)) begin
+          if (dat_allow[s] > 0) dat_allow[s]--;
           dat_valid[s] = 1;
           dat_flit[s]  = dati_q[s].pop_front().f;
           if (dat_flit[s].hdr.op == DatSnpRespData && int'(dat_flit[s].hdr.src) < NumCaching)
@@ -3426,6 +3438,68 @@ package shn_tb_pkg;
         snp_credit[s]  = return_credit(s, ChSnp, in_ready[s]);
         rspo_credit[s] = return_credit(s, ChRsp, in_ready[s]);
         dato_credit[s] = return_credit(s, ChDat, in_ready[s]);
+      end
+    endfunction
+
+    function automatic int rsp_channel(int lane);
+      return lane == 0 ? ChRsp : ChRspLane1;
+    endfunction
+
+    // Put the due RSP flits on the lanes, each on a lane chosen at random among those that can
+    // send, so that two flits go out together whenever two are due and both lanes hold a credit.
+    function automatic void send_rsp_lanes(int s);
+      bit ready[RspInLanes];
+      int open_lanes[$];
+      int lane;
+      int sent;
+      tb_rsp_item_t ri;
+
+      // find the lanes that may send
+      if (rsp_allow[s] == 0 || rspi_q[s].size() == 0 || rspi_q[s][0].due > cycle) begin
+        lane_use[s][0]++;
+        return;
+      end
+      for (int l = 0; l < RspInLanes; l++)
+        ready[l] = !lane_held[s][l] && credits[s][rsp_channel(l)] > 0 && can_send(s, rsp_channel(l));
+
+      // send up to one flit a lane
+      sent = 0;
+      while (rspi_q[s].size() > 0 && rspi_q[s][0].due <= cycle && rsp_allow[s] != 0) begin
+        open_lanes.delete();
+        for (int l = 0; l < RspInLanes; l++)
+        if (ready[l] && (rspi_q[s][0].lane < 0 || rspi_q[s][0].lane == l)) open_lanes.push_back(l);
+        if (open_lanes.size() == 0) break;
+        lane = open_lanes.size() == 1 ? open_lanes[0] :
+            open_lanes[$urandom_range(open_lanes.size() - 1, 0)];
+        ready[lane] = 0;
+        if (rsp_allow[s] > 0) rsp_allow[s]--;
+        ri = rspi_q[s].pop_front();
+        rsp_valid[s][lane] = 1;
+        rsp_flit[s][lane] = ri.f;
+        credits[s][rsp_channel(lane)]--;
+        spent[s][rsp_channel(lane)].push_back(cycle);
+        lane_flits[s][lane]++;
+        sent++;
+        if (verbose)
+          note($sformatf(
+               "slice %0d RSP in lane %0d %s from %0d txn %0d",
+               s,
+               lane,
+               ri.f.op.name(),
+               ri.f.src,
+               ri.f.txn
+               ));
+        if (ri.f.op == RspSnpResp && int'(ri.f.src) < NumCaching)
+          last_snp_rsp[int'(ri.f.src)] = cycle;
+        ref_model.on_rsp_in(s, ri.f, ri.line, ri.req_key);
+      end
+      lane_use[s][sent]++;
+    endfunction
+
+    function automatic void clear_lane_use();
+      for (int s = 0; s < TbSlices; s++) begin
+        for (int n = 0; n <= RspInLanes; n++) lane_use[s][n] = 0;
+        for (int l = 0; l < RspInLanes; l++) lane_flits[s][l] = 0;
       end
     endfunction
 
@@ -3493,7 +3567,7 @@ package shn_tb_pkg;
       end
       if (verbose)
         note($sformatf("slice %0d credit on channel %0d, %0d held", s, c, credits[s][c]));
-      if (init_credits[s][c] < (c == ChReq ? ReqBufDepth : c == ChRsp ? RspInDepth : DatInDepth))
+      if (init_credits[s][c] < (c == ChReq ? ReqBufDepth : c == ChDat ? DatInDepth : RspInDepth))
         init_credits[s][c]++;
       else if (spent[s][c].size() > 0) void'(spent[s][c].pop_front());
       else fail($sformatf("slice %0d returned a credit on channel %0d that was never spent", s, c));
@@ -3523,13 +3597,14 @@ package shn_tb_pkg;
     function automatic void report_pending();
       for (int s = 0; s < TbSlices; s++)
       note($sformatf(
-           "pending: slice %0d REQ %0d RSP %0d DAT %0d queued, credits %0d/%0d/%0d, memory %0d reads %0d writes %0d B",
+           "pending: slice %0d REQ %0d RSP %0d DAT %0d queued, credits %0d/%0d+%0d/%0d, memory %0d reads %0d writes %0d B",
            s,
            req_q[s].size(),
            rspi_q[s].size(),
            dati_q[s].size(),
            credits[s][ChReq],
            credits[s][ChRsp],
+           credits[s][ChRspLane1],
            credits[s][ChDat],
            mem[s].rds.size(),
            mem[s].aws.size(),

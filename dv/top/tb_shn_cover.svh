@@ -75,6 +75,32 @@ function automatic void cover_answer(int s, int node, int txn, int tracker, bit 
   end
 endfunction
 
+// RSP lanes and the DAT channel in one cycle
+function automatic void cover_lanes(int s);
+  int flits;
+  int acks;
+  int named[int];
+  flits = 0;
+  acks = 0;
+  for (int l = 0; l < RspInLanes; l++) begin
+    if (!rsp_valid[s][l]) continue;
+    flits++;
+    if (rsp_flit[s][l].op == RspCompAck) begin
+      acks++;
+      if (l == 1) cover_hit("lanes.compack_lane1");
+    end
+    named[int'(rsp_flit[s][l].txn)] = named.exists(int'(rsp_flit[s][l].txn)) ?
+        named[int'(rsp_flit[s][l].txn)] + 1 : 1;
+  end
+  if (flits == RspInLanes) cover_hit("lanes.both");
+  if (acks == RspInLanes) cover_hit("lanes.two_compacks");
+
+  // count a SnpRespData or WriteData with the responses it shares a cycle with
+  if (dat_valid[s] && dat_flit[s].hdr.op != DatCompData &&
+      named.exists(int'(dat_flit[s].hdr.txn)) && named[int'(dat_flit[s].hdr.txn)] == RspInLanes)
+    cover_hit("lanes.three_to_one");
+endfunction
+
 initial cover_clear();
 
 always @(posedge clk) begin
@@ -119,9 +145,11 @@ always @(posedge clk) begin
       cover_reqs[s][cover_key(int'(f.src), int'(f.txn))] = entry;
     end
     // Take a CompAck only from the agent that its tracker answered, because tests send stray ones.
-    if (rsp_valid[s][0] && rsp_flit[s][0].op == RspCompAck &&
-        cover_answered[s][int'(rsp_flit[s][0].txn)] == int'(rsp_flit[s][0].src))
-      cover_ack_at[s][int'(rsp_flit[s][0].txn)] = cover_cycle;
+    for (int l = 0; l < RspInLanes; l++)
+    if (rsp_valid[s][l] && rsp_flit[s][l].op == RspCompAck &&
+        cover_answered[s][int'(rsp_flit[s][l].txn)] == int'(rsp_flit[s][l].src))
+      cover_ack_at[s][int'(rsp_flit[s][l].txn)] = cover_cycle;
+    cover_lanes(s);
 
     // answers, retries and grants from the home
     if (rspo_valid[s]) begin

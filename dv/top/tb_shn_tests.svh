@@ -332,12 +332,11 @@ task automatic test_perf_stream();
   end
   check_swmr_on = 0;
   wait_cycles(1000);
-  measure_r = 1;
-  r_busy = 0;
-  r_cycles = 0;
+  stream_measure_start();
   wait_cycles(10000);
   measure_r = 0;
   note($sformatf("perf_stream: %0d R beats in %0d cycles", r_busy, r_cycles));
+  stream_report("perf_stream");
   use_pct = 100.0 * real'(r_busy) / real'(r_cycles);
   target  = (BuildName == "large") ? 85.0 : 45.0;
   measure("R-channel use, slice 0", use_pct, target, 1, "%");
@@ -797,6 +796,7 @@ initial begin
       if (!found) run_kill_tests(test_name, found);
       if (!found) run_audit_tests(test_name, found);
       if (!found) run_cover_tests(test_name, found);
+      if (!found) run_lanes_tests(test_name, found);
       if (!found) run_io_test(test_name);
     end
   endcase

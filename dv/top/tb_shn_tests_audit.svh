@@ -42,9 +42,10 @@ always @(posedge clk) begin
       compdata_at.push_back(audit_cycle);
       compdata_dbid.push_back(int'(dato_flit[0].hdr.dbid));
     end
-    if (rsp_valid[0][0] && rsp_flit[0][0].op == RspCompAck) begin
+    for (int l = 0; l < RspInLanes; l++)
+    if (rsp_valid[0][l] && rsp_flit[0][l].op == RspCompAck) begin
       compack_at.push_back(audit_cycle);
-      compack_txn.push_back(int'(rsp_flit[0][0].txn));
+      compack_txn.push_back(int'(rsp_flit[0][l].txn));
     end
     if (req_valid[0] && !req_flit[0].allow_retry) begin
       resend_at.push_back(audit_cycle);

@@ -488,13 +488,12 @@ task automatic test_perf_stream_full();
   end
   check_swmr_on = 0;
   wait_cycles(1000);
-  measure_r = 1;
-  r_busy = 0;
-  r_cycles = 0;
+  stream_measure_start();
   wait_cycles(10000);
   measure_r = 0;
   note($sformatf("perf_stream_full: %0d R beats in %0d cycles, %0d evictions", r_busy, r_cycles,
                  env.ref_model.ev_count));
+  stream_report("perf_stream_full");
   use_pct = 100.0 * real'(r_busy) / real'(r_cycles);
   target  = (BuildName == "large") ? 85.0 : 45.0;
   measure("R-channel use with a full filter, slice 0", use_pct, target, 1, "%");

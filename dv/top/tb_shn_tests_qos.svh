@@ -118,13 +118,15 @@ task automatic check_retry_drained(string what);
              ));
     end
     if (env.credits[s][ChReq] != ReqBufDepth || env.credits[s][ChRsp] != RspInDepth ||
+        env.credits[s][ChRspLane1] != env.init_credits[s][ChRspLane1] ||
         env.credits[s][ChDat] != DatInDepth)
       fail($sformatf(
-           "%s: slice %0d holds inbound credits back when idle (REQ %0d RSP %0d DAT %0d)",
+           "%s: slice %0d holds inbound credits back when idle (REQ %0d RSP %0d and %0d DAT %0d)",
            what,
            s,
            env.credits[s][ChReq],
            env.credits[s][ChRsp],
+           env.credits[s][ChRspLane1],
            env.credits[s][ChDat]
            ));
   end

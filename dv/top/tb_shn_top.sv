@@ -17,7 +17,6 @@ module tb_shn_top;
   logic [Slices-1:0][RspInLanes-1:0] rsp_valid = '0;
   rsp_flit_t [Slices-1:0][RspInLanes-1:0] rsp_flit = '0;
   logic [Slices-1:0][RspInLanes-1:0] rsp_credit;
-  logic [Slices-1:0] rsp_credit_lane0;
   logic [Slices-1:0] dat_valid = '0;
   dat_flit_t [Slices-1:0] dat_flit = '0;
   logic [Slices-1:0] dat_credit;
@@ -149,8 +148,7 @@ module tb_shn_top;
         rspo_s[s] = rspo_flit[s];
         dato_s[s] = dato_flit[s];
       end
-      for (int s = 0; s < Slices; s++) rsp_credit_lane0[s] = rsp_credit[s][0];
-      env.step({Slices{1'b1}}, req_credit, rsp_credit_lane0, dat_credit, snp_valid, snp_s, rspo_valid,
+      env.step({Slices{1'b1}}, req_credit, rsp_credit, dat_credit, snp_valid, snp_s, rspo_valid,
                rspo_s, dato_valid, dato_s);
       for (int s = 0; s < Slices; s++) begin
         if (measure_r && s == 0) begin
@@ -161,8 +159,8 @@ module tb_shn_top;
                         b_ready[s]);
         req_valid[s] <= env.req_valid[s];
         req_flit[s] <= env.req_flit[s];
-        rsp_valid[s] <= {1'b0, env.rsp_valid[s]};
-        rsp_flit[s][0] <= env.rsp_flit[s];
+        rsp_valid[s] <= env.rsp_valid[s];
+        for (int l = 0; l < RspInLanes; l++) rsp_flit[s][l] <= env.rsp_flit[s][l];
         dat_valid[s] <= env.dat_valid[s];
         dat_flit[s] <= env.dat_flit[s];
         snp_credit[s] <= env.snp_credit[s];
@@ -263,5 +261,6 @@ module tb_shn_top;
   `include "tb_shn_tests_audit.svh"
   `include "tb_shn_cover.svh"
   `include "tb_shn_tests_cover.svh"
+  `include "tb_shn_tests_lanes.svh"
 
 endmodule
