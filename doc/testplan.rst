@@ -349,8 +349,9 @@ Test                         What it shows
 ``lanes_duplicate``          The one expected SnpResp of a ReadUnique on lane 0 and a copy
                              on lane 1 in the same cycle. The copy is dropped and logged as
                              ``ErrRspUnexpected`` once, and the ReadUnique completes.
-``lanes_unexpected``         Stray SnpResps on both lanes and a stray SnpRespData in one
-                             cycle. All three are counted as ``ErrRspUnexpected``.
+``lanes_unexpected``         Stray SnpResps on both lanes and a stray WriteData in one cycle,
+                             each naming an idle tracker. All three are counted as
+                             ``ErrRspUnexpected``.
 ``lanes_credit_hold``        Random traffic while the fabric keeps the credits of one lane
                              from the agents, first lane 0 and then lane 1. The other lane
                              carries every response, nothing hangs, and both lanes hold all

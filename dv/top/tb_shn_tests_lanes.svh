@@ -176,10 +176,11 @@ function automatic void lanes_set_lines(int set, int count, output line_t lines[
   end
 endfunction
 
+// WriteData to an idle tracker, which the reference model ignores
 task automatic stray_dat(int src, int txn);
   dat_flit_t d;
   d = '0;
-  d.hdr.op = DatSnpRespData;
+  d.hdr.op = DatWriteData;
   d.hdr.src = node_t'(src);
   d.hdr.tgt = home_node(0);
   d.hdr.txn = txn_t'(txn);
@@ -393,12 +394,12 @@ task automatic test_lanes_duplicate();
   void'(expect_state(2, a, CsE));
   void'(expect_state(3, a, CsI));
 
-  // The copy is dropped and logged once
+  // The copy is dropped and logged once, as a flit of lane 1
   expect_err_exact(8, 1);
   apb_read(0, RegErrLogCode, code);
   apb_read(0, RegErrLogInfoLo, info);
   if (!code[31] || code[3:0] != 4'd8 || info[7:0] != 8'(t.htxn) || info[15:8] != 8'd3 ||
-      info[18:16] != 3'(RspSnpResp) || info[19])
+      info[18:16] != 3'(RspSnpResp) || info[19] || !info[20])
     fail($sformatf("lanes_duplicate: logged as code 0x%08h info 0x%08h", code, info));
   apb_write(0, RegErrLogCode, '0);
   store_line(2, a);
@@ -411,7 +412,7 @@ task automatic test_lanes_unexpected();
   rsp_flit_t r;
   logic [31:0] code;
   apb_write(0, RegErrLogCode, '0);
-  note("lanes_unexpected: stray SnpResps on both lanes and a stray SnpRespData, one cycle");
+  note("lanes_unexpected: stray SnpResps on both lanes and a stray WriteData, one cycle");
   lanes_clear();
   lanes_hold();
   for (int l = 0; l < RspInLanes; l++) begin
@@ -589,11 +590,16 @@ task automatic test_lanes_offboard();
   bit alternate;
   a = 5;
   pick_lines(0, 8, 3072, held);
-  note("lanes_offboard: agent 5 holds eight lines, other agents keep running");
-  for (int i = 0; i < 7; i++) request(a, (i % 2) ? ReqReadUnique : ReqReadShared, held[i]);
+  // Agent 5 shares six lines with agent 6 and holds one dirty, so the sweep draws six SnpResps
+  note("lanes_offboard: agent 5 shares six lines and holds one in M, other agents keep running");
+  for (int i = 0; i < 7; i++) begin
+    if (i == 1) continue;
+    request(6, ReqReadShared, held[i]);
+    request(a, ReqReadShared, held[i]);
+  end
+  request(a, ReqReadUnique, held[1]);
   store_line(a, held[1]);
   dirty = env.shadow_of(held[1]);
-  request(6, ReqReadShared, held[2]);
   offb_traffic(a, held[7:7]);
   wait_cycles(500);
 
@@ -642,9 +648,11 @@ task automatic random_stream(int agents, int depth);
     @(posedge clk);
     for (int a = 0; a < agents; a++) begin
       if (env.ag[a].outstanding() >= depth) continue;
-      do line = {TagW'(32'h0040_0000 + a * 32'h0001_0000 + count[a]), SetW'($urandom_range(SfSets - 1, 0))};
-      while (home_slice(line) != 0);
-      count[a]++;
+      // Draw a new tag with every set, because the slice hash may take tag bits alone
+      do begin
+        line = {TagW'(32'h0040_0000 + a * 32'h0001_0000 + count[a]), SetW'($urandom_range(SfSets - 1, 0))};
+        count[a]++;
+      end while (home_slice(line) != 0);
       void'(env.ag[a].issue(ReqReadShared, line));
     end
   end
