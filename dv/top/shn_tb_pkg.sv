@@ -3567,9 +3567,13 @@ package shn_tb_pkg;
       end
       if (verbose)
         note($sformatf("slice %0d credit on channel %0d, %0d held", s, c, credits[s][c]));
-      if (init_credits[s][c] < (c == ChReq ? ReqBufDepth : c == ChDat ? DatInDepth : RspInDepth))
+      // A flit sent before the receiver has returned its whole buffer gets its credit back among
+      // the initial ones, so its 8-cycle bound runs from the last initial credit.
+      if (init_credits[s][c] < (c == ChReq ? ReqBufDepth : c == ChDat ? DatInDepth : RspInDepth)) begin
         init_credits[s][c]++;
-      else if (spent[s][c].size() > 0) void'(spent[s][c].pop_front());
+        if (init_credits[s][c] == (c == ChReq ? ReqBufDepth : c == ChDat ? DatInDepth : RspInDepth))
+          foreach (spent[s][c][i]) if (spent[s][c][i] < cycle) spent[s][c][i] = cycle;
+      end else if (spent[s][c].size() > 0) void'(spent[s][c].pop_front());
       else fail($sformatf("slice %0d returned a credit on channel %0d that was never spent", s, c));
     endfunction
 

@@ -109,9 +109,21 @@ function automatic bit lanes_to_front(rsp_op_e op, int src, int lane, output tb_
   return 0;
 endfunction
 
-// let the first n RSP flits and m DAT flits go, and wait until they have left
+function automatic bit lanes_due(int rsp_count, int dat_count);
+  if (env.rspi_q[0].size() < rsp_count || env.dati_q[0].size() < dat_count) return 0;
+  for (int i = 0; i < rsp_count; i++) if (env.rspi_q[0][i].due >= cycle) return 0;
+  for (int i = 0; i < dat_count; i++) if (env.dati_q[0][i].due >= cycle) return 0;
+  return 1;
+endfunction
+
+// let the first n RSP flits and m DAT flits go once all of them are due, and wait until they have left
 task automatic lanes_release(int rsp_count, int dat_count);
   int n;
+  n = 0;
+  while (!lanes_due(rsp_count, dat_count) && n < 200) begin
+    @(posedge clk);
+    n++;
+  end
   env.rsp_allow[0] = rsp_count;
   env.dat_allow[0] = dat_count;
   n = 0;
