@@ -34,39 +34,56 @@ module shn_sf_wq
   localparam int CountW = $clog2(Slots + 1);
 
   // Entries stay in their slot from push to drain, and the age matrix keeps
-  // the order. The images sit in a register file whose addresses drive every
-  // one of its macros, so both come from registers: the read address is the
-  // oldest entry, read in every cycle, and the write address is the lowest
-  // free slot. A slot drained now is not free until the next cycle, so the
-  // queue has one slot more than its depth.
-  logic [ Slots-1:0] valid_q;
-  logic [  SetW-1:0] set_q      [Slots];
-  logic [ Slots-1:0] older_q    [Slots];
-  logic [  IdxW-1:0] head_q;
-  logic [  IdxW-1:0] fill_q;
-  logic [  IdxW-1:0] head_ram_q;
-  logic [  IdxW-1:0] fill_ram_q;
-  logic [ Slots-1:0] valid_d;
-  logic [ Slots-1:0] older_d    [Slots];
-  logic [  IdxW-1:0] head_d;
-  logic [  IdxW-1:0] fill_d;
-  logic              head_valid;
-  logic [ Slots-1:0] drain;
-  logic [ Slots-1:0] fill;
-  logic [CountW-1:0] count;
+  // the order. The oldest entry whose bank S0 does not read drains, which is
+  // either the oldest entry or, when S0 reads its bank, the oldest entry of
+  // another bank. Both are chosen a cycle ahead, because each register file
+  // address drives every macro of its file and must come from a register.
+  // A slot drained now is not free until the next cycle, so the queue has
+  // one slot more than its depth.
+  logic    [ Slots-1:0] valid_q;
+  logic    [  SetW-1:0] set_q         [Slots];
+  logic    [ Slots-1:0] older_q       [Slots];
+  logic    [  IdxW-1:0] head_q;
+  logic    [  IdxW-1:0] other_q;
+  logic                 other_valid_q;
+  logic    [  IdxW-1:0] fill_q;
+  logic    [  IdxW-1:0] head_ram_q;
+  logic    [  IdxW-1:0] other_ram_q;
+  logic    [  IdxW-1:0] fill_ram_q;
+  logic                 take_other_q;
+  logic    [ Slots-1:0] valid_d;
+  logic    [ Slots-1:0] older_d       [Slots];
+  logic    [ BankW-1:0] bank_d        [Slots];
+  logic    [ Slots-1:0] other_bank_d;
+  logic    [  IdxW-1:0] head_d;
+  logic    [  IdxW-1:0] other_d;
+  logic                 other_valid_d;
+  logic    [  IdxW-1:0] fill_d;
+  logic                 head_valid;
+  logic                 head_read;
+  logic                 take_other;
+  logic    [  IdxW-1:0] drain_index;
+  logic    [ Slots-1:0] drain;
+  logic    [ Slots-1:0] fill;
+  logic    [CountW-1:0] count;
+  sf_set_t              head_word;
+  sf_set_t              other_word;
 
   assign entry_valid_o = valid_q;
   assign entry_set_o   = set_q;
 
-  // Drain the oldest entry unless S0 reads its bank
+  // Pick the drain past a read of the head's bank
   assign head_valid    = valid_q[head_q];
-  assign wr_set_o      = set_q[head_q];
-  assign wr_valid_o    = head_valid && !(rd_valid_i && wr_set_o[BankW-1:0] == rd_bank_i);
+  assign head_read     = rd_valid_i && set_q[head_q][BankW-1:0] == rd_bank_i;
+  assign take_other    = head_read && other_valid_q;
+  assign drain_index   = take_other ? other_q : head_q;
+  assign wr_set_o      = set_q[drain_index];
+  assign wr_valid_o    = head_valid && (!head_read || other_valid_q);
 
   always_comb begin
     drain = '0;
     fill  = '0;
-    if (wr_valid_o) drain[head_q] = 1'b1;
+    if (wr_valid_o) drain[drain_index] = 1'b1;
     if (push_i) fill[fill_q] = 1'b1;
   end
 
@@ -86,13 +103,14 @@ module shn_sf_wq
 
   assign full_o = int'(count) >= Depth;
 
-  // Find the oldest entry and the lowest free slot of the next cycle
+  // Find the next cycle's oldest entry and lowest free slot
   always_comb begin
     valid_d = (valid_q & ~drain) | fill;
     head_d  = head_q;
     fill_d  = fill_q;
     for (int i = 0; i < Slots; i++) begin
       older_d[i] = fill[i] ? (valid_q & ~drain) : (older_q[i] & ~fill);
+      bank_d[i]  = fill[i] ? push_set_i[BankW-1:0] : set_q[i][BankW-1:0];
     end
     for (int i = 0; i < Slots; i++) begin
       if (valid_d[i] && !(|(valid_d & older_d[i]))) head_d = IdxW'(i);
@@ -102,17 +120,38 @@ module shn_sf_wq
     end
   end
 
+  // Find the next cycle's oldest entry outside the head's bank
+  always_comb begin
+    other_d       = head_d;
+    other_valid_d = 1'b0;
+    for (int i = 0; i < Slots; i++) begin
+      other_bank_d[i] = valid_d[i] && bank_d[i] != bank_d[head_d];
+    end
+    for (int i = 0; i < Slots; i++) begin
+      if (other_bank_d[i] && !(|(other_bank_d & older_d[i]))) begin
+        other_d       = IdxW'(i);
+        other_valid_d = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
-      head_q  <= '0;
-      fill_q  <= '0;
+      valid_q       <= '0;
+      head_q        <= '0;
+      other_q       <= '0;
+      other_valid_q <= 1'b0;
+      fill_q        <= '0;
+      take_other_q  <= 1'b0;
       for (int i = 0; i < Slots; i++) older_q[i] <= '0;
     end else begin
-      valid_q <= valid_d;
-      head_q  <= head_d;
-      fill_q  <= fill_d;
-      older_q <= older_d;
+      valid_q       <= valid_d;
+      head_q        <= head_d;
+      other_q       <= other_d;
+      other_valid_q <= other_valid_d;
+      fill_q        <= fill_d;
+      take_other_q  <= take_other;
+      older_q       <= older_d;
     end
   end
 
@@ -122,21 +161,24 @@ module shn_sf_wq
     end
   end
 
-  // Copy both addresses for the register file alone, so that the nets to
-  // its macros carry no logic. The copies need no reset, because the file
-  // has a word for every address value.
+  // Copy the addresses for the register files alone, so that the nets to
+  // their macros carry no logic. The copies need no reset, because each
+  // file has a word for every address value.
   (* keep *)
   always_ff @(posedge clk_i) begin
-    head_ram_q <= head_d;
-    fill_ram_q <= fill_d;
+    head_ram_q  <= head_d;
+    other_ram_q <= other_d;
+    fill_ram_q  <= fill_d;
   end
 
-  // Write the free slot in every cycle, so that the write enable needs no
-  // net from the pipeline. A cycle without a push writes a slot that is free.
+  // Keep two copies of the images, one read at the head and one at the
+  // other bank's oldest entry. Each writes the free slot in every cycle, so
+  // that the write enable needs no net from the pipeline. A cycle without a
+  // push writes a slot that is free.
   shn_ram_1r1w #(
       .Width(SetWordW),
       .Depth(Words)
-  ) u_words (
+  ) u_head_words (
       .clk_i  (clk_i),
       .we_i   (1'b1),
       .waddr_i(fill_ram_q),
@@ -144,15 +186,49 @@ module shn_sf_wq
       .wmask_i('1),
       .re_i   (1'b1),
       .raddr_i(head_ram_q),
-      .rdata_o(wr_word_o)
+      .rdata_o(head_word)
   );
+
+  shn_ram_1r1w #(
+      .Width(SetWordW),
+      .Depth(Words)
+  ) u_other_words (
+      .clk_i  (clk_i),
+      .we_i   (1'b1),
+      .waddr_i(fill_ram_q),
+      .wdata_i(push_word_i),
+      .wmask_i('1),
+      .re_i   (1'b1),
+      .raddr_i(other_ram_q),
+      .rdata_o(other_word)
+  );
+
+  assign wr_word_o = take_other_q ? other_word : head_word;
+
+  // Check the drain order
+  logic [Slots-1:0] drainable;
+  logic [Slots-1:0] same_set;
+
+  always_comb begin
+    same_set = '0;
+    for (int i = 0; i < Slots; i++) begin
+      drainable[i] = valid_q[i] && !(rd_valid_i && set_q[i][BankW-1:0] == rd_bank_i);
+      for (int j = 0; j < Slots; j++) begin
+        if (i != j && valid_q[i] && valid_q[j] && set_q[i] == set_q[j]) same_set[i] = 1'b1;
+      end
+    end
+  end
 
   `SHN_ASSERT(wq_no_overflow_a, !(push_i && valid_q[fill_q]))
   `SHN_ASSERT(wq_depth_a, int'(count) <= Depth)
-  `SHN_ASSERT(wq_ram_addr_a, head_ram_q == head_q && fill_ram_q == fill_q)
+  `SHN_ASSERT(wq_ram_addr_a, head_ram_q == head_q && other_ram_q == other_q && fill_ram_q == fill_q)
   `SHN_ASSERT(wq_full_drains_a, !(full_o && rd_valid_i && bank_held_o[rd_bank_i]))
   `SHN_ASSERT(wq_head_oldest_a, !head_valid || !(|(valid_q & older_q[head_q])))
   `SHN_ASSERT(wq_head_valid_a, valid_q == '0 || head_valid)
+  `SHN_ASSERT(wq_drain_idle_bank_a, wr_valid_o == (|drainable))
+  `SHN_ASSERT(wq_drain_oldest_a, !wr_valid_o || !(|(drainable & older_q[drain_index])))
+  `SHN_ASSERT(wq_drain_not_read_a, !wr_valid_o || drainable[drain_index])
+  `SHN_ASSERT(wq_one_image_per_set_a, same_set == '0)
   `SHN_ASSERT_KNOWN(wq_valid_known_a, valid_q)
 
 endmodule

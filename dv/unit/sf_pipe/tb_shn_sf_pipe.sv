@@ -674,6 +674,7 @@ module tb_shn_sf_pipe;
     int enter;
   } queued_t;
   queued_t queued[$];
+  int drained_past_head = 0;
 
   // a set is held while a lookup of it is in S1 to S5 or its image waits
   // in the write queue
@@ -832,7 +833,7 @@ module tb_shn_sf_pipe;
       fail($sformatf("alloc_spec_taken %0b, expected %0b", alloc_spec_taken, want_alloc));
     if (want_alloc) check_eq("alloc_spec_trk", 128'(alloc_spec_trk), 128'(aq_op.trk));
 
-    // the oldest queued image is written unless its bank is read this cycle
+    // the oldest queued image whose bank is not read this cycle is written
     read_bank = -1;
     if (want_replay) read_bank = set_index(rq_op.req.addr) % SfBanks;
     else if (want_alloc) read_bank = set_index(aq_op.req.addr) % SfBanks;
@@ -842,9 +843,16 @@ module tb_shn_sf_pipe;
     if (count > 4) fail($sformatf("write queue model holds %0d images", count));
     drained = -1;
     foreach (queued[i]) begin
-      if (drained < 0 && queued[i].enter <= cycle) drained = i;
+      if (drained < 0 && queued[i].enter <= cycle && queued[i].set % SfBanks != read_bank)
+        drained = i;
     end
-    if (drained >= 0 && queued[drained].set % SfBanks != read_bank) queued.delete(drained);
+    if (dut.wq_wr_valid !== (drained >= 0))
+      fail($sformatf("write queue drain %0b, expected %0b", dut.wq_wr_valid, drained >= 0));
+    if (drained >= 0) begin
+      check_eq("drained set", 128'(dut.wq_wr_set), 128'(queued[drained].set));
+      if (drained > 0) drained_past_head++;
+      queued.delete(drained);
+    end
 
     if (want_maint) begin
       mop_t mo;
@@ -1028,7 +1036,9 @@ module tb_shn_sf_pipe;
     check_eq("maint.more", 128'(maint_done.more), 128'(count > 1));
     check_eq("maint victim_valid", 128'(victim_valid), 128'(found && evict_free));
     if (found && evict_free) begin
-      if (mo.mop.op == MaintFlushWay || sweep_covers_coarse(lines[ms.line[way]], mo.mop.agent)) begin
+      if (mo.mop.op == MaintFlushWay || sweep_covers_coarse(
+              lines[ms.line[way]], mo.mop.agent
+          )) begin
         check_victim(ms.line[way]);
         lines.delete(ms.line[way]);
         ms.used[way] = 0;
@@ -1538,6 +1548,77 @@ module tb_shn_sf_pipe;
     $display("[%0d] write queue full: reads of the bank stalled from the tenth", cycle);
   endtask
 
+  // reads of random sets keep the pipeline near one lookup a cycle, because
+  // a queued write drains whenever its bank is not read
+  task automatic random_sets();
+    int  first;
+    int  issued;
+    int  takes;
+    int  span;
+    int  count;
+    real rate;
+    count = 400;
+    alloc_pct = 100;
+    replay_pct = 100;
+    evict_free_pct = 100;
+    ar_ready_pct = 100;
+    job_ready_pct = 100;
+    first = take_log.size();
+    issued = 0;
+    while (issued < count) begin
+      if (newq.size() < 2 && free_trk() >= 0) begin
+        issue(ReqReadShared, agent_pool[issued%agent_pool.size()],
+              line_t'((longint'(700 + issued) << SetW) | $urandom_range(SfSets - 1)));
+        issued++;
+      end
+      step();
+    end
+    drain();
+    takes = take_log.size() - first;
+    span  = take_log[$] - take_log[first] + 1;
+    rate  = real'(takes) / real'(span);
+    check_eq("random-set lookups", 128'(takes), 128'(count));
+    $display(
+        "[%0d] random sets: %0d lookups in %0d cycles (%0.3f a cycle), %0d drains past the head",
+        cycle, takes, span, rate, drained_past_head);
+    if (rate < 0.85) fail($sformatf("random-set lookup rate %0.3f below 0.85", rate));
+    if (drained_past_head == 0) fail("no write drained past the oldest entry");
+    alloc_pct = 90;
+    replay_pct = 90;
+    evict_free_pct = 85;
+    ar_ready_pct = 80;
+    job_ready_pct = 80;
+  endtask
+
+  // several sets of one bank, each looked up four times while writes of the
+  // other sets wait, must end with the last requester as owner
+  task automatic same_set_order();
+    int sets[5];
+    line_t l;
+    sets = '{40, 40 + SfBanks, 40 + 2 * SfBanks, 41, 42};
+    evict_free_pct = 100;
+    replay_pct = 100;
+    for (int r = 0; r < 4; r++) begin
+      foreach (sets[i]) begin
+        int t;
+        t = free_trk();
+        trk_busy[t] = 1;
+        l = line_t'((longint'(900) << SetW) | sets[i]);
+        replayq.push_back(make_op(trk_t'(t), ReqReadUnique, agent_pool[r], l));
+      end
+    end
+    drain();
+    foreach (sets[i]) begin
+      l = line_t'((longint'(900) << SetW) | sets[i]);
+      check_eq("same-set order state", 128'(lines[l].st), 128'(SfE));
+      check_eq("same-set order owner", 128'(lines[l].owner), 128'(agent_pool[3]));
+    end
+    check_backdoor();
+    evict_free_pct = 85;
+    replay_pct = 90;
+    $display("[%0d] same-set order: five sets written four times each, last owner kept", cycle);
+  endtask
+
   // sixteen lines fill a set; a seventeenth waits while the eviction buffer
   // is full and then evicts the least recently used line
   task automatic full_set();
@@ -1683,6 +1764,8 @@ module tb_shn_sf_pipe;
     first_access();
     same_set();
     queue_full();
+    random_sets();
+    same_set_order();
     full_set();
     maint_ops();
     coarse_sharers();
