@@ -114,7 +114,8 @@ def draw(count, seed, units=()):
     by_key = {f"{entry[0]}:{entry[1]}": entry for entry in pool}
     want = {"control": count // 2, "other": count - count // 2}
     rows = list(existing)
-    next_id = len(existing) + 1
+    # Number after the highest id, because rows that left the table keep theirs
+    next_id = max((int(row["id"][1:]) for row in existing), default=0) + 1
     for key in order:
         path, number, kind, op, old, new = by_key[key]
         if (path, number) in taken or want[kind] == 0:
