@@ -153,9 +153,13 @@ module shn_sf_pipe
   logic   [      SetW-1:0] alloc_set;
   logic                    replay_held;
   logic                    alloc_held;
+  logic                    maint_held;
+  logic                    replay_queued;
+  logic                    alloc_queued;
+  logic                    maint_queued;
   logic                    replay_ok;
   logic                    alloc_ok;
-  logic                    maint_held;
+  logic                    wq_stall;
   logic                    maint_ok;
   sf_op_t                  maint_op;
   logic                    s0_valid;
@@ -173,9 +177,7 @@ module shn_sf_pipe
   assign replay_set  = replay_q.op.req.addr[SetW-1:0];
   assign alloc_set   = alloc_q.op.req.addr[SetW-1:0];
 
-  // Hold a set that is in flight or waits in the write queue. The queue has
-  // no bypass, because a drained write reaches the bank a cycle after the
-  // request registers of the bank take it.
+  // Hold a set that is in flight
   always_comb begin
     replay_held = 1'b0;
     alloc_held  = 1'b0;
@@ -185,10 +187,19 @@ module shn_sf_pipe
       if (hold_valid[i] && hold_set[i] == alloc_set) alloc_held = 1'b1;
       if (hold_valid[i] && hold_set[i] == maint_i.set) maint_held = 1'b1;
     end
+  end
+
+  // Hold a set that waits in the write queue, and every bank a full queue
+  // holds. The queue has no bypass, because a drained write reaches the bank
+  // a cycle after the request registers of the bank take it.
+  always_comb begin
+    replay_queued = wq_full && wq_bank_held[replay_set[BankW-1:0]];
+    alloc_queued  = wq_full && wq_bank_held[alloc_set[BankW-1:0]];
+    maint_queued  = wq_full && wq_bank_held[maint_i.set[BankW-1:0]];
     for (int i = 0; i < WqSlots; i++) begin
-      if (wq_valid[i] && wq_set[i] == replay_set) replay_held = 1'b1;
-      if (wq_valid[i] && wq_set[i] == alloc_set) alloc_held = 1'b1;
-      if (wq_valid[i] && wq_set[i] == maint_i.set) maint_held = 1'b1;
+      if (wq_valid[i] && wq_set[i] == replay_set) replay_queued = 1'b1;
+      if (wq_valid[i] && wq_set[i] == alloc_set) alloc_queued = 1'b1;
+      if (wq_valid[i] && wq_set[i] == maint_i.set) maint_queued = 1'b1;
     end
   end
 
@@ -202,14 +213,15 @@ module shn_sf_pipe
     maint_op.mop                   = maint_i;
   end
 
-  // A full write queue must drain, so reads of every bank it holds wait.
-  assign replay_ok = replay_valid_q && !replay_held &&
-      !(wq_full && wq_bank_held[replay_set[BankW-1:0]]);
-  assign alloc_ok = alloc_valid_q && !alloc_held &&
-      !(wq_full && wq_bank_held[alloc_set[BankW-1:0]]);
+  assign replay_ok = replay_valid_q && !replay_held && !replay_queued;
+  assign alloc_ok = alloc_valid_q && !alloc_held && !alloc_queued;
+  assign maint_ok = maint_valid_i && !init_busy_q && !maint_held && !maint_queued;
 
-  assign maint_ok = maint_valid_i && !init_busy_q && !maint_held &&
-      !(wq_full && wq_bank_held[maint_i.set[BankW-1:0]]);
+  // Flag a candidate that only the write queue holds back. The stream tests
+  // count this probe, so keep its name.
+  assign wq_stall = (replay_valid_q && !replay_held && replay_queued) ||
+      (alloc_valid_q && !alloc_held && alloc_queued) ||
+      (maint_valid_i && !init_busy_q && !maint_held && maint_queued);
 
   // Take replays first, then the new request, then maintenance
   assign alloc_spec_taken_o = alloc_ok && !replay_ok;
@@ -648,6 +660,8 @@ module shn_sf_pipe
       !(s4_valid_q && s4_op_q.repair) || !(ar_valid_o || job_valid_o || victim_valid_o || dec_o.retry))
   `SHN_ASSERT(maint_victim_only_a, !maint_done_valid_o || !(ar_valid_o || job_valid_o))
   `SHN_ASSERT_ONEHOT0(match_onehot_a, s3_valid_q ? s3_match : '0)
+  `SHN_ASSERT(wq_stall_candidate_a, !wq_stall || replay_valid_q || alloc_valid_q || maint_valid_i)
+  `SHN_ASSERT_KNOWN(wq_stall_known_a, wq_stall)
   `SHN_ASSERT_KNOWN(dec_valid_known_a, dec_valid_o)
   `SHN_ASSERT_KNOWN(ar_valid_known_a, ar_valid_o)
   `SHN_ASSERT_KNOWN(job_valid_known_a, job_valid_o)

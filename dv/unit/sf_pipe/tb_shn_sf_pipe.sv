@@ -675,19 +675,28 @@ module tb_shn_sf_pipe;
   } queued_t;
   queued_t queued[$];
   int drained_past_head = 0;
+  int wq_stall_cycles = 0;
 
   // a set is held while a lookup of it is in S1 to S5 or its image waits
   // in the write queue
-  function automatic bit set_held(int s);
+  function automatic bit stage_held(int s);
     foreach (recent[i]) begin
       if (recent[i].set == s && recent[i].take >= cycle - 5 && recent[i].take < cycle &&
           !(recent[i].retried && recent[i].take < cycle - 4))
         return 1;
     end
+    return 0;
+  endfunction
+
+  function automatic bit queue_held(int s);
     foreach (queued[i]) begin
       if (queued[i].set == s && queued[i].enter <= cycle) return 1;
     end
     return 0;
+  endfunction
+
+  function automatic bit set_held(int s);
+    return stage_held(s) || queue_held(s);
   endfunction
 
   // a full queue holds back reads of every bank it holds
@@ -703,6 +712,10 @@ module tb_shn_sf_pipe;
       end
     end
     return count >= 4 && held;
+  endfunction
+
+  function automatic bit wq_only(int s);
+    return !stage_held(s) && (queue_held(s) || bank_stalled(s));
   endfunction
 
   function automatic int free_trk();
@@ -811,6 +824,7 @@ module tb_shn_sf_pipe;
     bit  want_alloc;
     bit  want_ready;
     bit  want_maint;
+    bit  want_stall;
     int  read_bank;
     int  drained;
     int  count;
@@ -832,6 +846,14 @@ module tb_shn_sf_pipe;
     if (alloc_spec_taken !== want_alloc)
       fail($sformatf("alloc_spec_taken %0b, expected %0b", alloc_spec_taken, want_alloc));
     if (want_alloc) check_eq("alloc_spec_trk", 128'(alloc_spec_trk), 128'(aq_op.trk));
+
+    // the probe is high while the write queue alone holds back a candidate
+    want_stall = rq_valid && wq_only(set_index(rq_op.req.addr));
+    want_stall |= aq_valid && wq_only(set_index(aq_op.req.addr));
+    want_stall |= maint_valid && !init_busy && wq_only(int'(maint_op.set));
+    if (dut.wq_stall !== want_stall)
+      fail($sformatf("wq_stall %0b, expected %0b", dut.wq_stall, want_stall));
+    if (want_stall) wq_stall_cycles++;
 
     // the oldest queued image whose bank is not read this cycle is written
     read_bank = -1;
@@ -1526,6 +1548,7 @@ module tb_shn_sf_pipe;
   // back-to-back reads of one bank fill the write queue
   task automatic queue_full();
     int first;
+    int stalls_before;
     int base;
     replay_pct = 100;
     base = SfSets / 2;
@@ -1537,12 +1560,14 @@ module tb_shn_sf_pipe;
           make_op(trk_t'(t), ReqReadShared, 2, line_t'((longint'(3) << SetW) | (base + SfBanks * i))
           ));
     end
+    stalls_before = wq_stall_cycles;
     first = take_log.size();
     drain();
     // nine reads pass before four queued writes fill it; the tenth waits for a drain
     for (int i = 1; i < 9; i++)
       check_eq("bank reads back to back", 128'(take_log[first+i] - take_log[first+i-1]), 128'(1));
     check_eq("stall at the tenth read", 128'(take_log[first+9] - take_log[first]), 128'(15));
+    if (wq_stall_cycles == stalls_before) fail("wq_stall never high with the write queue full");
     check_eq("reads resume", 128'(take_log[first+11] - take_log[first+9]), 128'(2));
     replay_pct = 90;
     $display("[%0d] write queue full: reads of the bank stalled from the tenth", cycle);
