@@ -7,7 +7,8 @@ full queues, errors and resets in mid-operation, and the budgets. Each row
 below is a case that broke the plan as first written, the fix that was made
 and the test or run that covers it. Rows DR-1 to DR-11 come from the first
 review of the architecture and rows R2-1 to R2-5 from a second review of the
-amended plan. Tests are top-level tests (``+TEST=<name>``), described in
+amended plan. Rows from DR-12 on come from the review of the change that
+gives the inbound RSP channel two lanes. Tests are top-level tests (``+TEST=<name>``), described in
 :doc:`testplan`.
 
 .. list-table::
@@ -150,6 +151,18 @@ amended plan. Tests are top-level tests (``+TEST=<name>``), described in
      - The memory write is cancelled, CompData carries the error flag and
        the line is released.
      - ``atomic_rresp``
+   * - DR-13
+     - The write queue drained only its oldest write, which waited whenever
+       S0 read that write's bank. On random sets this capped the pipeline
+       near 0.8 operations a cycle, below the 0.85 that the large stream
+       needs. Sequential streams rotate the banks and hid it.
+     - high
+     - The oldest queued write whose bank S0 does not read drains in every
+       cycle. The same-set hold keeps one image per set in the queue, so
+       writes to one set drain in order.
+     - unit test ``sf_pipe`` (small, large), ``sf_pipeline`` and
+       ``sf_pipeline_wq1`` in ``make model``, ``perf_stream``,
+       ``perf_stream_full``
 
 Protocol model
 --------------
@@ -298,10 +311,10 @@ at its limit is undecided and counts as failed.
      - no error, 120 s
    * - ``sf_pipeline``
      - 415,628 states
-     - no error, 96 s
+     - no error, 114 s
    * - ``sf_pipeline_wq1``
      - 393,374 states
-     - no error, 111 s
+     - no error, 123 s
    * - M-1, M-2, M-3 and P-1 put back into their models
      - one run each
      - each found (stale memory read, unexpected CompAck, WriteBack data

@@ -541,27 +541,55 @@ check. The check has room for this because the macro output is valid about
 no cycle. The write data is not registered in the bank (``LateWdata``).
 The write queue reads it from its register file in the cycle of the
 request, so that it arrives in the next cycle, and the four banks share it.
-The register file is read at the oldest entry in every cycle. Both of its
-addresses come from registers, because each drives every macro of the
-register file and must not depend on the S0 choice.
 
-The write queue holds 4 sets. The oldest write goes to its bank in a cycle
-when S0 does not read that bank, and a full queue stalls reads of the banks
-it holds. A write passes the same request registers as a read, so it reaches
-the macros one cycle after it leaves the queue. A set whose image waits in
-the queue is therefore held at S0 like a set in flight, and the queue has no
-bypass. S0 can only take a set once its last write left the queue in an
-earlier cycle, which is early enough for the read to see it. Lookups of one
-set are at least 7 cycles apart: 5 cycles of hold, one in the queue and the
-drain. The same-set hold and the full-queue stall are the only stalls of the
-pipeline, and the pipeline model contains exactly these.
+The write queue holds 4 sets. In every cycle the oldest queued write whose
+bank S0 does not read goes to its bank, so a read of one bank never blocks
+the writes of the other three. A full queue stalls reads of the banks it
+holds, so that it drains. A write passes the same request registers as a
+read, so it reaches the macros one cycle after it leaves the queue. A set
+whose image waits in the queue is therefore held at S0 like a set in
+flight, and the queue has no bypass. S0 can only take a set once its last
+write left the queue in an earlier cycle, which is early enough for the
+read to see it. Lookups of one set are at least 7 cycles apart: 5 cycles of
+hold, one in the queue and the drain. Because of the hold, the queue never
+contains two images of one set, so writes to one set drain in the order of
+their lookups. The same-set hold and the full-queue stall are the only
+stalls of the pipeline, and the pipeline model contains exactly these.
+
+The drained write is either the oldest entry or, when S0 reads the oldest
+entry's bank, the oldest entry of another bank. Both candidates are chosen
+a cycle ahead and read from two copies of the register file, one at each
+address. Every register file address comes from a register, because each
+drives every macro of its file and must not depend on the S0 choice. The
+S0 choice only selects which of the two words goes to the bank in the next
+cycle.
+
+The filter pipeline drives a performance probe named ``wq_stall``. It has
+no port, and you reach it at the hierarchical path ``u_sf_pipe.wq_stall``
+inside each slice (``g_slice[0].u_slice.u_sf_pipe.wq_stall`` from
+``shn_top``). The probe is high in every cycle in which the write queue
+alone holds back a valid S0 candidate (the replay, the new request or a
+maintenance operation). A candidate whose set is also held by an operation
+in S1 to S5 does not count.
+
+=============================== ==============================================
+Cause                           Condition on the candidate
+=============================== ==============================================
+queued set                      an entry of the write queue holds its set
+full queue                      the queue holds 4 sets, one of them in its bank
+=============================== ==============================================
+
+Reads win the bank port over the queue, so a candidate is never held back
+because its bank is written in that cycle. A count of ``wq_stall`` cycles
+therefore measures the same-set hold on queued writes and the full-queue
+stall, and nothing else.
 
 The banks are written a whole set at a time. The ASAP7 macros have no
 write mask, and a set word of the small build shares each 256-bit macro
 between four ways, so a write of one way and the LRU field would need a
 macro per way (68 instead of 16 in the small build) or a read before each
 write. The write queue therefore holds set images, in a ``shn_ram_1r1w``
-register file of 5 words. Its entries stay in their slot from push to
+register file of 5 words (two copies, as above). Its entries stay in their slot from push to
 drain, with an age matrix for the drain order, and because of the hold it
 never holds two images of one set. A push goes to the lowest slot that was
 free at the start of the cycle, so a slot drained in a cycle takes no push

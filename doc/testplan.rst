@@ -592,7 +592,11 @@ Unit               What its model checks
                    pipeline against its own directory and LRU model, with random
                    replays, new requests, cancelled lookups, stale replays,
                    repair passes, a full eviction buffer and injected SECDED
-                   errors.
+                   errors. Every write queue drain and the ``wq_stall`` probe
+                   are checked in every cycle. Reads of random sets must
+                   sustain at least 0.85 lookups a cycle with writes drained
+                   past the oldest entry, and five sets of one bank, each
+                   written four times, must keep their last owner.
 ``sf_evict``       The eviction engine with stand-ins for the hazard unit, the
                    snoop unit and the writeback buffer, with random delays and
                    back-pressure. The entry taken, the chain insert, the snoop

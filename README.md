@@ -56,7 +56,8 @@ filter cut to 1,024 sets, for placement).
   LRU over 16 ways, SECDED on every entry and on the LRU state, and an
   initialization sweep after reset. The banks register their request at
   every macro column, and the write queue keeps its set images in a
-  register file and holds a set at S0 until its write has drained.
+  register file, drains the oldest write whose bank is not being read, and
+  holds a set at S0 until its write has drained.
 - Filter eviction engine: the LRU victim of a full set moves to an eviction
   buffer (32 entries large, 16 small), is back-invalidated in its line's
   chain, and its dirty data is written to memory.
@@ -144,7 +145,7 @@ each is given in `syn/README.rst`.
 | Cover points of the test plan | every bin hit, or excluded with its reason | 115 of 115 bins hit (108 in the small build, 7 large-only from three large tests), none excluded | | `make coverage` |
 | Mutants of the table | every one killed, proved equivalent or one of at most two waived | 37 of 37 rows: 33 killed, 4 proved equivalent (M18, M19, M21, M25), none waived, 3.6 minutes | | `make mutants`, `make mutants-equiv` |
 | Protocol model, four cut-down variants | each within 5 minutes | 33,947 to 516,823 states, no error, 15 s to 266 s each | | `make model` |
-| Filter pipeline model, write queues of two and one | passes | 415,628 and 393,374 states, no error, 96 s and 111 s | | `make model` |
+| Filter pipeline model, write queues of two and one | passes | 415,628 and 393,374 states, no error, 114 s and 123 s | | `make model` |
 | Formal, 2 agents, 2 colliding lines in a one-way filter, 4 trackers | proofs | link credits proved by k-induction; tracker, retry and grant credits (with the reserved tracker of each class), filter agreement and conformance pass BMC to depth 16; snoop passes BMC to depth 12 from five start states recorded in simulation, each reaching a snoop; every property with atomics and APB accesses passes BMC to depth 14; completion undecided | | `make formal` |
 
 ## Known issues
@@ -189,10 +190,7 @@ each is given in `syn/README.rst`.
   which the specification's design review (Model variants) describes. No
   variant combines three caching agents with filter evictions, and three
   further cuts of that case did not finish in 300 s, so it is covered only
-  by simulation (`evict_coarse`, `random_evict`). The pipeline model follows
-  the filter banks' request registers and the held sets of the write queue,
-  but drains the oldest write whose bank is not being read, while the RTL
-  now drains only the oldest write and waits while its bank is read.
+  by simulation (`evict_coarse`, `random_evict`).
 - Of the formal proofs (`make formal`) only link credit conservation is
   unbounded (k-induction). Tracker, retry and grant credits (with the
   reserved tracker of each class), filter agreement and conformance pass
