@@ -94,8 +94,12 @@ sweep has ended.
 Allocation
 ~~~~~~~~~~
 
-``shn_ingress`` drives ``alloc_valid`` in the cycle after the request leaves
-the input register, from its own registers only. Every consumer takes it in
+``shn_ingress`` registers every REQ flit before it checks or compares it,
+because the resend match compares the flit with every tracker and did not
+meet the clock straight from the port. The active-agent mask is registered
+with the flit, so the checks see it as it was when the flit arrived. The
+checked entry goes into the REQ buffer in the next cycle, and
+``alloc_valid`` is driven in the cycle after that, from registers only. Every consumer takes it in
 that cycle. A request with ``err`` other than ``ReqOk`` still gets a tracker,
 which answers with the error flag and waits for CompAck where one is due,
 but the hazard unit and the filter pipeline ignore it.
@@ -597,23 +601,25 @@ in that cycle. The fifth word keeps room for a push while 4 sets wait.
 
 The latency of an unloaded request counts the cycles after the one in which
 ``req_valid_i`` is high, up to the cycle in which the output is valid. The
-request is in the REQ input register in that first cycle.
+flit is in the REQ input register in that first cycle and in the head
+register of the REQ buffer in the second.
 
 =========================== ======================================== ======
 Path                        Stages                                   Cycles
 =========================== ======================================== ======
-request to ``ar_valid_o``   ingress with CAM compare (allocation,    7
-                            into the S0 input register), S0, S1, S2,
-                            S3, S4 into the AR queue, AR register
-request to ``snp_valid_o``  as above to S4, snoop job queue, SNP     8
+request to ``ar_valid_o``   REQ buffer head, ingress with CAM        8
+                            compare (allocation, into the S0 input
+                            register), S0, S1, S2, S3, S4 into the AR
+                            queue, AR register
+request to ``snp_valid_o``  as above to S4, snoop job queue, SNP     9
                             register
 =========================== ======================================== ======
 
 The S0 input register keeps the tracker request field RAM and ingress out
-of the path through the S0 choice to the bank request registers. It costs
-one cycle on both paths. The interface
-allows 8 and 9 cycles, so one cycle of margin is left on each
-(``make test``, top tests ``lat_ar`` and ``lat_snp``).
+of the path through the S0 choice to the bank request registers. It and the
+REQ input register cost one cycle each on both paths. The interface allows
+8 and 9 cycles, so no margin is left (``make test``, top tests ``lat_ar``
+and ``lat_snp``).
 
 A streaming read holds its tracker from one allocation to the next for the
 cycles below, under the test conditions of the test plan (4-cycle fabric
@@ -634,18 +640,19 @@ total                                           99
 When every tracker is held, the next user of a tracker is a retried
 request. The tracker is grantable in the cycle after the R beat, its
 CreditGrant is on the RSP link one cycle later, and the resend reaches the
-REQ port 9 cycles after that. It is allocated in the next cycle, which is
-also the cycle after the release, so the grant round trip adds nothing to
-the hold. With one QoS class in use, 45 trackers of the small build and 125
-of the large build can be held at once. The small build therefore sustains
-45 lines in 99 cycles, just above its 45% target, and the large build does
-not run out of trackers on this traffic. Every further cycle from request
-to AR or from CompAck to release costs the small build about 0.45% of
-R-channel use.
+REQ port 9 cycles after that. It passes the REQ input register and is
+allocated two cycles after it reaches the port, which is one cycle after
+the release of the table above. The grant round trip therefore sets the
+hold at 100 cycles. With one QoS class in use, 45 trackers of the small
+build and 125 of the large build can be held at once. The small build
+therefore sustains 45 lines in 100 cycles, exactly its 45% target, and the
+large build does not run out of trackers on this traffic. Every further
+cycle on the resend path, from allocation to AR or from CompAck to release
+costs the small build about 0.45% of R-channel use.
 
 With a full filter, each line also needs the SnpResp of its victim on the
 inbound RSP link, which then carries two flits a line and limits R-channel
-use to 50%. The small build measures 45.5% with an empty filter and 45.0%
+use to 50%. The small build measures 45.0% with an empty filter and 45.0%
 with a full one, and the large build 100.0% and 50.0% (``make test``, top
 tests ``perf_stream`` and ``perf_stream_full``). The large build's 50.0% is
 this limit of the link and misses its 85% target.

@@ -168,6 +168,27 @@ module shn_ingress
   err_evt_t err_q;
 
   // ------------------------------------------------------------------
+  // Input register
+  // ------------------------------------------------------------------
+
+  // Register the flit before any check. The resend match compares it with
+  // every tracker, which missed the clock straight from the port. The
+  // active mask is taken with it, so the checks see the cycle of arrival.
+  logic in_valid_q;
+  req_flit_t in_flit_q;
+  agent_mask_t in_active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) in_valid_q <= 1'b0;
+    else in_valid_q <= req_valid_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    in_flit_q   <= req_flit_i;
+    in_active_q <= active_i;
+  end
+
+  // ------------------------------------------------------------------
   // Checks on the incoming flit
   // ------------------------------------------------------------------
 
@@ -188,22 +209,22 @@ module shn_ingress
   shn_slice_hash #(
       .NumSlices(NumSlices)
   ) u_slice_hash (
-      .line_i (req_flit_i.addr),
+      .line_i (in_flit_q.addr),
       .slice_o(in_slice)
   );
 
   always_comb begin
-    in_caching = is_caching(req_flit_i.src);
-    in_io = req_flit_i.src == node_t'(IoNode);
-    in_active = in_caching && active_i[req_flit_i.src[AgentW-1:0]];
-    in_class = class_of(req_flit_i.qos);
-    in_agent = req_flit_i.src[AgentIdxW-1:0];
+    in_caching = is_caching(in_flit_q.src);
+    in_io = in_flit_q.src == node_t'(IoNode);
+    in_active = in_caching && in_active_q[in_flit_q.src[AgentW-1:0]];
+    in_class = class_of(in_flit_q.qos);
+    in_agent = in_flit_q.src[AgentIdxW-1:0];
 
     // classify the opcode
-    unique case (req_flit_i.op)
+    unique case (in_flit_q.op)
       ReqReadShared, ReqReadUnique, ReqCleanUnique, ReqWriteBack, ReqEvict: in_op_ok = !in_io;
       ReqReadOnce: in_op_ok = 1'b1;
-      ReqAtomic: in_op_ok = atomic_ok(req_flit_i.aop, req_flit_i.asize, req_flit_i.offset);
+      ReqAtomic: in_op_ok = atomic_ok(in_flit_q.aop, in_flit_q.asize, in_flit_q.offset);
       ReqWriteFull, ReqWritePartial: in_op_ok = 1'b1;
       default: in_op_ok = 1'b0;
     endcase
@@ -216,13 +237,13 @@ module shn_ingress
     // prefer a granted tracker that has already been freed
     in_freed = in_match & ~busy_q;
     if (trk_free_valid_i) in_freed[trk_free_i] = in_match[trk_free_i];
-    in_resend = !req_flit_i.allow_retry && (in_caching || in_io) && |in_match;
+    in_resend = !in_flit_q.allow_retry && (in_caching || in_io) && |in_match;
     in_trk_freed = |in_freed;
     in_trk = in_trk_freed ? lowest_trk(in_freed) : lowest_trk(in_match);
 
     // build the entry
     in_entry = '0;
-    in_entry.flit = req_flit_i;
+    in_entry.flit = in_flit_q;
     in_entry.qos_class = in_class;
     in_entry.agent = in_agent;
     in_entry.queueable = in_caching || in_io;
@@ -231,7 +252,7 @@ module shn_ingress
     in_entry.trk_freed = in_trk_freed;
     if (int'(in_slice) != SliceId) in_entry.err = ReqErrSlice;
     else if (!in_op_ok) in_entry.err = ReqErrOpcode;
-    else if (!(in_active || in_io) || (!req_flit_i.allow_retry && !in_resend))
+    else if (!(in_active || in_io) || (!in_flit_q.allow_retry && !in_resend))
       in_entry.err = ReqErrAgent;
     else in_entry.err = ReqOk;
   end
@@ -390,9 +411,9 @@ module shn_ingress
       owed_q <= BufCountW'(ReqBufDepth);
       credit_q <= 1'b0;
     end else begin
-      if (req_valid_i) buf_wr_q <= buf_ptr_next(buf_wr_q);
+      if (in_valid_q) buf_wr_q <= buf_ptr_next(buf_wr_q);
       if (pop) buf_rd_q <= buf_ptr_next(buf_rd_q);
-      buf_count_q <= buf_count_q + BufCountW'(req_valid_i) - BufCountW'(pop);
+      buf_count_q <= buf_count_q + BufCountW'(in_valid_q) - BufCountW'(pop);
 
       // return the buffer depth once the sweep ends, then one per flit taken
       credit_q <= !init_busy_i && owed_q != '0;
@@ -421,7 +442,7 @@ module shn_ingress
       .Depth(ReqBufDepth)
   ) u_buf_ram (
       .clk_i  (clk_i),
-      .we_i   (req_valid_i),
+      .we_i   (in_valid_q),
       .waddr_i(buf_wr_q),
       .wdata_i(in_payload),
       .wmask_i('1),
@@ -446,7 +467,7 @@ module shn_ingress
   // The next head comes from the read ahead after a pop, or is the flit
   // arriving now when the buffer holds nothing behind the head.
   assign next_in_ram = pop && int'(buf_count_q) >= 2;
-  assign next_is_new = req_valid_i && (buf_count_q == '0 || (pop && int'(buf_count_q) == 1));
+  assign next_is_new = in_valid_q && (buf_count_q == '0 || (pop && int'(buf_count_q) == 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) head_from_ram_q <= 1'b0;
@@ -463,7 +484,7 @@ module shn_ingress
     for (int e = 0; e < ReqBufDepth; e++) begin
       if (trk_free_valid_i && trk_free_i == ctrl_q[e].trk) ctrl_q[e].trk_freed <= 1'b1;
     end
-    if (req_valid_i) begin
+    if (in_valid_q) begin
       ctrl_q[buf_wr_q] <= '{
           resend: in_entry.resend,
           trk: in_entry.trk,
@@ -498,7 +519,7 @@ module shn_ingress
           free_q[t] <= 1'b0;
           hold_q[t] <= 1'b1;
         end
-        if (req_valid_i && in_resend && in_trk == trk_t'(t)) claim_q[t] <= 1'b1;
+        if (in_valid_q && in_resend && in_trk == trk_t'(t)) claim_q[t] <= 1'b1;
         if (trk_grantable_valid_i && trk_grantable_i == trk_t'(t)) grantable_q[t] <= 1'b1;
         if (trk_free_valid_i && trk_free_i == trk_t'(t)) begin
           busy_q[t] <= 1'b0;
@@ -680,9 +701,10 @@ module shn_ingress
 
   `SHN_ASSERT(req_with_credit_a, req_valid_i |-> sender_q != '0)
   `SHN_ASSERT(credit_bound_a, int'(sender_q) <= ReqBufDepth)
-  `SHN_ASSERT(credit_conserved_a,
-              int'(sender_q) + int'(credit_q) + int'(buf_count_q) + int'(owed_q) == ReqBufDepth)
-  `SHN_ASSERT(buf_no_overflow_a, !(req_valid_i && int'(buf_count_q) == ReqBufDepth))
+  `SHN_ASSERT(
+      credit_conserved_a,
+      int'(sender_q) + int'(credit_q) + int'(in_valid_q) + int'(buf_count_q) + int'(owed_q) == ReqBufDepth)
+  `SHN_ASSERT(buf_no_overflow_a, !(in_valid_q && int'(buf_count_q) == ReqBufDepth))
   `SHN_ASSERT(alloc_not_busy_a, alloc_valid_o |-> !busy_q[alloc_o.trk])
   `SHN_ASSERT(alloc_free_or_held_a, alloc_valid_o |-> free_q[alloc_o.trk] || hold_q[alloc_o.trk])
   `SHN_ASSERT(alloc_held_owner_a, alloc_valid_o && hold_q[alloc_o.trk] |-> head_holds_trk)
