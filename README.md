@@ -132,9 +132,9 @@ each is given in `syn/README.rst`.
 
 | Figure | Target | Small build | Large build | Measured by |
 |---|---|---|---|---|
-| Request to AXI AR on a filter miss | at most 8 cycles | 7 | 7 | `make test` (`top lat_ar`) |
-| Request to forwarding snoop | at most 9 cycles | 8 | 8 | `make test` (`top lat_snp`) |
-| R-channel use, 8 agents streaming read misses, empty filter | 45% small, 85% large | 45.5% | 100.0% | `make test` (`top perf_stream`) |
+| Request to AXI AR on a filter miss | at most 8 cycles | 8 | 8 | `make test` (`top lat_ar`) |
+| Request to forwarding snoop | at most 9 cycles | 9 | 9 | `make test` (`top lat_snp`) |
+| R-channel use, 8 agents streaming read misses, empty filter | 45% small, 85% large | 45.0% | 100.0% | `make test` (`top perf_stream`) |
 | R-channel use as above, every filter way valid at the start | 45% small, 85% large | 45.0% | **50.0%** | `make test` (`top perf_stream_full`) |
 | One line hammered with ReadUnique for 20,000 cycles, completions per agent max minus min | at most 1, no request retried twice | 1 | 1 | `make test` (`top perf_hammer`) |
 | Writes of one I/O stream in flight at once (150-cycle snoop answers) | at least 8 (test plan) | 14 | 14 | `make test` (`top io_stream_rate`) |
@@ -157,7 +157,8 @@ each is given in `syn/README.rst`.
   it is busy in every cycle at 50%. Only a wider inbound RSP path or a
   protocol change can lift this. The test stays in the suite and is listed
   in `dv/tests/known_failures.list`. The small build meets its 45% target
-  with 45.0% on a full filter, with no margin.
+  with 45.0% on an empty and on a full filter, with no margin, because the
+  REQ input register adds a cycle to the grant round trip of every resend.
 - The large build missed 600 MHz by 286.1 ps before placement in the last
   flat synthesis that finished (`make synth` on commit 2874e85, which has
   the filter bank request registers but not the later area changes). The
