@@ -609,8 +609,8 @@ Path                        Stages                                   Cycles
 =========================== ======================================== ======
 request to ``ar_valid_o``   REQ buffer head, ingress with CAM        8
                             compare (allocation, into the S0 input
-                            register), S0, S1, S2, S3, S4 into the AR
-                            queue, AR register
+                            register), S0, S1, S2, S3, S4 into the
+                            AR queue, AR register
 request to ``snp_valid_o``  as above to S4, snoop job queue, SNP     9
                             register
 =========================== ======================================== ======
