@@ -163,7 +163,10 @@ each is given in `syn/README.rst`.
   flat synthesis that finished (`make synth` on commit 2874e85, which has
   the filter bank request registers but not the later area changes). The
   bank enable path that missed by 1,475 ps is gone, and the worst path now
-  runs from the REQ flit input through a line compare to a flop. A flat
+  runs from the REQ flit input through a line compare to a flop. The REQ
+  flit is now registered before any check, and the ingress alone then ends
+  every REQ input at a flop (`SYNTH_TOP=shn_ingress make synth
+  BUILD=large`, commit 2ac25a0). A flat
   large synthesis takes about two hours, and none of this release's large
   build has finished. The filter pipeline alone meets the clock in the
   large build with +87.4 ps (`SYNTH_TOP=shn_sf_pipe make synth
