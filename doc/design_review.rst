@@ -161,8 +161,7 @@ gives the inbound RSP channel two lanes. Tests are top-level tests (``+TEST=<nam
        cycle. The same-set hold keeps one image per set in the queue, so
        writes to one set drain in order.
      - unit test ``sf_pipe`` (small, large), ``sf_pipeline`` and
-       ``sf_pipeline_wq1`` in ``make model``, ``perf_stream``,
-       ``perf_stream_full``
+       ``sf_pipeline_wq1`` in ``make model``
 
 Protocol model
 --------------
