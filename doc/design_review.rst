@@ -219,6 +219,17 @@ in steady state the victim's owner answers SnpResp I on RSP beside the
 requester's CompAck, and one lane caps the stream at 50%, as measured
 before the change. An owner that still holds the line answers on DAT, and
 the two lanes serve both cases.
+   * - DR-13
+     - The write queue drained only its oldest write, which waited whenever
+       S0 read that write's bank. On random sets this capped the pipeline
+       near 0.8 operations a cycle, below the 0.85 that the large stream
+       needs. Sequential streams rotate the banks and hid it.
+     - high
+     - The oldest queued write whose bank S0 does not read drains in every
+       cycle. The same-set hold keeps one image per set in the queue, so
+       writes to one set drain in order.
+     - unit test ``sf_pipe`` (small, large), ``sf_pipeline`` and
+       ``sf_pipeline_wq1`` in ``make model``
 
 Protocol model
 --------------
@@ -367,10 +378,10 @@ at its limit is undecided and counts as failed.
      - no error, 120 s
    * - ``sf_pipeline``
      - 415,628 states
-     - no error, 96 s
+     - no error, 114 s
    * - ``sf_pipeline_wq1``
      - 393,374 states
-     - no error, 111 s
+     - no error, 123 s
    * - M-1, M-2, M-3 and P-1 put back into their models
      - one run each
      - each found (stale memory read, unexpected CompAck, WriteBack data

@@ -94,8 +94,12 @@ sweep has ended.
 Allocation
 ~~~~~~~~~~
 
-``shn_ingress`` drives ``alloc_valid`` in the cycle after the request leaves
-the input register, from its own registers only. Every consumer takes it in
+``shn_ingress`` registers every REQ flit before it checks or compares it,
+because the resend match compares the flit with every tracker and did not
+meet the clock straight from the port. The active-agent mask is registered
+with the flit, so the checks see it as it was when the flit arrived. The
+checked entry goes into the REQ buffer in the next cycle, and
+``alloc_valid`` is driven in the cycle after that, from registers only. Every consumer takes it in
 that cycle. A request with ``err`` other than ``ReqOk`` still gets a tracker,
 which answers with the error flag and waits for CompAck where one is due,
 but the hazard unit and the filter pipeline ignore it.
@@ -595,27 +599,55 @@ check. The check has room for this because the macro output is valid about
 no cycle. The write data is not registered in the bank (``LateWdata``).
 The write queue reads it from its register file in the cycle of the
 request, so that it arrives in the next cycle, and the four banks share it.
-The register file is read at the oldest entry in every cycle. Both of its
-addresses come from registers, because each drives every macro of the
-register file and must not depend on the S0 choice.
 
-The write queue holds 4 sets. The oldest write goes to its bank in a cycle
-when S0 does not read that bank, and a full queue stalls reads of the banks
-it holds. A write passes the same request registers as a read, so it reaches
-the macros one cycle after it leaves the queue. A set whose image waits in
-the queue is therefore held at S0 like a set in flight, and the queue has no
-bypass. S0 can only take a set once its last write left the queue in an
-earlier cycle, which is early enough for the read to see it. Lookups of one
-set are at least 7 cycles apart: 5 cycles of hold, one in the queue and the
-drain. The same-set hold and the full-queue stall are the only stalls of the
-pipeline, and the pipeline model contains exactly these.
+The write queue holds 4 sets. In every cycle the oldest queued write whose
+bank S0 does not read goes to its bank, so a read of one bank never blocks
+the writes of the other three. A full queue stalls reads of the banks it
+holds, so that it drains. A write passes the same request registers as a
+read, so it reaches the macros one cycle after it leaves the queue. A set
+whose image waits in the queue is therefore held at S0 like a set in
+flight, and the queue has no bypass. S0 can only take a set once its last
+write left the queue in an earlier cycle, which is early enough for the
+read to see it. Lookups of one set are at least 7 cycles apart: 5 cycles of
+hold, one in the queue and the drain. Because of the hold, the queue never
+contains two images of one set, so writes to one set drain in the order of
+their lookups. The same-set hold and the full-queue stall are the only
+stalls of the pipeline, and the pipeline model contains exactly these.
+
+The drained write is either the oldest entry or, when S0 reads the oldest
+entry's bank, the oldest entry of another bank. Both candidates are chosen
+a cycle ahead and read from two copies of the register file, one at each
+address. Every register file address comes from a register, because each
+drives every macro of its file and must not depend on the S0 choice. The
+S0 choice only selects which of the two words goes to the bank in the next
+cycle.
+
+The filter pipeline drives a performance probe named ``wq_stall``. It has
+no port, and you reach it at the hierarchical path ``u_sf_pipe.wq_stall``
+inside each slice (``g_slice[0].u_slice.u_sf_pipe.wq_stall`` from
+``shn_top``). The probe is high in every cycle in which the write queue
+alone holds back a valid S0 candidate (the replay, the new request or a
+maintenance operation). A candidate whose set is also held by an operation
+in S1 to S5 does not count.
+
+=============================== ==============================================
+Cause                           Condition on the candidate
+=============================== ==============================================
+queued set                      an entry of the write queue holds its set
+full queue                      the queue holds 4 sets, one of them in its bank
+=============================== ==============================================
+
+Reads win the bank port over the queue, so a candidate is never held back
+because its bank is written in that cycle. A count of ``wq_stall`` cycles
+therefore measures the same-set hold on queued writes and the full-queue
+stall, and nothing else.
 
 The banks are written a whole set at a time. The ASAP7 macros have no
 write mask, and a set word of the small build shares each 256-bit macro
 between four ways, so a write of one way and the LRU field would need a
 macro per way (68 instead of 16 in the small build) or a read before each
 write. The write queue therefore holds set images, in a ``shn_ram_1r1w``
-register file of 5 words. Its entries stay in their slot from push to
+register file of 5 words (two copies, as above). Its entries stay in their slot from push to
 drain, with an age matrix for the drain order, and because of the hold it
 never holds two images of one set. A push goes to the lowest slot that was
 free at the start of the cycle, so a slot drained in a cycle takes no push
@@ -623,23 +655,25 @@ in that cycle. The fifth word keeps room for a push while 4 sets wait.
 
 The latency of an unloaded request counts the cycles after the one in which
 ``req_valid_i`` is high, up to the cycle in which the output is valid. The
-request is in the REQ input register in that first cycle.
+flit is in the REQ input register in that first cycle and in the head
+register of the REQ buffer in the second.
 
 =========================== ======================================== ======
 Path                        Stages                                   Cycles
 =========================== ======================================== ======
-request to ``ar_valid_o``   ingress with CAM compare (allocation,    7
-                            into the S0 input register), S0, S1, S2,
-                            S3, S4 into the AR queue, AR register
-request to ``snp_valid_o``  as above to S4, snoop job queue, SNP     8
+request to ``ar_valid_o``   REQ buffer head, ingress with CAM        8
+                            compare (allocation, into the S0 input
+                            register), S0, S1, S2, S3, S4 into the
+                            AR queue, AR register
+request to ``snp_valid_o``  as above to S4, snoop job queue, SNP     9
                             register
 =========================== ======================================== ======
 
 The S0 input register keeps the tracker request field RAM and ingress out
-of the path through the S0 choice to the bank request registers. It costs
-one cycle on both paths. The interface
-allows 8 and 9 cycles, so one cycle of margin is left on each
-(``make test``, top tests ``lat_ar`` and ``lat_snp``).
+of the path through the S0 choice to the bank request registers. It and the
+REQ input register cost one cycle each on both paths. The interface allows
+8 and 9 cycles, so no margin is left (``make test``, top tests ``lat_ar``
+and ``lat_snp``).
 
 A streaming read holds its tracker from one allocation to the next for the
 cycles below, under the test conditions of the test plan (4-cycle fabric
@@ -668,10 +702,19 @@ of the large build can be held at once. The small build therefore sustains
 not run out of trackers on this traffic. Every further cycle from request
 to AR or from CompAck to release costs the small build about 0.45% of
 R-channel use.
+REQ port 9 cycles after that. It passes the REQ input register and is
+allocated two cycles after it reaches the port, which is one cycle after
+the release of the table above. The grant round trip therefore sets the
+hold at 100 cycles. With one QoS class in use, 45 trackers of the small
+build and 125 of the large build can be held at once. The small build
+therefore sustains 45 lines in 100 cycles, exactly its 45% target, and the
+large build does not run out of trackers on this traffic. Every further
+cycle on the resend path, from allocation to AR or from CompAck to release
+costs the small build about 0.45% of R-channel use.
 
 With a full filter, each line also needs the SnpResp of its victim on the
 inbound RSP link, which then carries two flits a line and limits R-channel
-use to 50%. The small build measures 45.5% with an empty filter and 45.0%
+use to 50%. The small build measures 45.0% with an empty filter and 45.0%
 with a full one, and the large build 100.0% and 50.0% (``make test``, top
 tests ``perf_stream`` and ``perf_stream_full``). The large build's 50.0% is
 this limit of the link and misses its 85% target.

@@ -57,7 +57,8 @@ filter cut to 1,024 sets, for placement).
   LRU over 16 ways, SECDED on every entry and on the LRU state, and an
   initialization sweep after reset. The banks register their request at
   every macro column, and the write queue keeps its set images in a
-  register file and holds a set at S0 until its write has drained.
+  register file, drains the oldest write whose bank is not being read, and
+  holds a set at S0 until its write has drained.
 - Filter eviction engine: the LRU victim of a full set moves to an eviction
   buffer (32 entries large, 16 small), is back-invalidated in its line's
   chain, and its dirty data is written to memory.
@@ -134,9 +135,9 @@ each is given in `syn/README.rst`.
 
 | Figure | Target | Small build | Large build | Measured by |
 |---|---|---|---|---|
-| Request to AXI AR on a filter miss | at most 8 cycles | 7 | 7 | `make test` (`top lat_ar`) |
-| Request to forwarding snoop | at most 9 cycles | 8 | 8 | `make test` (`top lat_snp`) |
-| R-channel use, 8 agents streaming read misses, empty filter | 45% small, 85% large | 45.5% | 100.0% | `make test` (`top perf_stream`) |
+| Request to AXI AR on a filter miss | at most 8 cycles | 8 | 8 | `make test` (`top lat_ar`) |
+| Request to forwarding snoop | at most 9 cycles | 9 | 9 | `make test` (`top lat_snp`) |
+| R-channel use, 8 agents streaming read misses, empty filter | 45% small, 85% large | 45.0% | 100.0% | `make test` (`top perf_stream`) |
 | R-channel use as above, every filter way valid at the start | 45% small, 85% large | 45.0% | **50.0%** | `make test` (`top perf_stream_full`) |
 | One line hammered with ReadUnique for 20,000 cycles, completions per agent max minus min | at most 1, no request retried twice | 1 | 1 | `make test` (`top perf_hammer`) |
 | Writes of one I/O stream in flight at once (150-cycle snoop answers) | at least 8 (test plan) | 14 | 14 | `make test` (`top io_stream_rate`) |
@@ -147,7 +148,7 @@ each is given in `syn/README.rst`.
 | Cover points of the test plan | every bin hit, or excluded with its reason | 115 of 115 bins hit (108 in the small build, 7 large-only from three large tests), none excluded | | `make coverage` |
 | Mutants of the table | every one killed, proved equivalent or one of at most two waived | 37 of 37 rows: 33 killed, 4 proved equivalent (M18, M19, M21, M25), none waived, 3.6 minutes | | `make mutants`, `make mutants-equiv` |
 | Protocol model, four cut-down variants | each within 5 minutes | 33,947 to 516,823 states, no error, 15 s to 266 s each | | `make model` |
-| Filter pipeline model, write queues of two and one | passes | 415,628 and 393,374 states, no error, 96 s and 111 s | | `make model` |
+| Filter pipeline model, write queues of two and one | passes | 415,628 and 393,374 states, no error, 114 s and 123 s | | `make model` |
 | Formal, 2 agents, 2 colliding lines in a one-way filter, 4 trackers | proofs | link credits proved by k-induction; tracker, retry and grant credits (with the reserved tracker of each class), filter agreement and conformance pass BMC to depth 16; snoop passes BMC to depth 12 from five start states recorded in simulation, each reaching a snoop; every property with atomics and APB accesses passes BMC to depth 14; completion undecided | | `make formal` |
 
 ## Known issues
@@ -160,12 +161,16 @@ each is given in `syn/README.rst`.
   the top-level testbench sends every RSP flit on lane 0, so the figure
   above is the one-lane limit. The test stays in the suite and is listed
   in `dv/tests/known_failures.list`. The small build meets its 45% target
-  with 45.0% on a full filter, with no margin.
+  with 45.0% on an empty and on a full filter, with no margin, because the
+  REQ input register adds a cycle to the grant round trip of every resend.
 - The large build missed 600 MHz by 286.1 ps before placement in the last
   flat synthesis that finished (`make synth` on commit 2874e85, which has
   the filter bank request registers but not the later area changes). The
   bank enable path that missed by 1,475 ps is gone, and the worst path now
-  runs from the REQ flit input through a line compare to a flop. A flat
+  runs from the REQ flit input through a line compare to a flop. The REQ
+  flit is now registered before any check, and the ingress alone then ends
+  every REQ input at a flop (`SYNTH_TOP=shn_ingress make synth
+  BUILD=large`, commit 2ac25a0). A flat
   large synthesis takes about two hours, and none of this release's large
   build has finished. The filter pipeline alone meets the clock in the
   large build with +87.4 ps (`SYNTH_TOP=shn_sf_pipe make synth
@@ -193,10 +198,7 @@ each is given in `syn/README.rst`.
   which the specification's design review (Model variants) describes. No
   variant combines three caching agents with filter evictions, and three
   further cuts of that case did not finish in 300 s, so it is covered only
-  by simulation (`evict_coarse`, `random_evict`). The pipeline model follows
-  the filter banks' request registers and the held sets of the write queue,
-  but drains the oldest write whose bank is not being read, while the RTL
-  now drains only the oldest write and waits while its bank is read.
+  by simulation (`evict_coarse`, `random_evict`).
 - Of the formal proofs (`make formal`) only link credit conservation is
   unbounded (k-induction). Tracker, retry and grant credits (with the
   reserved tracker of each class), filter agreement and conformance pass
