@@ -804,7 +804,28 @@ M35  ``shn_maint_ctrl``     killed     small unit maint 1
 M36  ``shn_maint``          killed     small unit maint 1
 M37  ``shn_hazard_stream``  killed     small unit hazard 1
 M38  ``shn_hazard_stream``  killed     small unit hazard 1
+M39  ``shn_rsp_rx``         equivalent none, proved equivalent
+M40  ``shn_rsp_rx``         killed     small unit rsp_rx 1
+M41  ``shn_snoop``          killed     small unit snoop 1
+M42  ``shn_snoop``          killed     small unit snoop 1
+M43  ``shn_rsp_rx``         killed     small unit rsp_rx 1
+M44  ``shn_rsp_rx``         killed     small unit rsp_rx 1
 ==== ====================== ========== ============================
+
+Rows M39 to M44 were drawn over the lines of ``shn_rsp_rx`` and
+``shn_snoop`` that changed for the second RSP lane (``python3
+scripts/mutants.py draw --count 6 --units shn_rsp_rx shn_snoop
+--changed-since <revision>``). ``make mutants MUTANT_UNITS="shn_rsp_rx
+shn_snoop" MUTANT_JOBS=1`` then ran the 14 rows of the two units, one
+mutant at a time with two compile jobs, in 40.0 minutes on a machine with
+a load average near 24. It killed 11 rows, reported M19 and M21 equivalent
+from the list, and M39 survived. M39 and M44 each move a loop over the RSP
+lanes one lane past the last. ``scripts/mutant_equiv.py M39 M44`` proved
+both equivalent with eqy in 40 minutes, so M39 was added to
+``dv/mutants/equivalent.list``. M44 is killed in simulation all the same,
+because Verilator lets the write one past the last lane land on lane 0.
+``scripts/mutant_equiv.py M19 M21`` proved those two equivalent again
+after the change to the snoop counting.
 
 Survivors
 ~~~~~~~~~
