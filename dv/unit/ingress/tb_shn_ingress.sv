@@ -577,8 +577,11 @@ module tb_shn_ingress;
     int grant_pick;
     int free_pick[NumRelease];
     int frees;
+    logic [NumRelease-1:0] free_valid;
+    trk_t [NumRelease-1:0] free_trk;
     trk_grantable_valid <= 1'b0;
-    trk_free_valid <= '0;
+    free_valid = '0;
+    free_trk = '0;
     grant_pick = -1;
     frees = 0;
 
@@ -611,9 +614,11 @@ module tb_shn_ingress;
       trk_busy[free_pick[r]] = 1'b0;
       trk_free_at[free_pick[r]] = -1;
       trk_grant_at[free_pick[r]] = -1;
-      trk_free_valid[r] <= 1'b1;
-      trk_free[r] <= trk_t'(free_pick[r]);
+      free_valid[r] = 1'b1;
+      free_trk[r] = trk_t'(free_pick[r]);
     end
+    trk_free_valid <= free_valid;
+    trk_free <= free_trk;
   endtask
 
   always @(posedge clk) begin

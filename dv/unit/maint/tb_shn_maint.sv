@@ -59,8 +59,8 @@ module tb_shn_maint;
   maint_done_t maint_done;
   logic alloc_valid;
   trk_t alloc_trk;
-  logic release_valid;
-  trk_t release_trk;
+  logic [NumRelease-1:0] release_valid;
+  trk_t [NumRelease-1:0] release_trk;
   logic [NumEvict-1:0] evict_valid;
   logic [NumTrk-1:0] snp_exp_trk;
   logic [NumEvict-1:0] snp_exp_evict;
@@ -318,7 +318,7 @@ module tb_shn_maint;
     maint_done_valid <= 1'b0;
     maint_done <= '0;
     alloc_valid <= 1'b0;
-    release_valid <= 1'b0;
+    release_valid <= '0;
     fresh_idx = -1;
     if (rst_n) begin
       maint_ready <= !pipe_hold && $urandom_range(99) < 70;
@@ -392,13 +392,24 @@ module tb_shn_maint;
           alloc_trk <= trk_t'(t);
         end
       end
-      for (int t = 0; t < NumTrk; t++) begin
-        if (trk_used[t] && trk_due[t] <= cycle) begin
-          trk_used[t] = 0;
-          release_valid <= 1'b1;
-          release_trk <= trk_t'(t);
-          break;
+      // release up to two trackers whose time has come
+      begin
+        logic [NumRelease-1:0] rel_valid;
+        trk_t [NumRelease-1:0] rel_trk;
+        int slot;
+        rel_valid = '0;
+        rel_trk = '0;
+        slot = 0;
+        for (int t = 0; t < NumTrk && slot < NumRelease; t++) begin
+          if (trk_used[t] && trk_due[t] <= cycle) begin
+            trk_used[t] = 0;
+            rel_valid[slot] = 1'b1;
+            rel_trk[slot] = trk_t'(t);
+            slot++;
+          end
         end
+        release_valid <= rel_valid;
+        release_trk <= rel_trk;
       end
 
       // snoop responses owed
@@ -497,9 +508,11 @@ module tb_shn_maint;
       if (maint_valid && maint_ready && (start_busy != '0 || retry_left != 0)) begin
         fail("sweep operation before step 2 had ended");
       end
-      for (int t = 0; t < NumTrk; t++) if (release_valid && release_trk == trk_t'(t)) begin
-        start_busy[t] = 0;
-        end_busy_trk[t] = 0;
+      for (int r = 0; r < NumRelease; r++) begin
+        if (release_valid[r]) begin
+          start_busy[release_trk[r]] = 0;
+          end_busy_trk[release_trk[r]] = 0;
+        end
       end
       for (int i = 0; i < NumEvict; i++) if (!evict_valid[i]) end_busy_evict[i] = 0;
 
