@@ -126,7 +126,8 @@ def draw(count, seed, units=(), ranges=()):
     by_key = {f"{entry[0]}:{entry[1]}": entry for entry in pool}
     want = {"control": count // 2, "other": count - count // 2}
     rows = list(existing)
-    next_id = len(existing) + 1
+    # Number after the highest row, because rows whose line is gone leave gaps
+    next_id = max((int(row["id"][1:]) for row in existing), default=0) + 1
     for key in order:
         path, number, kind, op, old, new = by_key[key]
         if (path, number) in taken or want[kind] == 0:
