@@ -990,6 +990,17 @@ in part before.
      - ``dr11_unexpected`` (small, large), ``proto_err``
      - Responses to idle trackers, with none outstanding, or of the wrong
        type or source are dropped and logged.
+   * - DR-12
+     - unit ``hazard`` (small, large), ``perf_hammer``
+     - A same-line request and an eviction insertion meet a tracker
+       release at every distance from two cycles before to two cycles
+       after, and neither is linked behind the released tracker.
+   * - DR-14
+     - ``perf_stream``, ``perf_stream_full``, ``dr8_grant``, unit
+       ``tracker_table`` and ``ingress``
+     - A tracker that owes only CompAck is released in the next cycle and
+       can be allocated again in the cycle its release is shown, so the
+       hold of a streaming read keeps its length.
    * - Model counterexamples M-1, M-2, M-3 and P-1
      - ``case:owner_wb_written``, ``case:ack_before_snpresp``,
        ``case:stale_wb_late_data``, ``case:evict_buffer_full_wake``
