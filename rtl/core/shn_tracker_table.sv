@@ -587,10 +587,10 @@ module shn_tracker_table
   assign trk_grantable_valid_o = bypass_grant_q || arb_grantable_valid;
   assign trk_grantable_o = bypass_grant_q ? bypass_grant_trk_q : arb_grantable_trk;
 
-  // Release a tracker that waits only for its CompAck in the cycle the
-  // CompAck arrives, ahead of the arbiter, because this hold sets the rate
-  // of streaming reads. The arbiter output waits while every slot of the
-  // release register is taken by CompAcks.
+  // Decide the release of a tracker that waits only for its CompAck in the
+  // cycle the CompAck leaves the RSP buffer, ahead of the arbiter, because
+  // this hold sets the rate of streaming reads. The arbiter waits while
+  // CompAcks take every slot.
   logic [RspInLanes-1:0] ack_release_now;
   logic [NumRelease-1:0] release_valid_d;
   trk_t [NumRelease-1:0] release_trk_d;
@@ -620,7 +620,8 @@ module shn_tracker_table
     arb_release_ready = ack_release_count < NumRelease;
   end
 
-  // fill the release slots, arbiter first
+  // Fill the release slots, arbiter first. I/O writes owe no CompAck, so
+  // their releases always take slot 0, the only one the stream unit sees.
   always_comb begin
     int slot;
     release_valid_d = '0;
@@ -665,10 +666,9 @@ module shn_tracker_table
       .sent_o  (arb_release_sent)
   );
 
-  // The tracker is idle from the cycle after its release is decided, and
-  // the register tells ingress, the hazard unit and maintenance in that
-  // cycle. Each of them uses the register directly, so a tracker can be
-  // allocated again as soon as before.
+  // Register the release. Ingress, the hazard unit and maintenance act on
+  // it in the cycle it is shown instead of registering it again, so the
+  // tracker hold keeps its length.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       release_valid_q <= '0;
