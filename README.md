@@ -178,7 +178,9 @@ each is given in `syn/README.rst`.
   tracker release into the free-tracker state of ingress, so releasing a
   tracker in the cycle its CompAck leaves the buffer does not survive
   placement. Clock tree synthesis was still running at the stop, and the
-  slice was not routed.
+  slice was not routed. The release now goes through a register before it
+  reaches ingress, the hazard unit and maintenance, which cuts this path.
+  Neither `make synth` nor `make pnr` has been run since.
   The hazard unit (30,350 cells, about half in its line CAM), the filter
   pipeline (27,694) and the tracker table (25,212) are the largest parts.
   Unit by unit, the large layout build's hazard unit of commit 5b01e6a
