@@ -198,7 +198,7 @@ each is given in `syn/README.rst`.
 - Of the formal proofs (`make formal`) only link credit conservation is
   unbounded (k-induction). Tracker, retry and grant credits (with the
   reserved tracker of each class), filter agreement and conformance pass
-  BMC to depth 16. The first snoop leaves the slice in cycle 27 at the
+  BMC to depth 16. The first snoop leaves the slice in cycle 28 at the
   earliest, so the snoop property is checked by BMC to depth 12 from five
   start states taken a few cycles before or after a snoop of recorded
   Verilator runs. That is a bounded check from named states, not a proof,
