@@ -759,6 +759,14 @@ longest, at 1.41 GiB), and the 37 mutant builds a median of 13 s and at most
 mutants-equiv`` proved M18, M19, M21 and M25 in 28 minutes on the same
 machine.
 
+Rows M39 to M48 were drawn over the lines of the registered release in the
+tracker table, ingress and the hazard unit (``scripts/mutants.py draw
+--lines``). ``make mutants MUTANT_UNITS="shn_tracker_table shn_tracker
+shn_hazard shn_ingress" MUTANT_JOBS=1`` ran those and the older rows of
+these units, 17 in all, in 29.4 minutes. M46 survived its unit test and
+``scripts/mutant_equiv.py M46`` proved it equivalent in 9.4 minutes. The
+other rows of the table were not run again.
+
 ==== ====================== ========== ============================
 Row  Unit                   Verdict    Deciding test
 ==== ====================== ========== ============================
@@ -799,6 +807,16 @@ M35  ``shn_maint_ctrl``     killed     small unit maint 1
 M36  ``shn_maint``          killed     small unit maint 1
 M37  ``shn_hazard_stream``  killed     small unit hazard 1
 M38  ``shn_hazard_stream``  killed     small unit hazard 1
+M39  ``shn_tracker_table``  killed     small unit tracker_table 1
+M40  ``shn_tracker_table``  killed     small unit tracker_table 1
+M41  ``shn_hazard``         killed     small unit hazard 1
+M42  ``shn_hazard``         killed     small unit hazard 1
+M43  ``shn_hazard``         killed     small unit hazard 1
+M44  ``shn_ingress``        killed     small unit ingress 1
+M45  ``shn_hazard``         killed     small unit hazard 1
+M46  ``shn_ingress``        equivalent none, proved equivalent
+M47  ``shn_hazard``         killed     small unit hazard 1
+M48  ``shn_hazard``         killed     small unit hazard 1
 ==== ====================== ========== ============================
 
 Survivors
