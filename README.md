@@ -142,7 +142,7 @@ each is given in `syn/README.rst`.
 | Cells, flops, RAM macros, one slice, flat | about 60,000 cells to route whole | **133,580**, 19,965, 110 | **333,003**, 51,022, 195 (commit 2874e85) | `make synth` |
 | Coverage of the design, small build | 90% line and branch | 99.6% line, 97.4% branch, 94.5% toggle (Verilator's statement blocks, 80 tests) | | `make coverage` |
 | Cover points of the test plan | every bin hit, or excluded with its reason | 115 of 115 bins hit (108 in the small build, 7 large-only from three large tests), none excluded | | `make coverage` |
-| Mutants of the table | every one killed, proved equivalent or one of at most two waived | 37 of 37 rows: 33 killed, 4 proved equivalent (M18, M19, M21, M25), none waived, 3.6 minutes | | `make mutants`, `make mutants-equiv` |
+| Mutants of the table | every one killed, proved equivalent or one of at most two waived | 37 of 37 rows in the last full run: 33 killed, 4 proved equivalent (M18, M19, M21, M25), none waived, 3.6 minutes. Rows M39 to M48, run with their units only: 9 killed, M46 proved equivalent | | `make mutants`, `make mutants-equiv` |
 | Protocol model, four cut-down variants | each within 5 minutes | 33,947 to 516,823 states, no error, 15 s to 266 s each | | `make model` |
 | Filter pipeline model, write queues of two and one | passes | 415,628 and 393,374 states, no error, 96 s and 111 s | | `make model` |
 | Formal, 2 agents, 2 colliding lines in a one-way filter, 4 trackers | proofs | link credits proved by k-induction; tracker, retry and grant credits (with the reserved tracker of each class), filter agreement and conformance pass BMC to depth 16; snoop passes BMC to depth 12 from five start states recorded in simulation, each reaching a snoop; every property with atomics and APB accesses passes BMC to depth 14; completion undecided | | `make formal` |
