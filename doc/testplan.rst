@@ -837,6 +837,14 @@ longest, at 1.41 GiB), and the 37 mutant builds a median of 13 s and at most
 mutants-equiv`` proved M18, M19, M21 and M25 in 28 minutes on the same
 machine.
 
+Rows M39 to M48 were drawn over the lines of the registered release in the
+tracker table, ingress and the hazard unit (``scripts/mutants.py draw
+--lines``). ``make mutants MUTANT_UNITS="shn_tracker_table shn_tracker
+shn_hazard shn_ingress" MUTANT_JOBS=1`` ran those and the older rows of
+these units, 17 in all, in 29.4 minutes. M46 survived its unit test and
+``scripts/mutant_equiv.py M46`` proved it equivalent in 9.4 minutes. The
+other rows of the table were not run again.
+
 ==== ====================== ========== ============================
 Row  Unit                   Verdict    Deciding test
 ==== ====================== ========== ============================
@@ -883,6 +891,16 @@ M41  ``shn_snoop``          killed     small unit snoop 1
 M42  ``shn_snoop``          killed     small unit snoop 1
 M43  ``shn_rsp_rx``         killed     small unit rsp_rx 1
 M44  ``shn_rsp_rx``         killed     small unit rsp_rx 1
+M49  ``shn_tracker_table``  killed     small unit tracker_table 1
+M50  ``shn_tracker_table``  killed     small unit tracker_table 1
+M51  ``shn_hazard``         killed     small unit hazard 1
+M52  ``shn_hazard``         killed     small unit hazard 1
+M53  ``shn_hazard``         killed     small unit hazard 1
+M54  ``shn_ingress``        killed     small unit ingress 1
+M55  ``shn_hazard``         killed     small unit hazard 1
+M56  ``shn_ingress``        equivalent none, proved equivalent
+M57  ``shn_hazard``         killed     small unit hazard 1
+M58  ``shn_hazard``         killed     small unit hazard 1
 ==== ====================== ========== ============================
 
 Rows M39 to M44 were drawn over the lines of ``shn_rsp_rx`` and
@@ -1089,6 +1107,17 @@ in part before.
      - ``dr11_unexpected`` (small, large), ``proto_err``
      - Responses to idle trackers, with none outstanding, or of the wrong
        type or source are dropped and logged.
+   * - DR-12
+     - unit ``hazard`` (small, large), ``perf_hammer``
+     - A same-line request and an eviction insertion meet a tracker
+       release at every distance from two cycles before to two cycles
+       after, and neither is linked behind the released tracker.
+   * - DR-14
+     - ``perf_stream``, ``perf_stream_full``, ``dr8_grant``, unit
+       ``tracker_table`` and ``ingress``
+     - A tracker that owes only CompAck is released in the next cycle and
+       can be allocated again in the cycle its release is shown, so the
+       hold of a streaming read keeps its length.
    * - Model counterexamples M-1, M-2, M-3 and P-1
      - ``case:owner_wb_written``, ``case:ack_before_snpresp``,
        ``case:stale_wb_late_data``, ``case:evict_buffer_full_wake``

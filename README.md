@@ -187,7 +187,9 @@ each is given in `syn/README.rst`.
   tracker release into the free-tracker state of ingress, so releasing a
   tracker in the cycle its CompAck leaves the buffer does not survive
   placement. Clock tree synthesis was still running at the stop, and the
-  slice was not routed.
+  slice was not routed. The release now goes through a register before it
+  reaches ingress, the hazard unit and maintenance, which cuts this path.
+  Neither `make synth` nor `make pnr` has been run since.
   The hazard unit (30,350 cells, about half in its line CAM), the filter
   pipeline (27,694) and the tracker table (25,212) are the largest parts.
   Unit by unit, the large layout build's hazard unit of commit 5b01e6a
@@ -202,7 +204,7 @@ each is given in `syn/README.rst`.
 - Of the formal proofs (`make formal`) only link credit conservation is
   unbounded (k-induction). Tracker, retry and grant credits (with the
   reserved tracker of each class), filter agreement and conformance pass
-  BMC to depth 16. The first snoop leaves the slice in cycle 27 at the
+  BMC to depth 16. The first snoop leaves the slice in cycle 28 at the
   earliest, so the snoop property is checked by BMC to depth 12 from five
   start states taken a few cycles before or after a snoop of recorded
   Verilator runs. That is a bounded check from named states, not a proof,
