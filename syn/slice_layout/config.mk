@@ -37,8 +37,10 @@ export ADDITIONAL_LIBS = $(foreach m,$(SHN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
-# Floorplan
-export CORE_UTILIZATION = 30
+# Floorplan. A small unit with many ports needs a lower utilization, so
+# that the die edge has room for its pins (CORE_UTILIZATION=20 for
+# shn_egress).
+export CORE_UTILIZATION ?= 30
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
