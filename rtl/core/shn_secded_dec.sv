@@ -66,4 +66,21 @@ module shn_secded_dec #(
   assign sec_o = parity;
   assign ded_o = !parity && syndrome != '0;
 
+  // Encode the input again for the checks
+`ifndef SYNTHESIS
+  logic [EccW-1:0] fresh_ecc;
+
+  shn_secded_enc #(
+      .DataW(DataW)
+  ) u_fresh_enc (
+      .data_i(data_i),
+      .ecc_o (fresh_ecc)
+  );
+`endif
+
+  `SHN_ASSERT_COMB(corrupt_flagged_a, sec_o || ded_o || ecc_i == fresh_ecc)
+  `SHN_ASSERT_COMB(one_flag_a, !(sec_o && ded_o))
+  `SHN_ASSERT_COMB(clean_unchanged_a, sec_o || (data_o == data_i && ecc_o == ecc_i))
+  `SHN_ASSERT_COMB(single_flip_a, $countones({data_o ^ data_i, ecc_o ^ ecc_i}) <= 1)
+
 endmodule

@@ -43,4 +43,6 @@ module shn_secded_enc #(
 
   assign ecc_o = {(^data_i) ^ (^check), check};
 
+  `SHN_ASSERT_COMB(even_parity_a, ^{data_i, ecc_o} == 1'b0)
+
 endmodule

@@ -89,4 +89,9 @@ module shn_sf_check
     end
   end
 
+  `SHN_ASSERT_COMB(error_reported_a, err_valid_o == (|{ded_o, sec, lru_sec, lru_ded}))
+  `SHN_ASSERT_COMB(double_first_a, (err_code_o == ErrSfDed) == (|ded_o || lru_ded))
+  `SHN_ASSERT_COMB(error_way_flagged_a,
+                   !err_valid_o || err_way_o == LruWay || 1'((ded_o | sec) >> err_way_o))
+
 endmodule

@@ -206,4 +206,9 @@ module shn_sf_decide
   assign use_free_o = need_way;
   assign place_o    = hit_i || need_way;
 
+  `SHN_ASSERT_COMB(forward_waits_a, !dec_o.fwd || dec_o.snp_wait)
+  `SHN_ASSERT_COMB(forward_no_memory_a, !(dec_o.fwd && dec_o.mem_read))
+  `SHN_ASSERT_COMB(wait_has_snoop_a, !dec_o.snp_wait || dec_o.job.own_valid || dec_o.job.shr_valid)
+  `SHN_ASSERT_COMB(victim_places_a, !victim_o || (place_o && !hit_i))
+
 endmodule

@@ -25,4 +25,7 @@ module shn_sf_lru
     end
   end
 
+  `SHN_ASSERT_COMB(idle_unchanged_a, touch_i || lru_o == lru_i)
+  `SHN_ASSERT_COMB(touch_bounded_a, $countones(lru_o ^ lru_i) <= SfWays - 1)
+
 endmodule

@@ -96,4 +96,8 @@ module shn_sf_maint
     end
   end
 
+  `SHN_ASSERT_COMB(more_needs_evict_a, !more_o || evict_o)
+  `SHN_ASSERT_COMB(way_records_agent_a, kind_i == MaintFlushWay || !evict_o || records[way_o])
+  `SHN_ASSERT_COMB(flush_keeps_nothing_a, kind_i != MaintFlushWay || next_o == '0)
+
 endmodule

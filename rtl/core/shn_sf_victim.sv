@@ -41,4 +41,8 @@ module shn_sf_victim
     end
   end
 
+  `SHN_ASSERT_COMB(one_pick_a, $onehot0(pick))
+  `SHN_ASSERT_COMB(pick_is_candidate_a, (pick & ~cand_i) == '0)
+  `SHN_ASSERT_COMB(way_picked_a, pick == '0 || pick[way_o])
+
 endmodule

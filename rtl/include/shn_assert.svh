@@ -30,6 +30,14 @@
 `define SHN_ASSERT_ONEHOT0(name, sig, clk = clk_i, rst_n = rst_ni) \
   `SHN_ASSERT(name, $onehot0(sig), clk, rst_n)
 
+// Check a combinational module with no clock. The property must hold for
+// any input, because the check also runs on junk before reset.
+`define SHN_ASSERT_COMB(name, prop) \
+  always_comb begin \
+    name: assert (prop) \
+    else $error("%m: assertion %s failed", `"name`"); \
+  end
+
 `else
 
 `define SHN_ASSERT(name, prop, clk = clk_i, rst_n = rst_ni)
@@ -38,6 +46,7 @@
 `define SHN_ASSERT_KNOWN(name, sig, clk = clk_i, rst_n = rst_ni)
 `define SHN_ASSERT_STABLE(name, valid, ready, payload, clk = clk_i, rst_n = rst_ni)
 `define SHN_ASSERT_ONEHOT0(name, sig, clk = clk_i, rst_n = rst_ni)
+`define SHN_ASSERT_COMB(name, prop)
 
 `endif
 

@@ -5,6 +5,8 @@ module shn_rst_sync (
     output logic rst_no
 );
 
+  `include "shn_assert.svh"
+
   logic [1:0] sync_q;
 
   // assert at once, release after two edges
@@ -14,5 +16,8 @@ module shn_rst_sync (
   end
 
   assign rst_no = sync_q[1];
+
+  `SHN_ASSERT(release_held_a, rst_no |=> rst_no)
+  `SHN_ASSERT(release_in_order_a, !rst_no || sync_q[0])
 
 endmodule

@@ -56,6 +56,8 @@ module shn_slice
     output logic        irq_o
 );
 
+  `include "shn_assert.svh"
+
   localparam int ErrIngress = 0;
   localparam int ErrRspRx = 1;
   localparam int ErrSnoop = 2;
@@ -656,5 +658,10 @@ module shn_slice
       .offb_agent_o         (offb_agent),
       .offb_clear_i         (offb_clear)
   );
+
+  `SHN_ASSERT(sweep_no_credit_a,
+              !init_busy || !(req_credit_o || rsp_credit_o != '0 || dat_credit_o))
+  `SHN_ASSERT(sweep_no_output_a,
+              !init_busy || !(snp_valid_o || rsp_valid_o || dat_valid_o || aw_valid_o || ar_valid_o))
 
 endmodule
