@@ -8,9 +8,6 @@ lint_off -rule UNUSEDPARAM -file "*/shn_cfg_pkg_*.sv"
 // Sharer-field and hash temporaries are wider than any one build uses, so
 // that every branch elaborates in every build.
 lint_off -rule UNUSEDSIGNAL -file "*/shn_pkg.sv"
-// The eviction engine is not built yet, so its outputs from the hazard and
-// snoop units are left open in the slice.
-lint_off -rule PINCONNECTEMPTY -file "*/shn_slice.sv"
 // The synchronizer output is the asynchronous reset of the slice by design.
 lint_off -rule SYNCASYNCNET -file "*/shn_rst_sync.sv"
 // The flop limit of the register-file wrapper applies only to the ASAP7
