@@ -69,20 +69,7 @@ module shn_hazard
 
   // lowest set bit above the last pick, else the lowest set bit
   function automatic trk_t pick_trk(input logic [NumTrk-1:0] candidates, input trk_t last);
-    trk_t first;
-    trk_t next;
-    logic above;
-    first = '0;
-    next  = '0;
-    above = 1'b0;
-    for (int i = NumTrk - 1; i >= 0; i--) begin
-      if (candidates[i]) first = trk_t'(i);
-      if (candidates[i] && i > int'(last)) begin
-        next  = trk_t'(i);
-        above = 1'b1;
-      end
-    end
-    return above ? next : first;
+    return trk_t'(rr_pick(PickW'(candidates), int'(last)));
   endfunction
 
   function automatic evict_t pick_evict(input logic [NumEvict-1:0] candidates);

@@ -52,20 +52,7 @@ module shn_sf_evict
 
   // lowest set bit above the last pick, else the lowest set bit
   function automatic evict_t next_after(input logic [NumEvict-1:0] vec, input evict_t last);
-    evict_t first;
-    evict_t next;
-    logic   above;
-    first = '0;
-    next  = '0;
-    above = 1'b0;
-    for (int i = NumEvict - 1; i >= 0; i--) begin
-      if (vec[i]) first = evict_t'(i);
-      if (vec[i] && i > int'(last)) begin
-        next  = evict_t'(i);
-        above = 1'b1;
-      end
-    end
-    return above ? next : first;
+    return evict_t'(rr_pick(PickW'(vec), int'(last)));
   endfunction
 
   // Entry state

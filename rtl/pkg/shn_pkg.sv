@@ -660,6 +660,30 @@ package shn_pkg;
   endfunction
 
   // ------------------------------------------------------------------
+  // Round-robin pick over trackers or eviction entries
+  // ------------------------------------------------------------------
+
+  localparam int PickW = (NumTrk > NumEvict) ? NumTrk : NumEvict;
+
+  // Pick the lowest set bit above the last pick, else the lowest set bit
+  function automatic int rr_pick(input logic [PickW-1:0] candidates, input int last);
+    int   first;
+    int   next;
+    logic above;
+    first = 0;
+    next  = 0;
+    above = 1'b0;
+    for (int i = PickW - 1; i >= 0; i--) begin
+      if (candidates[i]) first = i;
+      if (candidates[i] && i > last) begin
+        next  = i;
+        above = 1'b1;
+      end
+    end
+    return above ? next : first;
+  endfunction
+
+  // ------------------------------------------------------------------
   // Slice hash: XOR-fold the line address to 16 bits, then scale by the
   // slice count with a multiply, so any count from 1 to 8 needs no divider
   // ------------------------------------------------------------------
