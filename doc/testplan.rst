@@ -574,6 +574,9 @@ Unit testbenches
 Each unit testbench drives one unit alone from random stimulus and checks
 it against a model of its own, written from :doc:`microarchitecture`. It is
 listed as ``<build> unit <unit> <seed>`` and runs with assertions on.
+Every unit testbench reports a mismatch through the ``fail`` function of
+``dv/include/shn_tb_fail.svh``, which prints the cycle and the message and
+stops the test after 20 errors.
 
 ================== ==============================================================
 Unit               What its model checks
@@ -910,7 +913,11 @@ in part before.
      - every test
      - A test fails after 200,000 cycles unless it sets its own limit. The
        simulators are built with ``--assert``, and a failed assertion
-       fails the test.
+       fails the test. A module without a clock (the SECDED coder, the
+       filter check, victim, LRU, maintenance and decision logic, the
+       slice hash) checks its outputs with immediate assertions
+       (``SHN_ASSERT_COMB``) that hold for any input, because they also
+       run before reset.
    * - Each transaction table row
      - ``rows_read``, ``rows_wb``, ``io_write_rows``, ``atomic_rows``
      - Every row of :doc:`protocol` (Transactions), each checked to be

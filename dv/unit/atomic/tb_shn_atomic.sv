@@ -290,14 +290,7 @@ module tb_shn_atomic;
   int rd_pipe_trk[ReadLatency];
   logic rd_pipe_valid[ReadLatency];
 
-  task automatic fail(input string msg);
-    errors++;
-    $display("[cycle %0d] ERROR: %s", cycle, msg);
-    if (errors > 10) begin
-      $display("TEST FAILED");
-      $finish;
-    end
-  endtask
+  `include "shn_tb_fail.svh"
 
   function automatic void clear_model();
     for (int t = 0; t < NumTrk; t++) begin

@@ -281,14 +281,7 @@ module tb_shn_axi_master;
   int seen_hit_alloc;
   int seen_resets;
 
-  function automatic void fail(input string msg);
-    errors++;
-    $display("[cycle %0d] ERROR: %s", cycle, msg);
-    if (errors > 20) begin
-      $display("TEST FAILED");
-      $fatal(1, "too many errors");
-    end
-  endfunction
+  `include "shn_tb_fail.svh"
 
   function automatic data_t random_data();
     data_t data;

@@ -86,14 +86,7 @@ module tb_shn_databuf;
   int rd_pct;
   int clr_pct;
 
-  function automatic void fail(input string msg);
-    errors++;
-    $display("[cycle %0d] ERROR: %s", cycle, msg);
-    if (errors > 20) begin
-      $display("TEST FAILED");
-      $fatal(1, "too many errors");
-    end
-  endfunction
+  `include "shn_tb_fail.svh"
 
   function automatic line_image_t merge(input line_image_t old, input buf_wr_t w);
     line_image_t next;

@@ -121,14 +121,7 @@ module tb_shn_egress;
   int both_rsp_waiting = 0;
   int both_dat_taken = 0;
 
-  function automatic void fail(input string msg);
-    errors++;
-    $display("[%0d] ERROR: %s", cycle, msg);
-    if (errors > 20) begin
-      $display("TEST FAILED");
-      $fatal(1, "too many errors");
-    end
-  endfunction
+  `include "shn_tb_fail.svh"
 
   function automatic void check_eq(input string what, input logic [127:0] got,
                                    input logic [127:0] want);

@@ -167,14 +167,7 @@ module tb_shn_hazard;
   int seen_wakes;
   int seen_evict_wakes;
 
-  function automatic void fail(input string msg);
-    errors++;
-    $display("[cycle %0d] ERROR: %s", cycle, msg);
-    if (errors > 20) begin
-      $display("TEST FAILED");
-      $fatal(1, "too many errors");
-    end
-  endfunction
+  `include "shn_tb_fail.svh"
 
   function automatic bit is_evict(input int id);
     return id >= NumTrk;

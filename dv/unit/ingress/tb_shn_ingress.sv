@@ -69,14 +69,7 @@ module tb_shn_ingress;
   int errors = 0;
   longint cycle = 0;
 
-  function automatic void fail(input string msg);
-    errors++;
-    $display("[%0d] ERROR: %s", cycle, msg);
-    if (errors > 20) begin
-      $display("TEST FAILED");
-      $fatal(1, "too many errors");
-    end
-  endfunction
+  `include "shn_tb_fail.svh"
 
   // home slice by the specified hash: XOR-fold to 16 bits, scale, take 18:16
   function automatic int model_slice(input line_t line);

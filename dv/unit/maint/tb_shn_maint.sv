@@ -139,14 +139,7 @@ module tb_shn_maint;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  function automatic void fail(input string msg);
-    errors++;
-    $display("[cycle %0d] ERROR: %s", cycle, msg);
-    if (errors > 20) begin
-      $display("TEST FAILED");
-      $fatal(1, "too many errors");
-    end
-  endfunction
+  `include "shn_tb_fail.svh"
 
   function automatic void expect_eq(input string what, input logic [63:0] seen,
                                     input logic [63:0] want);

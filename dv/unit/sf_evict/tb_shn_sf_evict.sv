@@ -105,14 +105,7 @@ module tb_shn_sf_evict;
   int victim_pct = 50;
   bit drive_victim;
 
-  task automatic fail(string msg);
-    errors++;
-    $display("[%0d] ERROR: %s", cycle, msg);
-    if (errors > 20) begin
-      $display("TEST FAILED");
-      $fatal(1, "too many errors");
-    end
-  endtask
+  `include "shn_tb_fail.svh"
 
   task automatic check_eq(string what, logic [127:0] got, logic [127:0] want);
     if (got !== want) fail($sformatf("%s: got %0h, expected %0h", what, got, want));

@@ -136,14 +136,7 @@ module tb_shn_snoop;
   int sf_refused = 0;
   int empty_jobs = 0;
 
-  function automatic void fail(input string msg);
-    errors++;
-    $display("[%0d] ERROR: %s", cycle, msg);
-    if (errors > 20) begin
-      $display("TEST FAILED");
-      $fatal(1, "too many errors");
-    end
-  endfunction
+  `include "shn_tb_fail.svh"
 
   function automatic void check_eq(input string what, input logic [127:0] got,
                                    input logic [127:0] want);

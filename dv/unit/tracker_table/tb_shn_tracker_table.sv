@@ -284,14 +284,7 @@ module tb_shn_tracker_table;
   int seen_second_job;
   int seen_fwd_err;
 
-  function automatic void fail(input string msg);
-    errors++;
-    $display("[cycle %0d] ERROR: %s", cycle, msg);
-    if (errors > 20) begin
-      $display("TEST FAILED");
-      $fatal(1, "too many errors");
-    end
-  endfunction
+  `include "shn_tb_fail.svh"
 
   function automatic bit chance(input int pct);
     return $urandom_range(99) < pct;
