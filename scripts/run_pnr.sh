@@ -23,27 +23,23 @@ for design in $designs; do
     echo "pnr: $design, top $unit, in $work"
 
     status=0
-    make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" WORK_HOME="$work" \
-      FLOW_HOME="$FLOW_HOME" SHN_UNIT="$unit" >"$work/flow.log" 2>&1 || status=$?
+    flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" WORK_HOME="$work"
+      FLOW_HOME="$FLOW_HOME" SHN_UNIT="$unit")
+    "${flow[@]}" >"$work/flow.log" 2>&1 || status=$?
     if [ $status -ne 0 ]; then
       echo "pnr: $design $unit stopped, last lines of $work/flow.log:"
       tail -15 "$work/flow.log"
     fi
 
-    # Report what the flow reached from its metrics
-    python3 - "$work" <<'PY'
-import glob, json, sys
-keys = ("stdcell__count", "instance__count__macros", "route__drc_errors",
-        "timing__setup__ws", "timing__hold__ws", "route__net__unrouted")
-steps = sorted(glob.glob(sys.argv[1] + "/logs/asap7/*/base/*.json"))
-for path in steps:
-    with open(path) as handle:
-        metrics = json.load(handle)
-    found = {k: v for k, v in metrics.items() if k.endswith(keys)}
-    step = path.rsplit("/", 1)[1][:-5]
-    for key, value in sorted(found.items()):
-        print(f"pnr: {step:>20} {key} {value}")
-PY
+    # Time the finished layout at every corner
+    if [ $status -eq 0 ]; then
+      echo "pnr: timing $unit at every corner"
+      "${flow[@]}" run RUN_SCRIPT="$root/syn/pnr_corners.tcl" RUN_LOG_NAME_STEM=6_corners \
+        >"$work/corners.log" 2>&1 || status=$?
+    fi
+
+    # Report what the run reached, failing on anything it cannot read
+    python3 "$root/scripts/pnr_report.py" "$work" || status=1
     [ $status -eq 0 ] || exit $status
   done
 done
