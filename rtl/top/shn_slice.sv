@@ -662,6 +662,7 @@ module shn_slice
   `SHN_ASSERT(sweep_no_credit_a,
               !init_busy || !(req_credit_o || rsp_credit_o != '0 || dat_credit_o))
   `SHN_ASSERT(sweep_no_output_a,
-              !init_busy || !(snp_valid_o || rsp_valid_o || dat_valid_o || aw_valid_o || ar_valid_o))
+              !init_busy || !(snp_valid_o || rsp_valid_o || dat_valid_o ||
+                              aw_valid_o || ar_valid_o))
 
 endmodule
