@@ -792,7 +792,15 @@ M35  ``shn_maint_ctrl``     killed     small unit maint 1
 M36  ``shn_maint``          killed     small unit maint 1
 M37  ``shn_hazard_stream``  killed     small unit hazard 1
 M38  ``shn_hazard_stream``  killed     small unit hazard 1
+M39  ``shn_pkg``            killed     small unit sf_evict 1
 ==== ====================== ========== ============================
+
+The round-robin pick of the eviction engine and the hazard unit is now one
+function in ``shn_pkg`` (``rr_pick``), so the line of M32 has left
+``shn_sf_evict`` and M32 reports ``line gone``. M39 plants the same fault
+in the shared function. ``scripts/mutants.py run --only M32 M39`` gave
+M39 killed by its test and M32 ``line gone``, and ``make mutants`` fails
+on that row until it is retired.
 
 Survivors
 ~~~~~~~~~
