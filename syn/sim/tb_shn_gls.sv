@@ -1,4 +1,4 @@
-// Netlist read-miss test, small build
+// Netlist read tests, small build
 `timescale 1ns / 1ps
 
 module tb_shn_gls;
@@ -16,6 +16,8 @@ module tb_shn_gls;
   localparam logic [4:0] HomeNode = 5'd24;
   localparam logic [4:0] Agent = 5'd3;
   localparam logic [7:0] ReqTxn = 8'h35;
+  localparam logic [4:0] Reader = 5'd6;
+  localparam logic [7:0] ReaderTxn = 8'h5c;
   localparam logic [41:0] Line = 42'h2_7a5c_3e19;
   localparam int WatchdogCycles = 5000;
 
@@ -67,6 +69,7 @@ module tb_shn_gls;
   int ar_count = 0;
   int aw_count = 0;
   logic [AxW-1:0] ar_seen;
+  logic [SnpW-1:0] snp_seen;
   logic [DatW-1:0] dat_seen;
   logic [511:0] line_data;
 
@@ -126,7 +129,10 @@ module tb_shn_gls;
       if (req_credit === 1'b1) req_credits <= req_credits + 1;
       if (rsp_credit === 1'b1) rsp_credits <= rsp_credits + 1;
       if (dat_credit === 1'b1) dat_credits <= dat_credits + 1;
-      if (snp_valid_out === 1'b1) snp_flits <= snp_flits + 1;
+      if (snp_valid_out === 1'b1) begin
+        snp_flits <= snp_flits + 1;
+        snp_seen  <= snp_flit_out;
+      end
       if (rsp_valid_out === 1'b1) rsp_flits <= rsp_flits + 1;
       if (aw_valid === 1'b1) aw_count <= aw_count + 1;
       if (ar_valid === 1'b1) begin
@@ -192,6 +198,20 @@ module tb_shn_gls;
     repeat (count) @(negedge clk);
   endtask
 
+  task automatic send_req(input logic [ReqW-1:0] flit);
+    req_flit  = flit;
+    req_valid = 1'b1;
+    step(1);
+    req_valid = 1'b0;
+  endtask
+
+  task automatic send_rsp(input logic [RspW-1:0] flit);
+    rsp_flit  = flit;
+    rsp_valid = 1'b1;
+    step(1);
+    rsp_valid = 1'b0;
+  endtask
+
   task automatic check(input bit condition, input string what);
     if (!condition) begin
       errors++;
@@ -230,10 +250,7 @@ module tb_shn_gls;
 
     // Send ReadShared to an uncached line
     $display("gls: ReadShared from agent %0d, line %h", Agent, Line);
-    req_flit  = {4'd0, Agent, HomeNode, ReqTxn, Line, 6'd0, 2'd0, 1'b1, 4'd0, 3'd0, 1'b0};
-    req_valid = 1'b1;
-    step(1);
-    req_valid = 1'b0;
+    send_req({4'd0, Agent, HomeNode, ReqTxn, Line, 6'd0, 2'd0, 1'b1, 4'd0, 3'd0, 1'b0});
 
     // Expect one AR for the line
     while (ar_count == 0 && cycle < WatchdogCycles) step(1);
@@ -265,10 +282,7 @@ module tb_shn_gls;
 
     // Acknowledge with the home transaction ID
     step(2);
-    rsp_flit  = {3'd5, Agent, HomeNode, dat_seen[588:581], 8'd0, 3'd0, 1'b0, 1'b0, 2'd0};
-    rsp_valid = 1'b1;
-    step(1);
-    rsp_valid = 1'b0;
+    send_rsp({3'd5, Agent, HomeNode, dat_seen[588:581], 8'd0, 3'd0, 1'b0, 1'b0, 2'd0});
     step(40);
 
     // Nothing else leaves the home
@@ -276,6 +290,35 @@ module tb_shn_gls;
     check(req_credits == 13, "REQ credit returned for ReadShared");
     check(snp_flits == 0 && rsp_flits == 0 && aw_count == 0, "no snoop, response or write");
     check(ar_count == 1 && dat_flits == 1, "no second AR or CompData");
+
+    // Read the line from a second agent while the first holds it in E
+    $display("gls: ReadShared from agent %0d, line %h, owned by agent %0d", Reader, Line, Agent);
+    send_req({4'd0, Reader, HomeNode, ReaderTxn, Line, 6'd0, 2'd0, 1'b1, 4'd0, 3'd0, 1'b0});
+
+    // Expect SnpSharedFwd to the owner, naming the reader
+    while (snp_flits == 0 && cycle < WatchdogCycles) step(1);
+    check(snp_flits == 1, "one snoop sent");
+    check(snp_seen[75:73] == 3'd0, $sformatf("snoop opcode SnpSharedFwd (%0d)", snp_seen[75:73]));
+    check(snp_seen[72:68] == HomeNode && snp_seen[67:63] == Agent, "snoop source and target");
+    check(snp_seen[54:13] == Line, $sformatf("snoop address %h", snp_seen[54:13]));
+    check(snp_seen[12:8] == Reader && snp_seen[7:0] == ReaderTxn, "snoop names the reader");
+
+    // Answer as the owner, which forwards the line and keeps it in O
+    step(3);
+    send_rsp({3'd4, Agent, HomeNode, snp_seen[62:55], 8'd0, 3'd3, 1'b1, 1'b0, 2'd0});
+
+    // Acknowledge as the reader with the home transaction ID of the snoop
+    step(2);
+    send_rsp({3'd5, Reader, HomeNode, snp_seen[62:55], 8'd0, 3'd0, 1'b0, 1'b0, 2'd0});
+    step(40);
+
+    // The home neither reads memory nor answers the reader itself
+    check(rsp_credits == 15, $sformatf(
+          "RSP credits returned for SnpResp and CompAck (%0d)", rsp_credits));
+    check(req_credits == 14, "REQ credit returned for the second ReadShared");
+    check(ar_count == 1 && dat_flits == 1 && rsp_flits == 0 && aw_count == 0,
+          "no AR, data, response or write for the forwarded read");
+    check(snp_flits == 1, "no second snoop");
 
     if (errors == 0 && cycle < WatchdogCycles) begin
       $display("TEST PASSED");

@@ -250,4 +250,5 @@ each is given in `syn/README.rst`.
   cycles would not be caught.
 - The top-level testbench reads the filter through hierarchical paths, so it
   cannot run on the flat synthesized netlist. The gate-level check
-  (`scripts/run_gls.sh`) runs its own ReadShared miss test instead.
+  (`scripts/run_gls.sh`) runs its own ReadShared miss and forwarding read
+  instead.
