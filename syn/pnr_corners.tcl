@@ -12,7 +12,7 @@ if { ![file exists $spef] } {
 }
 read_spef $spef
 
-# Write one line per corner and check
+# Write one line per corner to the report and the log
 set report [open $::env(REPORTS_DIR)/6_corners.rpt w]
 foreach corner $::env(CORNERS) {
   set setup [sta::worst_slack -corner $corner -max]

@@ -31,7 +31,7 @@
   `SHN_ASSERT(name, $onehot0(sig), clk, rst_n)
 
 // Check a combinational module with no clock. The property must hold for
-// any input, because the check also runs on junk before reset.
+// any input, because the check also runs on the random values before reset.
 `define SHN_ASSERT_COMB(name, prop) \
   always_comb begin \
     name: assert (prop) \
