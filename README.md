@@ -186,7 +186,7 @@ each is given in `syn/README.rst`.
   setup and +4.2 ps of hold slack in 2.4 GB (`UNITS=shn_hazard make pnr` on `slice_layout`, with the flow's memory limit raised to 8,192 bits for the line CAM that this commit still wrote as an array). The egress unit of
   commit e943615 passed global routing with +241.4 ps of setup slack and
   -84.6 ps of hold slack at its ports (`UNITS=shn_egress make pnr` on
-  `slice_layout`, see the implementation flow notes), and its detailed
+  `slice_layout`, described in Implementation flow, Layout), and its detailed
   routing did not finish in the time available. The other units were not
   placed.
 - The protocol model (`make model`) passes only as four cut-down variants,
