@@ -31,7 +31,9 @@ for design in $designs; do
       tail -15 "$work/flow.log"
     fi
 
-    # Time the finished layout at every corner
+    # Time the finished layout at every corner. The old corner report goes
+    # first, because the flow's run target hides a failed script.
+    rm -f "$work"/reports/asap7/*/base/6_corners.rpt
     if [ $status -eq 0 ]; then
       echo "pnr: timing $unit at every corner"
       "${flow[@]}" run RUN_SCRIPT="$root/syn/pnr_corners.tcl" RUN_LOG_NAME_STEM=6_corners \
