@@ -184,11 +184,10 @@ each is given in `syn/README.rst`.
   Unit by unit, the large layout build's hazard unit of commit 5b01e6a
   synthesized to 76,883 cells and passed global routing with +2.1 ps of
   setup and +4.2 ps of hold slack in 2.4 GB (`UNITS=shn_hazard make pnr` on `slice_layout`, with the flow's memory limit raised to 8,192 bits for the line CAM that this commit still wrote as an array). The egress unit of
-  commit e943615 passed global routing with +241.4 ps of setup slack and
-  -84.6 ps of hold slack at its ports (`UNITS=shn_egress make pnr` on
-  `slice_layout`, described in Implementation flow, Layout), and its detailed
-  routing did not finish in the time available. The other units were not
-  placed.
+  commit e943615 routed with no DRC error, +243.2 ps of setup slack at WC
+  and -69.8 ps of hold slack at its ports (`UNITS=shn_egress make pnr` on
+  `slice_layout`, described in Implementation flow, Layout). The other
+  units were not placed.
 - The protocol model (`make model`) passes only as four cut-down variants,
   which the specification's design review (Model variants) describes. No
   variant combines three caching agents with filter evictions, and three
