@@ -633,6 +633,9 @@ Unit testbenches
 Each unit testbench drives one unit alone from random stimulus and checks
 it against a model of its own, written from :doc:`microarchitecture`. It is
 listed as ``<build> unit <unit> <seed>`` and runs with assertions on.
+Every unit testbench reports a mismatch through the ``fail`` function of
+``dv/include/shn_tb_fail.svh``, which prints the cycle and the message and
+stops the test after 20 errors.
 
 ================== ==============================================================
 Unit               What its model checks
@@ -917,6 +920,15 @@ both equivalent with eqy in 40 minutes, so M39 was added to
 because Verilator lets the write one past the last lane land on lane 0.
 ``scripts/mutant_equiv.py M19 M21`` proved those two equivalent again
 after the change to the snoop counting.
+M59  ``shn_pkg``            killed     small unit sf_evict 1
+==== ====================== ========== ============================
+
+The round-robin pick of the eviction engine and the hazard unit is now one
+function in ``shn_pkg`` (``rr_pick``), so the line of M32 has left
+``shn_sf_evict`` and M32 reports ``line gone``. M59 plants the same fault
+in the shared function. ``scripts/mutants.py run --only M32 M59`` gave
+M59 killed by its test and M32 ``line gone``, and ``make mutants`` fails
+on that row until it is retired.
 
 Survivors
 ~~~~~~~~~
@@ -1037,7 +1049,11 @@ in part before.
      - every test
      - A test fails after 200,000 cycles unless it sets its own limit. The
        simulators are built with ``--assert``, and a failed assertion
-       fails the test.
+       fails the test. A module without a clock (the SECDED coder, the
+       filter check, victim, LRU, maintenance and decision logic, the
+       slice hash) checks its outputs with immediate assertions
+       (``SHN_ASSERT_COMB``) that hold for any input, because they also
+       run before reset.
    * - Each transaction table row
      - ``rows_read``, ``rows_wb``, ``io_write_rows``, ``atomic_rows``
      - Every row of :doc:`protocol` (Transactions), each checked to be

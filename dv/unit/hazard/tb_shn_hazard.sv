@@ -176,14 +176,7 @@ module tb_shn_hazard;
   int seen_alloc_around[5];
   int seen_evict_around[5];
 
-  function automatic void fail(input string msg);
-    errors++;
-    $display("[cycle %0d] ERROR: %s", cycle, msg);
-    if (errors > 20) begin
-      $display("TEST FAILED");
-      $fatal(1, "too many errors");
-    end
-  endfunction
+  `include "shn_tb_fail.svh"
 
   function automatic bit is_evict(input int id);
     return id >= NumTrk;

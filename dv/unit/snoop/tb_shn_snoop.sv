@@ -143,14 +143,7 @@ module tb_shn_snoop;
   int surplus_drops = 0;
   int three_drops = 0;
 
-  function automatic void fail(input string msg);
-    errors++;
-    $display("[%0d] ERROR: %s", cycle, msg);
-    if (errors > 20) begin
-      $display("TEST FAILED");
-      $fatal(1, "too many errors");
-    end
-  endfunction
+  `include "shn_tb_fail.svh"
 
   function automatic void check_eq(input string what, input logic [127:0] got,
                                    input logic [127:0] want);

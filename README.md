@@ -194,8 +194,11 @@ each is given in `syn/README.rst`.
   pipeline (27,694) and the tracker table (25,212) are the largest parts.
   Unit by unit, the large layout build's hazard unit of commit 5b01e6a
   synthesized to 76,883 cells and passed global routing with +2.1 ps of
-  setup and +4.2 ps of hold slack in 2.4 GB (`UNITS=shn_hazard make pnr` on `slice_layout`, with the flow's memory limit raised to 8,192 bits for the line CAM that this commit still wrote as an array). The other units
-  were not placed.
+  setup and +4.2 ps of hold slack in 2.4 GB (`UNITS=shn_hazard make pnr` on `slice_layout`, with the flow's memory limit raised to 8,192 bits for the line CAM that this commit still wrote as an array). The egress unit of
+  commit e943615 routed with no DRC error, +243.2 ps of setup slack at WC
+  and -69.8 ps of hold slack at its ports (`UNITS=shn_egress make pnr` on
+  `slice_layout`, described in Implementation flow, Layout). The other
+  units were not placed.
 - The protocol model (`make model`) passes only as four cut-down variants,
   which the specification's design review (Model variants) describes. No
   variant combines three caching agents with filter evictions, and three
@@ -258,4 +261,5 @@ each is given in `syn/README.rst`.
   cycles would not be caught.
 - The top-level testbench reads the filter through hierarchical paths, so it
   cannot run on the flat synthesized netlist. The gate-level check
-  (`scripts/run_gls.sh`) runs its own ReadShared miss test instead.
+  (`scripts/run_gls.sh`) runs its own ReadShared miss and forwarding read
+  instead.
