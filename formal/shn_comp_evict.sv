@@ -13,10 +13,10 @@ module shn_comp_evict
     input evict_t     wake_idx_i,
 
     // snoop unit choices
-    input logic       job_ready_i,
-    input logic       done_go_i,
-    input logic [2:0] done_entry_i,
-    input snp_done_t  done_i,
+    input logic            job_ready_i,
+    input logic            done_go_i,
+    input logic      [2:0] done_entry_i,
+    input snp_done_t       done_i,
 
     // AXI master choices
     input logic  wr_ready_i,
@@ -89,7 +89,7 @@ module shn_comp_evict
   evict_t done_idx;
 
   assign done_evict = int'(done_entry_i) >= NumTrk && int'(done_entry_i) < NumEntries;
-  assign done_idx = evict_t'(int'(done_entry_i) - NumTrk);
+  assign done_idx   = evict_t'(int'(done_entry_i) - NumTrk);
 
   always_comb begin
     done = done_i;
@@ -127,9 +127,9 @@ module shn_comp_evict
   logic inv_bad;
 
   // Offer a job only for an eviction entry whose last job has completed
-  assign job_bad = job_valid && (!job.htxn[HtxnW-1] ||
-      job.htxn != evict_htxn(evict_t'(job.htxn[EvictW-1:0])) ||
-      open_q[evict_t'(job.htxn[EvictW-1:0])]);
+  assign job_bad = job_valid && (!job.htxn[HtxnW-1] || job.htxn != evict_htxn(
+      evict_t'(job.htxn[EvictW-1:0])
+  ) || open_q[evict_t'(job.htxn[EvictW-1:0])]);
 
   // Tie open jobs to the entries that sent a job and wait for its end
   always_comb begin
@@ -166,10 +166,12 @@ module shn_comp_evict
 `endif
 
 `ifndef SYNTHESIS
-  a_evict_job_once : assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid |-> !job_bad)
+  a_evict_job_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid |-> !job_bad)
   else $error("%m: a job was offered for an eviction entry whose last job is open");
 
-  a_evict_invariant : assert property (@(posedge clk_i) disable iff (!rst_ni) !inv_bad)
+  a_evict_invariant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !inv_bad)
   else $error("%m: the open jobs differ from the entries that wait for an end");
 `endif
 

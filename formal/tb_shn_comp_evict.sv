@@ -88,7 +88,8 @@ module tb_shn_comp_evict
       @(negedge clk);
       randomize_choices();
       if (cycle % Report == 0) begin
-        $display("cycle %0d: %0d victims, %0d jobs taken, %0d jobs done", cycle, victims, jobs, dones);
+        $display("cycle %0d: %0d victims, %0d jobs taken, %0d jobs done", cycle, victims, jobs,
+                 dones);
       end
     end
 
