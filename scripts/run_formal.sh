@@ -332,6 +332,94 @@ if [ "${SIM:-1}" = 1 ]; then
   [ "$sim_pass" = 1 ] && touch "$OUT/sva_sim.pass"
 fi
 
+# Compositional proofs of single units and unit pairs, each in a harness
+# of its own with free inputs where a neighbour would drive them
+COMP=${COMP:-"snoop evict"}
+COMP_TASKS=${COMP_TASKS:-"kind cover"}
+
+declare -A comp_title=(
+  [snoop]="exact-once snoop responses, units"
+  [evict]="one snoop job per eviction entry"
+)
+
+# Run one compositional task and write its outcome to a result file
+run_comp_task() {
+  local name=$1 task=$2 dir=$OUT/comp-${1}_$2 sby=formal/shn_comp_$1.sby start elapsed status depth limit line
+  local pass=0
+  start=$(date +%s)
+  nice sby -f -d "$dir" "$sby" "$task" >"$dir.log" 2>&1
+  elapsed=$(($(date +%s) - start))
+  status=$(awk '{print $1}' "$dir/status" 2>/dev/null || echo ERROR)
+  grep -q "Status returned by engine: FAIL" "$dir.log" && status=FAIL
+  depth=$(sed -n "s/^$task: depth \([0-9]*\)/\1/p" "$sby")
+  limit=$(sed -n "s/^$task: timeout \([0-9]*\)/\1/p" "$sby")
+  case "$task/$status" in
+    kind/PASS | pdr/PASS)
+      line="proved"
+      pass=1
+      ;;
+    bmc/PASS)
+      line="passed BMC to depth $depth"
+      pass=1
+      ;;
+    cover/PASS)
+      line="every cover point reached within depth $depth"
+      pass=1
+      ;;
+    cover/FAIL) line="failed, a cover point is not reached within depth $depth" ;;
+    */TIMEOUT) line="undecided, stopped by the ${limit} s limit" ;;
+    kind/UNKNOWN) line="undecided, the induction step fails at depth $depth" ;;
+    */FAIL)
+      line="failed, trace in $dir/engine_0"
+      compgen -G "$dir/engine_0/trace*.vcd" >/dev/null || line="failed, counterexample without a trace, see $dir.log"
+      ;;
+    *) line="undecided ($status), see $dir.log" ;;
+  esac
+  printf '%-36s %-6s %s (%s s)\n' "${comp_title[$name]}" "$task" "$line" "$elapsed" >"$dir.result"
+  [ "$pass" = 1 ] && touch "$dir.pass"
+  echo "formal: comp-$name $task: $line (${elapsed} s)"
+}
+
+for name in $COMP; do
+  for task in $COMP_TASKS; do
+    grep -qx "$task" <(sed -n '/^\[tasks\]/,/^$/p' "formal/shn_comp_$name.sby") || continue
+    while [ "$(jobs -rp | wc -l)" -ge "$JOBS" ]; do wait -n; done
+    echo "formal: starting comp-$name $task"
+    run_comp_task "$name" "$task" &
+  done
+done
+wait
+
+# Run the concurrent forms of each compositional harness in Verilator
+if [ "${COMP_SIM:-${SIM:-1}}" = 1 ]; then
+  for name in $COMP; do
+    start=$(date +%s)
+    dir=$OUT/comp-${name}_sim
+    line="failed to build, see $dir.build.log"
+    pass=0
+    echo "formal: building the $name unit harness in Verilator"
+    if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+      --x-assign unique --x-initial unique -j "$JOBS" -CFLAGS -O1 -Irtl/include \
+      -f rtl/shn_formal.f "formal/shn_comp_$name.sv" "formal/tb_shn_comp_$name.sv" \
+      --top-module "tb_shn_comp_$name" -Mdir "$dir" -o Vtb >"$dir.build.log" 2>&1; then
+      line="passed on seeds $SEEDS"
+      pass=1
+      for seed in $SEEDS; do
+        echo "formal: $name unit harness, seed $seed"
+        if ! "$dir/Vtb" +seed="$seed" >"$dir.$seed.log" 2>&1 || ! grep -qx "TEST PASSED" "$dir.$seed.log"; then
+          line="failed on seed $seed, see $dir.$seed.log"
+          pass=0
+          break
+        fi
+        grep "^done:" "$dir.$seed.log"
+      done
+    fi
+    elapsed=$(($(date +%s) - start))
+    printf '%-36s %-6s %s (%s s)\n' "${comp_title[$name]}" "sim" "$line" "$elapsed" >"$dir.result"
+    [ "$pass" = 1 ] && touch "$dir.pass"
+  done
+fi
+
 # Summarize; anything but a pass fails the run unless it is a listed
 # known failure
 echo
