@@ -14,21 +14,16 @@ module shn_comp_snoop
     // snoop link choices
     input logic snp_credit_go_i,
 
-    // answer choices, one set on the RSP lane and one on the DAT channel
-    input logic          rsp_go_i,
-    input logic          rsp_agent_i,
-    input logic    [2:0] rsp_entry_i,
-    input logic          rsp_fwd_i,
-    input cstate_e       rsp_state_i,
-    input logic          dat_go_i,
-    input logic          dat_agent_i,
-    input logic    [2:0] dat_entry_i,
-    input logic          dat_dirty_i,
-    input cstate_e       dat_state_i,
+    // answer choices, one set per channel: DAT first, then each RSP lane
+    input logic    [SnpRspPorts-1:0]      answer_go_i,
+    input logic    [SnpRspPorts-1:0]      answer_agent_i,
+    input logic    [SnpRspPorts-1:0][2:0] answer_entry_i,
+    input logic    [SnpRspPorts-1:0]      answer_flag_i,
+    input cstate_e [SnpRspPorts-1:0]      answer_state_i,
 
     // other traffic on the same links
-    input rsp_flit_t rsp_other_i,
-    input dat_flit_t dat_other_i,
+    input rsp_flit_t [RspInLanes-1:0] rsp_other_i,
+    input dat_flit_t                  dat_other_i,
 
     // neighbour outputs left free
     input logic                     init_busy_i,
@@ -43,9 +38,10 @@ module shn_comp_snoop
 
   localparam int NumEntries = NumTrk + NumEvict;
   localparam int NumSources = 3;
+  localparam int NumPorts = SnpRspPorts;
+  localparam int PortDat = 0;
   localparam int SnpDepth = 2;
-  localparam int RspCreditW = $clog2(RspInDepth + 1);
-  localparam int DatCreditW = $clog2(DatInDepth + 1);
+  localparam int CreditW = $clog2(RspInDepth + 1);
 
   typedef enum logic [1:0] {
     AnsIdle   = 2'd0,
@@ -70,6 +66,11 @@ module shn_comp_snoop
         txn == txn_t'(htxn_of(3'(entry_of(htxn_t'(txn)))));
   endfunction
 
+  // depth of the receive buffer behind a channel
+  function automatic int channel_depth(input int channel);
+    return channel == PortDat ? DatInDepth : RspInDepth;
+  endfunction
+
   // ------------------------------------------------------------------
   // Units under proof
   // ------------------------------------------------------------------
@@ -80,22 +81,22 @@ module shn_comp_snoop
   logic snp_valid;
   snp_flit_t snp_flit;
   logic snp_credit;
-  logic rsp_valid;
-  rsp_flit_t rsp_flit;
-  logic rsp_credit;
+  logic [RspInLanes-1:0] rsp_valid;
+  rsp_flit_t [RspInLanes-1:0] rsp_flit;
+  logic [RspInLanes-1:0] rsp_credit;
   logic dat_valid;
   dat_flit_t dat_flit;
   logic dat_credit;
-  logic snp_rsp_valid;
-  snp_rsp_t snp_rsp;
+  logic [NumPorts-1:0] snp_rsp_valid;
+  snp_rsp_t [NumPorts-1:0] snp_rsp;
   logic [NumTrk-1:0] exp_trk;
   logic [NumEvict-1:0] exp_evict;
   logic done_valid;
   snp_done_t done;
-  logic snoop_err_valid;
-  err_evt_t snoop_err;
-  logic rx_err_valid;
-  err_evt_t rx_err;
+  logic [NumPorts-1:0] snoop_err_valid;
+  err_evt_t [NumPorts-1:0] snoop_err;
+  logic [NumPorts-1:0] rx_err_valid;
+  err_evt_t [NumPorts-1:0] rx_err;
   logic unused_rx_outputs;
 
   shn_snoop u_snoop (
@@ -124,8 +125,8 @@ module shn_comp_snoop
       .err_o            (snoop_err)
   );
 
-  logic compack_valid;
-  trk_t compack_trk;
+  logic [RspInLanes-1:0] compack_valid;
+  trk_t [RspInLanes-1:0] compack_trk;
   logic wdata_valid;
   trk_t wdata_trk;
   logic buf_wr_valid;
@@ -164,7 +165,7 @@ module shn_comp_snoop
   );
 
   assign unused_rx_outputs = ^{compack_valid, compack_trk, wdata_valid, wdata_trk, buf_wr_valid,
-                               buf_wr, opnd_wr_valid};
+                               buf_wr, opnd_wr_valid, snoop_err};
 
   // ------------------------------------------------------------------
   // Job sources
@@ -209,51 +210,66 @@ module shn_comp_snoop
 
   answer_e answer_q[NumCaching][NumEntries];
   logic [1:0] snp_owed_q;
-  logic [RspCreditW-1:0] rsp_credit_q;
-  logic [DatCreditW-1:0] dat_credit_q;
-  logic rsp_answer;
-  logic dat_answer;
-  logic rsp_other;
-  logic dat_other;
+  logic [CreditW-1:0] credit_q[NumPorts];
+  logic [NumPorts-1:0] credit_in;
+  logic [NumPorts-1:0] answer;
+  logic [NumPorts-1:0] other;
+  logic [NumPorts-1:0] send;
+  int answer_entry[NumPorts];
   int snp_entry;
-  int rsp_entry;
-  int dat_entry;
   logic snp_credit_valid;
 
   assign snp_entry = entry_of(htxn_t'(snp_flit.txn));
-  assign rsp_entry = int'(rsp_entry_i);
-  assign dat_entry = int'(dat_entry_i);
 
-  // Answer a snoop that is owed, once, on either channel under credit
-  assign rsp_answer = rsp_go_i && rsp_credit_q != '0 && rsp_entry < NumEntries &&
-      answer_q[rsp_agent_i][rsp_entry] == AnsOwed;
-  assign dat_answer = dat_go_i && dat_credit_q != '0 && dat_entry < NumEntries &&
-      answer_q[dat_agent_i][dat_entry] == AnsOwed &&
-      !(rsp_answer && rsp_agent_i == dat_agent_i && rsp_entry == dat_entry);
+  // Answer a snoop that is owed, once, on the first channel that picks it
+  always_comb begin
+    for (int c = 0; c < NumPorts; c++) begin
+      answer_entry[c] = int'(answer_entry_i[c]);
+      answer[c] = answer_go_i[c] && credit_q[c] != '0 && answer_entry[c] < NumEntries &&
+          answer_q[answer_agent_i[c]][answer_entry[c]] == AnsOwed;
+      for (int lower = 0; lower < c; lower++) begin
+        if (answer[lower] && answer_agent_i[lower] == answer_agent_i[c] &&
+            answer_entry[lower] == answer_entry[c]) begin
+          answer[c] = 1'b0;
+        end
+      end
+    end
+  end
 
   // Send other traffic when no answer takes the link
-  assign rsp_other = !rsp_go_i && rsp_other_i.op != RspSnpResp && rsp_credit_q != '0;
-  assign dat_other = !dat_go_i && dat_other_i.hdr.op != DatSnpRespData && dat_credit_q != '0;
+  always_comb begin
+    other[PortDat] = !answer_go_i[PortDat] && dat_other_i.hdr.op != DatSnpRespData &&
+        credit_q[PortDat] != '0;
+    credit_in[PortDat] = dat_credit;
+    for (int lane = 0; lane < RspInLanes; lane++) begin
+      other[PortDat+1+lane] = !answer_go_i[PortDat+1+lane] && rsp_other_i[lane].op != RspSnpResp &&
+          credit_q[PortDat+1+lane] != '0;
+      credit_in[PortDat+1+lane] = rsp_credit[lane];
+    end
+    send = answer | other;
+  end
 
   always_comb begin
-    rsp_valid = rsp_answer || rsp_other;
-    rsp_flit  = rsp_other_i;
-    if (rsp_answer) begin
-      rsp_flit.op = RspSnpResp;
-      rsp_flit.src = node_t'(rsp_agent_i);
-      rsp_flit.txn = txn_t'(htxn_of(rsp_entry_i));
-      rsp_flit.state = rsp_state_i;
-      rsp_flit.fwd = rsp_fwd_i;
+    dat_valid = send[PortDat];
+    dat_flit  = dat_other_i;
+    if (answer[PortDat]) begin
+      dat_flit.hdr.op = DatSnpRespData;
+      dat_flit.hdr.src = node_t'(answer_agent_i[PortDat]);
+      dat_flit.hdr.txn = txn_t'(htxn_of(answer_entry_i[PortDat]));
+      dat_flit.hdr.state = answer_state_i[PortDat];
+      dat_flit.hdr.dirty = answer_flag_i[PortDat];
     end
 
-    dat_valid = dat_answer || dat_other;
-    dat_flit  = dat_other_i;
-    if (dat_answer) begin
-      dat_flit.hdr.op = DatSnpRespData;
-      dat_flit.hdr.src = node_t'(dat_agent_i);
-      dat_flit.hdr.txn = txn_t'(htxn_of(dat_entry_i));
-      dat_flit.hdr.state = dat_state_i;
-      dat_flit.hdr.dirty = dat_dirty_i;
+    for (int lane = 0; lane < RspInLanes; lane++) begin
+      rsp_valid[lane] = send[PortDat+1+lane];
+      rsp_flit[lane]  = rsp_other_i[lane];
+      if (answer[PortDat+1+lane]) begin
+        rsp_flit[lane].op = RspSnpResp;
+        rsp_flit[lane].src = node_t'(answer_agent_i[PortDat+1+lane]);
+        rsp_flit[lane].txn = txn_t'(htxn_of(answer_entry_i[PortDat+1+lane]));
+        rsp_flit[lane].state = answer_state_i[PortDat+1+lane];
+        rsp_flit[lane].fwd = answer_flag_i[PortDat+1+lane];
+      end
     end
   end
 
@@ -263,23 +279,30 @@ module shn_comp_snoop
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      snp_owed_q   <= 2'(SnpDepth);
-      rsp_credit_q <= '0;
-      dat_credit_q <= '0;
+      snp_owed_q <= 2'(SnpDepth);
+      for (int c = 0; c < NumPorts; c++) credit_q[c] <= '0;
       for (int a = 0; a < NumCaching; a++) begin
         for (int e = 0; e < NumEntries; e++) answer_q[a][e] <= AnsIdle;
       end
     end else begin
-      snp_owed_q   <= snp_owed_q + 2'(snp_valid) - 2'(snp_credit_valid);
-      rsp_credit_q <= rsp_credit_q + RspCreditW'(rsp_credit) - RspCreditW'(rsp_valid);
-      dat_credit_q <= dat_credit_q + DatCreditW'(dat_credit) - DatCreditW'(dat_valid);
+      snp_owed_q <= snp_owed_q + 2'(snp_valid) - 2'(snp_credit_valid);
+      for (int c = 0; c < NumPorts; c++) begin
+        credit_q[c] <= credit_q[c] + CreditW'(credit_in[c]) - CreditW'(send[c]);
+      end
       for (int a = 0; a < NumCaching; a++) begin
         for (int e = 0; e < NumEntries; e++) begin
           if (snp_valid && int'(snp_flit.tgt) == a && snp_entry == e) answer_q[a][e] <= AnsOwed;
-          if (rsp_answer && int'(rsp_agent_i) == a && rsp_entry == e) answer_q[a][e] <= AnsFlight;
-          if (dat_answer && int'(dat_agent_i) == a && dat_entry == e) answer_q[a][e] <= AnsFlight;
-          if (snp_rsp_valid && int'(snp_rsp.src) == a && entry_of(snp_rsp.htxn) == e) begin
-            answer_q[a][e] <= AnsIdle;
+          for (int c = 0; c < NumPorts; c++) begin
+            if (answer[c] && int'(answer_agent_i[c]) == a && answer_entry[c] == e) begin
+              answer_q[a][e] <= AnsFlight;
+            end
+          end
+          for (int p = 0; p < NumPorts; p++) begin
+            if (snp_rsp_valid[p] && int'(snp_rsp[p].src) == a && entry_of(
+                    snp_rsp[p].htxn
+                ) == e) begin
+              answer_q[a][e] <= AnsIdle;
+            end
           end
         end
       end
@@ -296,23 +319,22 @@ module shn_comp_snoop
   logic [NumEntries-1:0] seen_fwd_q;
   logic [NumEntries-1:0] seen_data_q;
   logic [NumEntries-1:0] seen_dirty_q;
-  int rsp_out_entry;
+  int out_entry[NumPorts];
 
-  assign rsp_out_entry = entry_of(snp_rsp.htxn);
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) out_entry[p] = entry_of(snp_rsp[p].htxn);
+  end
 
   // Record what each answer carries when it is sent
   always_ff @(posedge clk_i) begin
     for (int a = 0; a < NumCaching; a++) begin
       for (int e = 0; e < NumEntries; e++) begin
-        if (rsp_answer && int'(rsp_agent_i) == a && rsp_entry == e) begin
-          answer_fwd_q[a][e]   <= rsp_fwd_i;
-          answer_data_q[a][e]  <= 1'b0;
-          answer_dirty_q[a][e] <= 1'b0;
-        end
-        if (dat_answer && int'(dat_agent_i) == a && dat_entry == e) begin
-          answer_fwd_q[a][e]   <= 1'b0;
-          answer_data_q[a][e]  <= 1'b1;
-          answer_dirty_q[a][e] <= dat_dirty_i;
+        for (int c = 0; c < NumPorts; c++) begin
+          if (answer[c] && int'(answer_agent_i[c]) == a && answer_entry[c] == e) begin
+            answer_fwd_q[a][e]   <= c != PortDat && answer_flag_i[c];
+            answer_data_q[a][e]  <= c == PortDat;
+            answer_dirty_q[a][e] <= c == PortDat && answer_flag_i[c];
+          end
         end
       end
     end
@@ -331,10 +353,12 @@ module shn_comp_snoop
           seen_data_q[e]  <= 1'b0;
           seen_dirty_q[e] <= 1'b0;
         end
-        if (snp_rsp_valid && rsp_out_entry == e) begin
-          if (snp_rsp.fwd) seen_fwd_q[e] <= 1'b1;
-          if (snp_rsp.data) seen_data_q[e] <= 1'b1;
-          if (snp_rsp.dirty) seen_dirty_q[e] <= 1'b1;
+        for (int p = 0; p < NumPorts; p++) begin
+          if (snp_rsp_valid[p] && out_entry[p] == e) begin
+            if (snp_rsp[p].fwd) seen_fwd_q[e] <= 1'b1;
+            if (snp_rsp[p].data) seen_data_q[e] <= 1'b1;
+            if (snp_rsp[p].dirty) seen_dirty_q[e] <= 1'b1;
+          end
         end
       end
     end
@@ -370,14 +394,27 @@ module shn_comp_snoop
   ) || !open_q[snp_entry] || answer_q[agent_t'(snp_flit.tgt)][snp_entry] != AnsIdle);
 
   // Hand on only answers that the agents sent, once and unchanged
-  assign deliver_bad = snp_rsp_valid && (!txn_known(
-      txn_t'(snp_rsp.htxn)
-  ) || !is_caching(
-      snp_rsp.src
-  ) || answer_q[agent_t'(snp_rsp.src)][rsp_out_entry] != AnsFlight ||
-      snp_rsp.fwd != answer_fwd_q[agent_t'(snp_rsp.src)][rsp_out_entry] ||
-      snp_rsp.data != answer_data_q[agent_t'(snp_rsp.src)][rsp_out_entry] ||
-      snp_rsp.dirty != answer_dirty_q[agent_t'(snp_rsp.src)][rsp_out_entry]);
+  always_comb begin
+    deliver_bad = 1'b0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (snp_rsp_valid[p]) begin
+        if (!txn_known(txn_t'(snp_rsp[p].htxn)) || !is_caching(snp_rsp[p].src)) begin
+          deliver_bad = 1'b1;
+        end else if (answer_q[agent_t'(snp_rsp[p].src)][out_entry[p]] != AnsFlight ||
+                     snp_rsp[p].fwd != answer_fwd_q[agent_t'(snp_rsp[p].src)][out_entry[p]] ||
+                     snp_rsp[p].data != answer_data_q[agent_t'(snp_rsp[p].src)][out_entry[p]] ||
+                     snp_rsp[p].dirty != answer_dirty_q[agent_t'(snp_rsp[p].src)][out_entry[p]]) begin
+          deliver_bad = 1'b1;
+        end
+        for (int lower = 0; lower < p; lower++) begin
+          if (snp_rsp_valid[lower] && snp_rsp[lower].src == snp_rsp[p].src &&
+              snp_rsp[lower].htxn == snp_rsp[p].htxn) begin
+            deliver_bad = 1'b1;
+          end
+        end
+      end
+    end
+  end
 
   // Report each job once, after its last answer
   assign done_bad = done_valid && (!open_q[done_entry] || answers_left[done_entry]);
@@ -386,9 +423,15 @@ module shn_comp_snoop
       done.data != seen_data_q[done_entry] || done.dirty != seen_dirty_q[done_entry]);
 
   // Drop no answer in either unit
-  assign drop_bad = snoop_err_valid || (rx_err_valid &&
-      (rx_err.info[19] ? rx_err.info[18:16] == 3'(DatSnpRespData) :
-                         rx_err.info[18:16] == 3'(RspSnpResp)));
+  always_comb begin
+    drop_bad = snoop_err_valid != '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (rx_err_valid[p] && rx_err[p].info[18:16] ==
+          (p == PortDat ? 3'(DatSnpRespData) : 3'(RspSnpResp))) begin
+        drop_bad = 1'b1;
+      end
+    end
+  end
 
   assign credit_bad = snp_owed_q > 2'(SnpDepth);
 
@@ -400,15 +443,25 @@ module shn_comp_snoop
 
   localparam int JobDepth = 8;
 
+  // Check a FIFO's count, RAM count and pointers, with one wrap at most
+  function automatic logic fifo_state_bad(input int count, input int ram_count, input int rd_ptr,
+                                          input int wr_ptr, input int depth);
+    int next_wr;
+    next_wr = rd_ptr + ram_count;
+    if (next_wr >= depth) next_wr -= depth;
+    return ram_count + int'(count != 0) != count || count > depth || rd_ptr >= depth ||
+        next_wr != wr_ptr;
+  endfunction
+
   // Read the job and receive FIFOs slot by slot, head first. Each keeps its
   // head in the bypass register or the held RAM read data, and the entries
   // behind it in the RAM from the read pointer on.
   snp_job_t job_slot[JobDepth];
-  rsp_flit_t rsp_slot[RspInDepth];
   dat_hdr_t dat_slot[DatInDepth];
   logic [JobDepth-1:0] job_slot_valid;
-  logic [RspInDepth-1:0] rsp_slot_valid;
   logic [DatInDepth-1:0] dat_slot_valid;
+  logic [RspInLanes-1:0] lane_fifo_bad;
+  logic [RspInLanes-1:0] lane_credit_bad;
 
   always_comb begin
     for (int i = 0; i < JobDepth; i++) begin
@@ -421,19 +474,6 @@ module shn_comp_snoop
             snp_job_t'(u_snoop.u_job_fifo.g_ram.u_ram.rdata_o);
       end else begin
         job_slot[i] = snp_job_t'(u_snoop.u_job_fifo.g_ram.u_ram.mem[index]);
-      end
-    end
-
-    for (int i = 0; i < RspInDepth; i++) begin
-      int index;
-      index = int'(u_rsp_rx.u_rsp_fifo.rd_ptr_q) + i - 1;
-      if (index >= RspInDepth) index -= RspInDepth;
-      rsp_slot_valid[i] = i < int'(u_rsp_rx.u_rsp_fifo.count_q);
-      if (i == 0) begin
-        rsp_slot[i] = u_rsp_rx.u_rsp_fifo.g_ram.bypass_q ? u_rsp_rx.u_rsp_fifo.g_ram.bypass_data_q :
-            rsp_flit_t'(u_rsp_rx.u_rsp_fifo.g_ram.u_ram.rdata_o);
-      end else begin
-        rsp_slot[i] = rsp_flit_t'(u_rsp_rx.u_rsp_fifo.g_ram.u_ram.mem[index]);
       end
     end
 
@@ -453,9 +493,53 @@ module shn_comp_snoop
     end
   end
 
-  // Count the copies of each answer between the link and the snoop unit
-  logic [3:0] answer_copies[NumCaching][NumEntries];
-  logic [3:0] job_copies[NumEntries];
+  // The checks below name each lane's block, so they are written for two
+  if (RspInLanes != 2) begin : g_lane_count
+    $error("the snoop harness reads exactly two RSP lanes");
+  end
+
+  for (genvar lane = 0; lane < RspInLanes; lane++) begin : g_lane_state
+    rsp_flit_t slot[RspInDepth];
+    logic [RspInDepth-1:0] slot_valid;
+
+    always_comb begin
+      for (int i = 0; i < RspInDepth; i++) begin
+        int index;
+        index = int'(u_rsp_rx.g_lane[lane].u_rsp_fifo.rd_ptr_q) + i - 1;
+        if (index >= RspInDepth) index -= RspInDepth;
+        slot_valid[i] = i < int'(u_rsp_rx.g_lane[lane].u_rsp_fifo.count_q);
+        if (i == 0) begin
+          slot[i] = u_rsp_rx.g_lane[lane].u_rsp_fifo.g_ram.bypass_q ?
+              u_rsp_rx.g_lane[lane].u_rsp_fifo.g_ram.bypass_data_q :
+              rsp_flit_t'(u_rsp_rx.g_lane[lane].u_rsp_fifo.g_ram.u_ram.rdata_o);
+        end else begin
+          slot[i] = rsp_flit_t'(u_rsp_rx.g_lane[lane].u_rsp_fifo.g_ram.u_ram.mem[index]);
+        end
+      end
+    end
+
+    assign lane_fifo_bad[lane] = fifo_state_bad(
+        int'(u_rsp_rx.g_lane[lane].u_rsp_fifo.count_q),
+        int'(u_rsp_rx.g_lane[lane].u_rsp_fifo.g_ram.ram_count_q),
+        int'(u_rsp_rx.g_lane[lane].u_rsp_fifo.rd_ptr_q),
+        int'(u_rsp_rx.g_lane[lane].u_rsp_fifo.wr_ptr_q),
+        RspInDepth
+    );
+
+    // Tie each lane's buffer and credits to the agents' own credit counter
+    assign lane_credit_bad[lane] = int'(credit_q[PortDat+1+lane]) +
+        int'(u_rsp_rx.rsp_count[lane]) + int'(u_rsp_rx.rsp_owed_q[lane]) +
+        int'(u_rsp_rx.rsp_credit_q[lane]) != (u_rsp_rx.started_q ? RspInDepth : 0);
+  end
+
+  // Count the copies of each answer between the links and the snoop unit.
+  // The counts are wide enough for every slot at once, because a narrower
+  // count can wrap in the induction step and hide duplicate answers.
+  localparam int CopyW = $clog2(RspInLanes * RspInDepth + DatInDepth + SnpRspPorts + 1);
+  localparam int JobCopyW = $clog2(JobDepth + 1);
+
+  logic [CopyW-1:0] answer_copies[NumCaching][NumEntries];
+  logic [JobCopyW-1:0] job_copies[NumEntries];
   logic [NumEntries-1:0] head_sent_ok;
   logic slot_bad;
 
@@ -467,17 +551,50 @@ module shn_comp_snoop
     for (int e = 0; e < NumEntries; e++) job_copies[e] = '0;
 
     for (int i = 0; i < RspInDepth; i++) begin
-      if (rsp_slot_valid[i] && rsp_slot[i].op == RspSnpResp) begin
-        if (!is_caching(rsp_slot[i].src) || !txn_known(rsp_slot[i].txn)) begin
+      if (g_lane_state[0].slot_valid[i] && g_lane_state[0].slot[i].op == RspSnpResp) begin
+        if (!is_caching(
+                g_lane_state[0].slot[i].src
+            ) || !txn_known(
+                g_lane_state[0].slot[i].txn
+            )) begin
           slot_bad = 1'b1;
         end else begin
-          answer_copies[agent_t'(rsp_slot[i].src)][entry_of(htxn_t'(rsp_slot[i].txn))] += 1;
-          if (rsp_slot[i].fwd != answer_fwd_q[agent_t'(rsp_slot[i].src)][entry_of(
-                  htxn_t'(rsp_slot[i].txn)
-              )] || answer_data_q[agent_t'(rsp_slot[i].src)][entry_of(
-                  htxn_t'(rsp_slot[i].txn)
-              )] || answer_dirty_q[agent_t'(rsp_slot[i].src)][entry_of(
-                  htxn_t'(rsp_slot[i].txn)
+          answer_copies[agent_t'(g_lane_state[0].slot[i].src)][entry_of(
+              htxn_t'(g_lane_state[0].slot[i].txn)
+          )] += 1;
+          if (g_lane_state[0].slot[i].fwd != answer_fwd_q[agent_t'(g_lane_state[0].slot[i].src)]
+              [entry_of(
+                  htxn_t'(g_lane_state[0].slot[i].txn)
+              )] || answer_data_q[agent_t'(g_lane_state[0].slot[i].src)][entry_of(
+                  htxn_t'(g_lane_state[0].slot[i].txn)
+              )] || answer_dirty_q[agent_t'(g_lane_state[0].slot[i].src)][entry_of(
+                  htxn_t'(g_lane_state[0].slot[i].txn)
+              )]) begin
+            slot_bad = 1'b1;
+          end
+        end
+      end
+    end
+
+    for (int i = 0; i < RspInDepth; i++) begin
+      if (g_lane_state[1].slot_valid[i] && g_lane_state[1].slot[i].op == RspSnpResp) begin
+        if (!is_caching(
+                g_lane_state[1].slot[i].src
+            ) || !txn_known(
+                g_lane_state[1].slot[i].txn
+            )) begin
+          slot_bad = 1'b1;
+        end else begin
+          answer_copies[agent_t'(g_lane_state[1].slot[i].src)][entry_of(
+              htxn_t'(g_lane_state[1].slot[i].txn)
+          )] += 1;
+          if (g_lane_state[1].slot[i].fwd != answer_fwd_q[agent_t'(g_lane_state[1].slot[i].src)]
+              [entry_of(
+                  htxn_t'(g_lane_state[1].slot[i].txn)
+              )] || answer_data_q[agent_t'(g_lane_state[1].slot[i].src)][entry_of(
+                  htxn_t'(g_lane_state[1].slot[i].txn)
+              )] || answer_dirty_q[agent_t'(g_lane_state[1].slot[i].src)][entry_of(
+                  htxn_t'(g_lane_state[1].slot[i].txn)
               )]) begin
             slot_bad = 1'b1;
           end
@@ -504,8 +621,10 @@ module shn_comp_snoop
       end
     end
 
-    if (snp_rsp_valid && is_caching(snp_rsp.src) && rsp_out_entry < NumEntries) begin
-      answer_copies[agent_t'(snp_rsp.src)][rsp_out_entry] += 1;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (snp_rsp_valid[p] && is_caching(snp_rsp[p].src) && out_entry[p] < NumEntries) begin
+        answer_copies[agent_t'(snp_rsp[p].src)][out_entry[p]] += 1;
+      end
     end
 
     for (int i = 0; i < JobDepth; i++) begin
@@ -533,6 +652,7 @@ module shn_comp_snoop
 
   logic snoop_inv_bad;
   logic rx_inv_bad;
+  logic fifo_bad;
   logic inv_bad;
   logic [NumEntries-1:0] entry_bad;
 
@@ -576,38 +696,17 @@ module shn_comp_snoop
   ) || !open_q[done_entry] || done.fwd != seen_fwd_q[done_entry] ||
       done.data != seen_data_q[done_entry] || done.dirty != seen_dirty_q[done_entry]));
 
-  // Tie the receive FIFOs and credits to the agents' own credit counters
-  assign rx_inv_bad =
-      int'(rsp_credit_q) + int'(u_rsp_rx.rsp_count) + int'(u_rsp_rx.rsp_owed_q) +
-      int'(u_rsp_rx.rsp_credit_q) != (u_rsp_rx.started_q ? RspInDepth : 0) ||
-      int'(dat_credit_q) + int'(u_rsp_rx.dat_count) + int'(u_rsp_rx.dat_owed_q) +
+  // Tie the DAT buffer and credits to the agents' own credit counter
+  assign rx_inv_bad = lane_credit_bad != '0 ||
+      int'(credit_q[PortDat]) + int'(u_rsp_rx.dat_count) + int'(u_rsp_rx.dat_owed_q) +
       int'(u_rsp_rx.dat_credit_q) != (u_rsp_rx.started_q ? DatInDepth : 0);
 
-  // Keep each FIFO's RAM count and pointers in step with its count
-  logic fifo_bad;
-
-  // Check a FIFO's count, RAM count and pointers, with one wrap at most
-  function automatic logic fifo_state_bad(input int count, input int ram_count, input int rd_ptr,
-                                          input int wr_ptr, input int depth);
-    int next_wr;
-    next_wr = rd_ptr + ram_count;
-    if (next_wr >= depth) next_wr -= depth;
-    return ram_count + int'(count != 0) != count || count > depth || rd_ptr >= depth ||
-        next_wr != wr_ptr;
-  endfunction
-
-  assign fifo_bad = fifo_state_bad(
+  assign fifo_bad = lane_fifo_bad != '0 || fifo_state_bad(
       int'(u_snoop.u_job_fifo.count_q),
       int'(u_snoop.u_job_fifo.g_ram.ram_count_q),
       int'(u_snoop.u_job_fifo.rd_ptr_q),
       int'(u_snoop.u_job_fifo.wr_ptr_q),
       JobDepth
-  ) || fifo_state_bad(
-      int'(u_rsp_rx.u_rsp_fifo.count_q),
-      int'(u_rsp_rx.u_rsp_fifo.g_ram.ram_count_q),
-      int'(u_rsp_rx.u_rsp_fifo.rd_ptr_q),
-      int'(u_rsp_rx.u_rsp_fifo.wr_ptr_q),
-      RspInDepth
   ) || fifo_state_bad(
       int'(u_rsp_rx.u_dat_fifo.count_q),
       int'(u_rsp_rx.u_dat_fifo.g_ram.ram_count_q),
@@ -637,6 +736,7 @@ module shn_comp_snoop
       p_exact : assert (ok_exact);
       p_exact_inv : assert (!inv_bad);
       c_exact_done : cover (done_valid && seen_fwd_q[done_entry] && seen_data_q[done_entry]);
+      c_exact_ports : cover (snp_rsp_valid == '1);
     end
   end
 `endif
@@ -647,7 +747,7 @@ module shn_comp_snoop
   else $error("%m: a snoop went to an agent that already owes an answer");
 
   a_answer_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) snp_rsp_valid |-> !deliver_bad)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) snp_rsp_valid != '0 |-> !deliver_bad)
   else $error("%m: an answer was handed on twice or never sent");
 
   a_done_once :

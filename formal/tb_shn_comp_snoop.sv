@@ -13,17 +13,12 @@ module tb_shn_comp_snoop
   logic [2:0][2:0] job_entry;
   snp_job_t [2:0] job;
   logic snp_credit_go;
-  logic rsp_go;
-  logic rsp_agent;
-  logic [2:0] rsp_entry;
-  logic rsp_fwd;
-  cstate_e rsp_state;
-  logic dat_go;
-  logic dat_agent;
-  logic [2:0] dat_entry;
-  logic dat_dirty;
-  cstate_e dat_state;
-  rsp_flit_t rsp_other;
+  logic [SnpRspPorts-1:0] answer_go;
+  logic [SnpRspPorts-1:0] answer_agent;
+  logic [SnpRspPorts-1:0][2:0] answer_entry;
+  logic [SnpRspPorts-1:0] answer_flag;
+  cstate_e [SnpRspPorts-1:0] answer_state;
+  rsp_flit_t [RspInLanes-1:0] rsp_other;
   dat_flit_t dat_other;
   logic init_busy;
   agent_mask_t active;
@@ -41,16 +36,11 @@ module tb_shn_comp_snoop
       .job_entry_i    (job_entry),
       .job_i          (job),
       .snp_credit_go_i(snp_credit_go),
-      .rsp_go_i       (rsp_go),
-      .rsp_agent_i    (rsp_agent),
-      .rsp_entry_i    (rsp_entry),
-      .rsp_fwd_i      (rsp_fwd),
-      .rsp_state_i    (rsp_state),
-      .dat_go_i       (dat_go),
-      .dat_agent_i    (dat_agent),
-      .dat_entry_i    (dat_entry),
-      .dat_dirty_i    (dat_dirty),
-      .dat_state_i    (dat_state),
+      .answer_go_i    (answer_go),
+      .answer_agent_i (answer_agent),
+      .answer_entry_i (answer_entry),
+      .answer_flag_i  (answer_flag),
+      .answer_state_i (answer_state),
       .rsp_other_i    (rsp_other),
       .dat_other_i    (dat_other),
       .init_busy_i    (init_busy),
@@ -74,19 +64,18 @@ module tb_shn_comp_snoop
       job[s] = {$urandom, $urandom, $urandom};
     end
     snp_credit_go = ($urandom % 3) != 0;
-    rsp_go = ($urandom % 2) == 0;
-    rsp_agent = 1'($urandom);
-    rsp_entry = 3'($urandom % 7);
-    rsp_fwd = 1'($urandom);
-    rsp_state = cstate_e'($urandom % 5);
-    dat_go = ($urandom % 3) == 0;
-    dat_agent = 1'($urandom);
-    dat_entry = 3'($urandom % 7);
-    dat_dirty = 1'($urandom);
-    dat_state = cstate_e'($urandom % 5);
-    rsp_other = {$urandom, $urandom};
-    if (($urandom % 4) != 0) rsp_other.op = rsp_op_e'(3'($urandom % 8));
-    else rsp_other.op = RspSnpResp;
+    for (int c = 0; c < SnpRspPorts; c++) begin
+      answer_go[c] = ($urandom % 3) == 0;
+      answer_agent[c] = 1'($urandom);
+      answer_entry[c] = 3'($urandom % 7);
+      answer_flag[c] = 1'($urandom);
+      answer_state[c] = cstate_e'($urandom % 5);
+    end
+    for (int lane = 0; lane < RspInLanes; lane++) begin
+      rsp_other[lane] = {$urandom, $urandom};
+      if (($urandom % 4) != 0) rsp_other[lane].op = rsp_op_e'(3'($urandom % 8));
+      else rsp_other[lane].op = RspSnpResp;
+    end
     dat_other = '0;
     dat_other.hdr = {$urandom, $urandom};
     dat_other.be = {2{$urandom}};
@@ -108,7 +97,7 @@ module tb_shn_comp_snoop
   always_ff @(posedge clk) begin
     if (rst_n) begin
       snoops  <= snoops + int'(u_harness.snp_valid);
-      answers <= answers + int'(u_harness.snp_rsp_valid);
+      answers <= answers + $countones(u_harness.snp_rsp_valid);
       dones   <= dones + int'(u_harness.done_valid);
     end
   end

@@ -368,7 +368,14 @@ run_comp_task() {
       ;;
     cover/FAIL) line="failed, a cover point is not reached within depth $depth" ;;
     */TIMEOUT) line="undecided, stopped by the ${limit} s limit" ;;
-    kind/UNKNOWN) line="undecided, the induction step fails at depth $depth" ;;
+    kind/FAIL | kind/UNKNOWN | kind/ERROR)
+      # A failed induction step after a passing base case decides nothing
+      if grep -q "returned pass for basecase" "$dir.log" && grep -q "Temporal induction failed" "$dir.log"; then
+        line="undecided, the induction step fails at depth $depth"
+      else
+        line="failed, trace in $dir/engine_0"
+      fi
+      ;;
     */FAIL)
       line="failed, trace in $dir/engine_0"
       compgen -G "$dir/engine_0/trace*.vcd" >/dev/null || line="failed, counterexample without a trace, see $dir.log"
