@@ -40,7 +40,8 @@ module shn_comp_snoop
   localparam int NumSources = 3;
   localparam int NumPorts = SnpRspPorts;
   localparam int PortDat = 0;
-  localparam int SnpDepth = 2;
+  localparam int MaxSnpCredits = 15;
+  localparam int SnpCreditW = $clog2(MaxSnpCredits + 1);
   localparam int CreditW = $clog2(RspInDepth + 1);
 
   typedef enum logic [1:0] {
@@ -209,7 +210,9 @@ module shn_comp_snoop
   // ------------------------------------------------------------------
 
   answer_e answer_q[NumCaching][NumEntries];
-  logic [1:0] snp_owed_q;
+  logic [SnpCreditW-1:0] snp_owed_q;
+  logic [SnpCreditW-1:0] snp_depth_q;
+  logic snp_credit_grow;
   logic [CreditW-1:0] credit_q[NumPorts];
   logic [NumPorts-1:0] credit_in;
   logic [NumPorts-1:0] answer;
@@ -226,7 +229,8 @@ module shn_comp_snoop
     for (int c = 0; c < NumPorts; c++) begin
       answer_entry[c] = int'(answer_entry_i[c]);
       answer[c] = answer_go_i[c] && credit_q[c] != '0 && answer_entry[c] < NumEntries &&
-          answer_q[answer_agent_i[c]][answer_entry[c]] == AnsOwed;
+          (answer_q[answer_agent_i[c]][answer_entry[c]] == AnsOwed ||
+           (snp_valid && snp_flit.tgt == node_t'(answer_agent_i[c]) && snp_entry == answer_entry[c]));
       for (int lower = 0; lower < c; lower++) begin
         if (answer[lower] && answer_agent_i[lower] == answer_agent_i[c] &&
             answer_entry[lower] == answer_entry[c]) begin
@@ -273,19 +277,23 @@ module shn_comp_snoop
     end
   end
 
-  // Return snoop credits, two after reset and then one per snoop
-  assign snp_credit_valid = snp_credit_go_i && snp_owed_q != '0;
+  // Return a credit per snoop, and grow the link to any depth up to 15 at
+  // any pace, as an agent may
+  assign snp_credit_grow = snp_credit_go_i && snp_owed_q == '0 && int'(snp_depth_q) < MaxSnpCredits;
+  assign snp_credit_valid = snp_credit_go_i && (snp_owed_q != '0 || snp_credit_grow);
   assign snp_credit = snp_credit_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      snp_owed_q <= 2'(SnpDepth);
+      snp_owed_q  <= '0;
+      snp_depth_q <= '0;
       for (int c = 0; c < NumPorts; c++) credit_q[c] <= '0;
       for (int a = 0; a < NumCaching; a++) begin
         for (int e = 0; e < NumEntries; e++) answer_q[a][e] <= AnsIdle;
       end
     end else begin
-      snp_owed_q <= snp_owed_q + 2'(snp_valid) - 2'(snp_credit_valid);
+      snp_owed_q  <= snp_owed_q + SnpCreditW'(snp_valid) - SnpCreditW'(snp_credit_valid && !snp_credit_grow);
+      snp_depth_q <= snp_depth_q + SnpCreditW'(snp_credit_grow);
       for (int c = 0; c < NumPorts; c++) begin
         credit_q[c] <= credit_q[c] + CreditW'(credit_in[c]) - CreditW'(send[c]);
       end
@@ -433,7 +441,7 @@ module shn_comp_snoop
     end
   end
 
-  assign credit_bad = snp_owed_q > 2'(SnpDepth);
+  assign credit_bad = snp_owed_q > snp_depth_q;
 
   assign ok_exact = !snp_bad && !deliver_bad && !done_bad && !flags_bad && !drop_bad && !credit_bad;
 
@@ -686,7 +694,8 @@ module shn_comp_snoop
   end
 
   assign snoop_inv_bad = entry_bad != '0 || slot_bad ||
-      int'(u_snoop.credit_q) + int'(snp_owed_q) + int'(snp_valid) != SnpDepth ||
+      int'(u_snoop.credit_q) + int'(snp_owed_q) + int'(snp_valid) != int'(snp_depth_q) ||
+      int'(snp_depth_q) > MaxSnpCredits ||
       (u_snoop.job_room_q && int'(u_snoop.u_job_fifo.count_q) >= JobDepth) ||
       (u_snoop.head_empty && (u_snoop.own_sent_q || u_snoop.inv_sent_q != '0)) ||
       (u_snoop.head_valid && u_snoop.own_sent_q && !u_snoop.head.own_valid) ||

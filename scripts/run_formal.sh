@@ -354,8 +354,12 @@ run_comp_task() {
   depth=$(sed -n "s/^$task: depth \([0-9]*\)/\1/p" "$sby")
   limit=$(sed -n "s/^$task: timeout \([0-9]*\)/\1/p" "$sby")
   case "$task/$status" in
-    kind/PASS | pdr/PASS)
-      line="proved"
+    kind/PASS)
+      line="proved by k-induction at depth $depth"
+      pass=1
+      ;;
+    pdr/PASS)
+      line="proved by abc pdr"
       pass=1
       ;;
     bmc/PASS)
