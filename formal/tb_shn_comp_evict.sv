@@ -65,7 +65,11 @@ module tb_shn_comp_evict
   int seed;
 
   always_ff @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      jobs <= 0;
+      dones <= 0;
+      victims <= 0;
+    end else begin
       jobs <= jobs + int'(u_harness.job_valid && job_ready);
       dones <= dones + int'(u_harness.done_valid && u_harness.done_evict);
       victims <= victims + int'(victim_valid);
@@ -75,9 +79,6 @@ module tb_shn_comp_evict
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    jobs = 0;
-    dones = 0;
-    victims = 0;
     rst_n = 1'b0;
     randomize_choices();
     repeat (3) @(posedge clk);

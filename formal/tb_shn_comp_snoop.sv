@@ -95,7 +95,11 @@ module tb_shn_comp_snoop
   int seed;
 
   always_ff @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      snoops  <= 0;
+      answers <= 0;
+      dones   <= 0;
+    end else begin
       snoops  <= snoops + int'(u_harness.snp_valid);
       answers <= answers + $countones(u_harness.snp_rsp_valid);
       dones   <= dones + int'(u_harness.done_valid);
@@ -105,10 +109,7 @@ module tb_shn_comp_snoop
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    snoops  = 0;
-    answers = 0;
-    dones   = 0;
-    rst_n   = 1'b0;
+    rst_n = 1'b0;
     randomize_choices();
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
