@@ -67,11 +67,6 @@ module shn_comp_snoop
         txn == txn_t'(htxn_of(3'(entry_of(htxn_t'(txn)))));
   endfunction
 
-  // depth of the receive buffer behind a channel
-  function automatic int channel_depth(input int channel);
-    return channel == PortDat ? DatInDepth : RspInDepth;
-  endfunction
-
   // ------------------------------------------------------------------
   // Units under proof
   // ------------------------------------------------------------------
@@ -501,7 +496,7 @@ module shn_comp_snoop
     end
   end
 
-  // The checks below name each lane's block, so they are written for two
+  // Stop on another lane count, because the copy count names both lane blocks
   if (RspInLanes != 2) begin : g_lane_count
     $error("the snoop harness reads exactly two RSP lanes");
   end
