@@ -334,8 +334,8 @@ fi
 
 # Compositional proofs of single units and unit pairs, each in a harness
 # of its own with free inputs where a neighbour would drive them
-COMP=${COMP:-"snoop evict"}
-COMP_TASKS=${COMP_TASKS:-"kind cover"}
+COMP=${COMP-"snoop evict"}
+COMP_TASKS=${COMP_TASKS-"kind cover"}
 
 declare -A comp_title=(
   [snoop]="exact-once snoop responses, units"
