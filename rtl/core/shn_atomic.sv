@@ -38,7 +38,7 @@ module shn_atomic
   localparam int WordBytes = AtomicDataW / 8;
   localparam int WordSelW = $clog2(LineBytes / WordBytes);
   localparam int HalfWords = LineBytes / WordBytes / 2;
-  localparam int WrQueueDepth = 8;
+  localparam int WrQueueDepth = AtomicWqDepth;
   localparam int InflightW = $clog2(WrQueueDepth + 1);
 
   typedef logic [NumAtomic-1:0] entry_mask_t;

@@ -66,9 +66,9 @@ module shn_axi_master
 
   `include "shn_assert.svh"
 
-  localparam int ArDepth = 8;
-  localparam int FwdDepth = 4;
-  localparam int WaitDepth = 4;
+  localparam int ArDepth = AxiArDepth;
+  localparam int FwdDepth = AxiFwdDepth;
+  localparam int WaitDepth = AxiWaitDepth;
   localparam int ArCountW = $clog2(ArDepth + 1);
   localparam int FwdCountW = $clog2(FwdDepth + 1);
   localparam int WaitCountW = $clog2(WaitDepth + 1);

@@ -50,7 +50,7 @@ module shn_axi_wbb
   `include "shn_assert.svh"
 
   localparam int FillDepth = BufRdLat + 2;
-  localparam int WDepth = 4;
+  localparam int WDepth = WbbWriteDepth;
   localparam int WCountW = $clog2(WDepth + 1);
   localparam int CountW = $clog2(NumWbb + 1);
   localparam int RamW = LineBytes + DataW;

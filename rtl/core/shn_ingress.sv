@@ -46,7 +46,7 @@ module shn_ingress
   localparam int WaitPtrW = $clog2(NumAgents);
   localparam int WaitCountW = $clog2(NumAgents + 1);
   localparam int RetryCountW = TxnW;
-  localparam int RspDepth = 4;
+  localparam int RspDepth = IngressRspDepth;
   localparam int RspPtrW = $clog2(RspDepth);
   localparam int RspCountW = $clog2(RspDepth + 1);
 

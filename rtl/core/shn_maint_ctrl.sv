@@ -40,7 +40,6 @@ module shn_maint_ctrl
 
   `include "shn_assert.svh"
 
-  localparam int SweepDepth = 8;
   localparam int SweepCountW = $clog2(SweepDepth + 1);
   localparam int SweepPtrW = SetW + 1;
 

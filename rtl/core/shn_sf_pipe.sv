@@ -52,7 +52,7 @@ module shn_sf_pipe
 
   localparam int RowW = (BankSetW > 0) ? BankSetW : 1;
   localparam int HoldStages = 5;
-  localparam int WqDepth = 4;
+  localparam int WqDepth = SfWqDepth;
   localparam int WqSlots = WqDepth + 1;
 
   // Lookup carried down the pipeline

@@ -36,7 +36,7 @@ module shn_snoop
 
   `include "shn_assert.svh"
 
-  localparam int JobDepth = 8;
+  localparam int JobDepth = SnpJobDepth;
   localparam int JobCountW = $clog2(JobDepth + 1);
   localparam int NumEntries = NumTrk + NumEvict;
   localparam int EntryIdxW = $clog2(NumEntries);

@@ -19,4 +19,20 @@ package shn_cfg_pkg;
   localparam int SfWays = 1;
   localparam bit SfPrecise = 1'b1;
 
+  // link buffers, in flits
+  localparam int ReqBufDepth = 2;
+  localparam int RspInDepth = 2;
+  localparam int DatInDepth = 2;
+
+  // internal queues, each at the smallest depth its unit accepts
+  localparam int IngressRspDepth = 2;
+  localparam int SnpJobDepth = 2;
+  localparam int AxiArDepth = 2;
+  localparam int AxiFwdDepth = 2;
+  localparam int AxiWaitDepth = 2;
+  localparam int WbbWriteDepth = 2;
+  localparam int AtomicWqDepth = 2;
+  localparam int SfWqDepth = 2;
+  localparam int SweepDepth = 2;
+
 endpackage

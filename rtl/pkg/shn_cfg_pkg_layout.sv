@@ -19,4 +19,21 @@ package shn_cfg_pkg;
   localparam int SfWays = 16;
   localparam bit SfPrecise = 1'b0;
 
+  // link buffers, in flits; REQ and RSP cover a credit round trip of
+  // two 4-cycle fabric hops so that one flit a cycle can flow
+  localparam int ReqBufDepth = 12;
+  localparam int RspInDepth = 12;
+  localparam int DatInDepth = 4;
+
+  // internal queues
+  localparam int IngressRspDepth = 4;
+  localparam int SnpJobDepth = 8;
+  localparam int AxiArDepth = 8;
+  localparam int AxiFwdDepth = 4;
+  localparam int AxiWaitDepth = 4;
+  localparam int WbbWriteDepth = 4;
+  localparam int AtomicWqDepth = 8;
+  localparam int SfWqDepth = 4;
+  localparam int SweepDepth = 8;
+
 endpackage

@@ -55,12 +55,6 @@ package shn_pkg;
   localparam int PtrW = AgentW + 1;
   localparam int ShrW = SfPrecise ? NumCaching : 1 + ((CoarseW > 2 * PtrW) ? CoarseW : 2 * PtrW);
 
-  // link buffers, in flits; REQ and RSP cover a credit round trip of
-  // two 4-cycle fabric hops so that one flit a cycle can flow
-  localparam int ReqBufDepth = 12;
-  localparam int RspInDepth = 12;
-  localparam int DatInDepth = 4;
-
   // agent-to-home RSP lanes, each with its own buffer and credits
   localparam int RspInLanes = 2;
 
