@@ -28,8 +28,8 @@ module shn_formal_agents
     input logic        drop_agent_i,
     input logic        drop_line_i,
     input logic        store_try_i,
-    input logic        rsp_hold_i,
-    input logic  [2:0] rsp_start_i,
+    input logic  [RspInLanes-1:0]       rsp_hold_i,
+    input logic  [RspInLanes-1:0][ 2:0] rsp_start_i,
     input logic        dat_hold_i,
     input logic  [3:0] dat_start_i,
     input logic  [2:0] credit_hold_i,
@@ -43,9 +43,9 @@ module shn_formal_agents
     output logic      req_valid_o,
     output req_flit_t req_flit_o,
     input  logic      req_credit_i,
-    output logic      rsp_valid_o,
-    output rsp_flit_t rsp_flit_o,
-    input  logic      rsp_credit_i,
+    output logic      [RspInLanes-1:0] rsp_valid_o,
+    output rsp_flit_t [RspInLanes-1:0] rsp_flit_o,
+    input  logic      [RspInLanes-1:0] rsp_credit_i,
     output logic      dat_valid_o,
     output dat_flit_t dat_flit_o,
     input  logic      dat_credit_i,
@@ -73,7 +73,7 @@ module shn_formal_agents
     output logic    [NumAgents-1:0]               idle_o,
     output logic                                  atomic_done_o,
     output logic    [          4:0]               in_credit_req_o,
-    output logic    [          4:0]               in_credit_rsp_o,
+    output logic    [RspInLanes-1:0][         4:0] in_credit_rsp_o,
     output logic    [          4:0]               in_credit_dat_o,
     output logic    [          2:0][         3:0] out_owed_o,
     output logic    [          2:0][         3:0] out_init_o,
@@ -177,9 +177,9 @@ module shn_formal_agents
   snp_slot_t [NumCaching-1:0][NumLines-1:0] snp_q;
   snp_slot_t [NumCaching-1:0][NumLines-1:0] snp_d;
   logic [4:0] req_credit_q;
-  logic [4:0] rsp_credit_q;
+  logic [RspInLanes-1:0][4:0] rsp_credit_q;
   logic [4:0] dat_credit_q;
-  logic [2:0] rsp_wait_q;
+  logic [RspInLanes-1:0][2:0] rsp_wait_q;
   logic [2:0] dat_wait_q;
   logic [2:0][3:0] out_owed_q;
   logic [2:0][3:0] out_init_q;
@@ -330,9 +330,10 @@ module shn_formal_agents
   // WriteData has slots of its own.
   logic [2*NumHolders-1:0] rsp_pend;
   logic [15:0] dat_pend;
-  logic rsp_send;
+  logic [RspInLanes-1:0] rsp_send;
   logic dat_send;
-  logic [2:0] rsp_pick;
+  logic [RspInLanes-1:0][2:0] rsp_pick;
+  logic [RspInLanes-1:0][2*NumHolders-1:0] rsp_lane_pend;
   logic [3:0] dat_pick;
 
   always_comb begin
@@ -349,14 +350,23 @@ module shn_formal_agents
     end
   end
 
+  // Offer lane 1 what lane 0 does not send in this cycle
+  always_comb begin
+    rsp_lane_pend[0] = rsp_pend;
+    rsp_lane_pend[1] = rsp_pend;
+    if (rsp_send[0]) rsp_lane_pend[1][rsp_pick[0]] = 1'b0;
+  end
+
   // Pick the first pending item at or after the start
   always_comb begin
     int k;
-    rsp_pick = rsp_start_i;
     dat_pick = dat_start_i;
-    for (int i = 2 * NumHolders - 1; i >= 0; i--) begin
-      k = (int'(rsp_start_i) + i) % (2 * NumHolders);
-      if (rsp_pend[k]) rsp_pick = 3'(k);
+    for (int lane = 0; lane < RspInLanes; lane++) begin
+      rsp_pick[lane] = rsp_start_i[lane];
+      for (int i = 2 * NumHolders - 1; i >= 0; i--) begin
+        k = (int'(rsp_start_i[lane]) + i) % (2 * NumHolders);
+        if (rsp_lane_pend[lane][k]) rsp_pick[lane] = 3'(k);
+      end
     end
     for (int i = 15; i >= 0; i--) begin
       k = (int'(dat_start_i) + i) % 16;
@@ -364,27 +374,31 @@ module shn_formal_agents
     end
   end
 
-  assign rsp_send = rsp_pend != '0 && rsp_credit_q != '0 &&
-                    (!rsp_hold_i || int'(rsp_wait_q) >= MaxHold);
+  for (genvar lane = 0; lane < RspInLanes; lane++) begin : g_rsp_send
+    assign rsp_send[lane] = rsp_lane_pend[lane] != '0 && rsp_credit_q[lane] != '0 &&
+                            (!rsp_hold_i[lane] || int'(rsp_wait_q[lane]) >= MaxHold);
+  end
   assign dat_send = dat_pend != '0 && dat_credit_q != '0 &&
                     (!dat_hold_i || int'(dat_wait_q) >= MaxHold);
 
   always_comb begin
     logic [1:0] agent;
     logic line;
-    agent = 2'(rsp_pick[1]);
-    line = rsp_pick[0];
-    rsp_flit_o = '0;
-    rsp_flit_o.src = node_t'(agent);
-    rsp_flit_o.tgt = home_node(0);
-    if (rsp_pick[2] == 1'b0) begin
-      rsp_flit_o.op = RspSnpResp;
-      rsp_flit_o.txn = snp_q[agent][line].txn;
-      rsp_flit_o.state = snp_q[agent][line].state;
-      rsp_flit_o.fwd = snp_q[agent][line].fwd;
-    end else begin
-      rsp_flit_o.op  = RspCompAck;
-      rsp_flit_o.txn = rq_q[agent][line].dbid;
+    for (int lane = 0; lane < RspInLanes; lane++) begin
+      agent = 2'(rsp_pick[lane][1]);
+      line = rsp_pick[lane][0];
+      rsp_flit_o[lane] = '0;
+      rsp_flit_o[lane].src = node_t'(agent);
+      rsp_flit_o[lane].tgt = home_node(0);
+      if (rsp_pick[lane][2] == 1'b0) begin
+        rsp_flit_o[lane].op = RspSnpResp;
+        rsp_flit_o[lane].txn = snp_q[agent][line].txn;
+        rsp_flit_o[lane].state = snp_q[agent][line].state;
+        rsp_flit_o[lane].fwd = snp_q[agent][line].fwd;
+      end else begin
+        rsp_flit_o[lane].op  = RspCompAck;
+        rsp_flit_o[lane].txn = rq_q[agent][line].dbid;
+      end
     end
   end
 
@@ -458,11 +472,13 @@ module shn_formal_agents
     viol_snp_bad = 1'b0;
 
     // Retire what was sent
-    if (rsp_send) begin
-      agent = 2'(rsp_pick[1]);
-      line  = rsp_pick[0];
-      if (rsp_pick[2] == 1'b0) snp_d[agent[0]][line].valid = 1'b0;
-      else rq_d[agent][line] = '0;
+    for (int lane = 0; lane < RspInLanes; lane++) begin
+      if (rsp_send[lane]) begin
+        agent = 2'(rsp_pick[lane][1]);
+        line  = rsp_pick[lane][0];
+        if (rsp_pick[lane][2] == 1'b0) snp_d[agent[0]][line].valid = 1'b0;
+        else rq_d[agent][line] = '0;
+      end
     end
     if (dat_send) begin
       agent = dat_pick[2:1];
@@ -719,9 +735,12 @@ module shn_formal_agents
       dat_wait_q   <= '0;
     end else begin
       req_credit_q <= req_credit_q + 5'(req_credit_i) - 5'(req_send);
-      rsp_credit_q <= rsp_credit_q + 5'(rsp_credit_i) - 5'(rsp_send);
+      for (int lane = 0; lane < RspInLanes; lane++) begin
+        rsp_credit_q[lane] <= rsp_credit_q[lane] + 5'(rsp_credit_i[lane]) - 5'(rsp_send[lane]);
+        rsp_wait_q[lane] <= (rsp_lane_pend[lane] != '0 && !rsp_send[lane] && rsp_credit_q[lane] != '0) ?
+            rsp_wait_q[lane] + 3'd1 : '0;
+      end
       dat_credit_q <= dat_credit_q + 5'(dat_credit_i) - 5'(dat_send);
-      rsp_wait_q   <= (rsp_pend != '0 && !rsp_send && rsp_credit_q != '0) ? rsp_wait_q + 3'd1 : '0;
       dat_wait_q   <= (dat_pend != '0 && !dat_send && dat_credit_q != '0) ? dat_wait_q + 3'd1 : '0;
     end
   end

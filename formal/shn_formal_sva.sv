@@ -31,7 +31,7 @@ module shn_formal_sva
     input logic [2:0][3:0] out_owed,
     input logic [2:0][3:0] out_init,
     input logic [4:0] in_credit_req,
-    input logic [4:0] in_credit_rsp,
+    input logic [RspInLanes-1:0][4:0] in_credit_rsp,
     input logic [4:0] in_credit_dat,
     input logic rsp_out_valid,
     input rsp_flit_t rsp_out_flit,
@@ -54,7 +54,7 @@ module shn_formal_sva
     input trk_t home_grant_trk,
     input logic [ClassW-1:0] home_grant_class,
     input logic [ClassW-1:0] alloc_class,
-    input logic rsp_in_sum_bad,
+    input logic [RspInLanes-1:0] rsp_in_sum_bad,
     input logic dat_in_sum_bad,
 
     input logic snp_valid,
@@ -78,6 +78,7 @@ module shn_formal_sva
     input logic [NumAgents-1:0][NumLines-1:0] recorded_owner,
 
     input logic [NumAgents-1:0][NumLines-1:0][CountW-1:0] wait_count_q,
+    input logic [NumTrk-1:0][CountW-1:0] trk_age_q,
 
     input logic [NumCaching-1:0] barred
 );
@@ -146,11 +147,13 @@ module shn_formal_sva
   end
 
   `SHN_ASSERT(req_in_conserved_a, !req_in_sum_bad)
-  `SHN_ASSERT(rsp_in_conserved_a, !rsp_in_sum_bad)
+  for (genvar lane = 0; lane < RspInLanes; lane++) begin : g_rsp_lane
+    `SHN_ASSERT(rsp_in_conserved_a, !rsp_in_sum_bad[lane])
+    `SHN_ASSERT(rsp_credit_bound_a, in_credit_rsp[lane] <= 5'(RspInDepth))
+  end
   `SHN_ASSERT(dat_in_conserved_a, !dat_in_sum_bad)
 
   `SHN_ASSERT(req_credit_bound_a, in_credit_req <= 5'(ReqBufDepth))
-  `SHN_ASSERT(rsp_credit_bound_a, in_credit_rsp <= 5'(RspInDepth))
   `SHN_ASSERT(dat_credit_bound_a, in_credit_dat <= 5'(DatInDepth))
   `SHN_ASSERT(resend_not_retried_a, rsp_out_valid && rsp_out_flit.op == RspRetryAck |=> !viol_retry)
   `SHN_ASSERT(grant_has_waiter_a,
@@ -213,6 +216,10 @@ module shn_formal_sva
     for (genvar l = 0; l < NumLines; l++) begin : g_line
       `SHN_ASSERT(answer_in_bound_a, int'(wait_count_q[a][l]) < CompleteBound)
     end
+  end
+
+  for (genvar t = 0; t < NumTrk; t++) begin : g_age
+    `SHN_ASSERT(release_in_bound_a, int'(trk_age_q[t]) < CompleteBound)
   end
 
   // Error flags, expected only by an agent in or after its offboarding

@@ -22,8 +22,8 @@ module shn_formal_top
     input logic       drop_agent_i,
     input logic       drop_line_i,
     input logic       store_try_i,
-    input logic       rsp_hold_i,
-    input logic [2:0] rsp_start_i,
+    input logic [RspInLanes-1:0]      rsp_hold_i,
+    input logic [RspInLanes-1:0][2:0] rsp_start_i,
     input logic       dat_hold_i,
     input logic [3:0] dat_start_i,
     input logic [2:0] credit_hold_i,
@@ -50,6 +50,7 @@ module shn_formal_top
   localparam line_t Line0 = line_t'(4);
   localparam line_t Line1 = line_t'(8);
   localparam int OutDepth = 2;
+  localparam int WqSlots = SfWqDepth + 1;
   localparam int CountW = $clog2(CompleteBound + 2);
 
   // Atomics and APB accesses widen every proof, so only the extended
@@ -67,10 +68,9 @@ module shn_formal_top
   logic req_valid;
   req_flit_t req_flit;
   logic req_credit;
-  logic rsp_in_valid;
-  rsp_flit_t rsp_in_flit;
-  logic rsp_in_credit;
-  logic rsp_in_credit_unused;
+  logic [RspInLanes-1:0] rsp_in_valid;
+  rsp_flit_t [RspInLanes-1:0] rsp_in_flit;
+  logic [RspInLanes-1:0] rsp_in_credit;
   logic dat_in_valid;
   dat_flit_t dat_in_flit;
   logic dat_in_credit;
@@ -116,9 +116,9 @@ module shn_formal_top
       .req_valid_i (req_valid),
       .req_flit_i  (req_flit),
       .req_credit_o(req_credit),
-      .rsp_valid_i ({1'b0, rsp_in_valid}),
-      .rsp_flit_i  ({rsp_in_flit, rsp_in_flit}),
-      .rsp_credit_o({rsp_in_credit_unused, rsp_in_credit}),
+      .rsp_valid_i (rsp_in_valid),
+      .rsp_flit_i  (rsp_in_flit),
+      .rsp_credit_o(rsp_in_credit),
       .dat_valid_i (dat_in_valid),
       .dat_flit_i  (dat_in_flit),
       .dat_credit_o(dat_in_credit),
@@ -166,7 +166,7 @@ module shn_formal_top
   txn_t [NumAgents-1:0][NumLines-1:0] snp_txn;
   logic [NumAgents-1:0][NumLines-1:0] answer;
   logic [4:0] in_credit_req;
-  logic [4:0] in_credit_rsp;
+  logic [RspInLanes-1:0][4:0] in_credit_rsp;
   logic [4:0] in_credit_dat;
   logic [2:0][3:0] out_owed;
   logic [2:0][3:0] out_init;
@@ -348,9 +348,9 @@ module shn_formal_top
   logic [7:0] snp_sender_credit;
   logic [7:0] rsp_sender_credit;
   logic [7:0] dat_sender_credit;
-  logic [4:0] wq_valid;
-  logic [SetW-1:0] wq_set[5];
-  sf_set_t wq_word[5];
+  logic [WqSlots-1:0] wq_valid;
+  logic [SetW-1:0] wq_set[WqSlots];
+  sf_set_t wq_word[WqSlots];
   sf_set_t ram_word;
   logic bank_write;
   sf_set_t bank_wdata;
@@ -381,7 +381,7 @@ module shn_formal_top
       u_slice.u_sf_pipe.g_bank[0].u_ram.g_flop.we;
   assign bank_wdata = u_slice.u_sf_pipe.g_bank[0].u_ram.g_flop.wdata;
 
-  for (genvar i = 0; i < 5; i++) begin : g_wq
+  for (genvar i = 0; i < WqSlots; i++) begin : g_wq
     assign wq_set[i]  = u_slice.u_sf_pipe.u_wq.set_q[i];
     assign wq_word[i] = u_slice.u_sf_pipe.u_wq.u_words.mem[i];
   end
@@ -533,7 +533,7 @@ module shn_formal_top
   // Inbound credits: the agent counter, the credit on the wire, the
   // buffered flits and the credits the home still owes add up to the depth
   logic req_in_sum_bad;
-  logic rsp_in_sum_bad;
+  logic [RspInLanes-1:0] rsp_in_sum_bad;
   logic dat_in_sum_bad;
   logic rsp_rx_started;
 
@@ -542,9 +542,13 @@ module shn_formal_top
   assign req_in_sum_bad = 8'(in_credit_req) + 8'(u_slice.u_ingress.credit_q) +
                           8'(u_slice.u_ingress.buf_count_q) + 8'(u_slice.u_ingress.owed_q) !=
                           8'(ReqBufDepth);
-  assign rsp_in_sum_bad = 8'(in_credit_rsp) + 8'(u_slice.u_rsp_rx.rsp_credit_q) +
-                          8'(u_slice.u_rsp_rx.rsp_count) + 8'(u_slice.u_rsp_rx.rsp_owed_q) !=
-                          (rsp_rx_started ? 8'(RspInDepth) : 8'd0);
+  assign rsp_in_sum_bad[0] = 8'(in_credit_rsp[0]) + 8'(u_slice.u_rsp_rx.rsp_credit_q) +
+                             8'(u_slice.u_rsp_rx.rsp_count) + 8'(u_slice.u_rsp_rx.rsp_owed_q) !=
+                             (rsp_rx_started ? 8'(RspInDepth) : 8'd0);
+
+  // Bound the second lane at the port, because the receiver keeps no
+  // counters of its own for it
+  assign rsp_in_sum_bad[1] = in_credit_rsp[1] > 5'(RspInDepth);
   assign dat_in_sum_bad = 8'(in_credit_dat) + 8'(u_slice.u_rsp_rx.dat_credit_q) +
                           8'(u_slice.u_rsp_rx.dat_count) + 8'(u_slice.u_rsp_rx.dat_owed_q) !=
                           (rsp_rx_started ? 8'(DatInDepth) : 8'd0);
@@ -707,7 +711,7 @@ module shn_formal_top
 
   always_comb begin
     set_word = bank_write ? bank_wdata : ram_word;
-    for (int i = 0; i < 5; i++) begin
+    for (int i = 0; i < WqSlots; i++) begin
       if (wq_valid[i] && wq_set[i] == SetW'(Line0)) set_word = wq_word[i];
     end
   end
@@ -787,12 +791,29 @@ module shn_formal_top
     end
   end
 
+  // Count each tracker's age from allocation to release
+  logic [NumTrk-1:0][CountW-1:0] trk_age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trk_age_q <= '0;
+    end else begin
+      for (int t = 0; t < NumTrk; t++) begin
+        if (!trk_active_q[t] || (release_valid && release_trk == trk_t'(t))) trk_age_q[t] <= '0;
+        else if (int'(trk_age_q[t]) <= CompleteBound) trk_age_q[t] <= trk_age_q[t] + 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     late = 1'b0;
     for (int a = 0; a < NumAgents; a++) begin
       for (int l = 0; l < NumLines; l++) begin
         if (int'(wait_count_q[a][l]) >= CompleteBound) late = 1'b1;
       end
+    end
+    for (int t = 0; t < NumTrk; t++) begin
+      if (int'(trk_age_q[t]) >= CompleteBound) late = 1'b1;
     end
   end
 
@@ -811,7 +832,7 @@ module shn_formal_top
 
   assign ok_tracker = !trk_overlap && !dec_idle_q;
   assign ok_credit = send_no_credit_q == '0 && credit_sum_bad == '0 && !req_in_sum_bad &&
-                     !rsp_in_sum_bad && !dat_in_sum_bad;
+                     rsp_in_sum_bad == '0 && !dat_in_sum_bad;
   assign ok_grant = !viol_retry && !viol_grant && !reserved_bad_q;
   assign ok_snoop = !viol_snp_dup && !viol_snp_ack && !viol_snp_bad && !release_snp_owed &&
                     !rsp_unexpected_q;

@@ -24,8 +24,8 @@ module tb_shn_formal
   logic drop_agent;
   logic drop_line;
   logic store_try;
-  logic rsp_hold;
-  logic [2:0] rsp_start;
+  logic [RspInLanes-1:0] rsp_hold;
+  logic [RspInLanes-1:0][2:0] rsp_start;
   logic dat_hold;
   logic [3:0] dat_start;
   logic [2:0] credit_hold;
@@ -126,8 +126,8 @@ module tb_shn_formal
       drop_agent  <= 1'b0;
       drop_line   <= 1'b0;
       store_try   <= 1'b0;
-      rsp_hold    <= 1'b0;
-      rsp_start   <= 3'(cycle);
+      rsp_hold    <= '0;
+      rsp_start   <= {3'(cycle + 4), 3'(cycle)};
       dat_hold    <= 1'b0;
       dat_start   <= 4'(cycle);
       credit_hold <= 3'd0;
@@ -156,8 +156,8 @@ module tb_shn_formal
       drop_agent  <= 1'($urandom);
       drop_line   <= 1'($urandom);
       store_try   <= $urandom_range(3) == 0;
-      rsp_hold    <= 1'($urandom);
-      rsp_start   <= 3'($urandom);
+      rsp_hold    <= RspInLanes'($urandom);
+      rsp_start   <= {3'($urandom), 3'($urandom)};
       dat_hold    <= 1'($urandom);
       dat_start   <= 4'($urandom);
       credit_hold <= 3'($urandom);
@@ -185,6 +185,8 @@ module tb_shn_formal
   int evictions;
   int writes;
   int longest;
+  int oldest;
+  int lane_flits[RspInLanes];
   int quiet_holders;
   int first_snoop;
   int atomics;
@@ -246,6 +248,12 @@ module tb_shn_formal
           if (int'(dut.wait_count_q[a][l]) > longest) longest <= int'(dut.wait_count_q[a][l]);
         end
       end
+      for (int t = 0; t < NumTrk; t++) begin
+        if (int'(dut.trk_age_q[t]) > oldest) oldest <= int'(dut.trk_age_q[t]);
+      end
+      for (int lane = 0; lane < RspInLanes; lane++) begin
+        if (dut.rsp_in_valid[lane]) lane_flits[lane] <= lane_flits[lane] + 1;
+      end
       for (int a = 0; a < NumCaching; a++) begin
         for (int l = 0; l < 2; l++) begin
           if (!dut.line_busy[l] && dut.cache[a][l] != CsI) quiet_holders <= quiet_holders + 1;
@@ -264,7 +272,7 @@ module tb_shn_formal
         $display(
             "cycle %0d: req %0b alloc %0b dec %0b rel %0b wake %0b replay %0b rspin %0b snp %0b rsp %0b dat %0b ar %0b r %0b",
             cycle + 1, dut.req_valid, dut.alloc_valid, dut.dec_valid, dut.release_valid,
-            dut.u_slice.wake_valid, dut.u_slice.replay_valid, dut.rsp_in_valid, dut.snp_valid,
+            dut.u_slice.wake_valid, dut.u_slice.replay_valid, |dut.rsp_in_valid, dut.snp_valid,
             dut.rsp_out_valid, dut.dat_out_valid, dut.ar_valid, dut.r_valid);
       end
       if (cycle % 5000 == 0) begin
@@ -284,6 +292,8 @@ module tb_shn_formal
     evictions = 0;
     writes = 0;
     longest = 0;
+    oldest = 0;
+    lane_flits = '{default: 0};
     quiet_holders = 0;
     first_snoop = 0;
     atomics = 0;
@@ -305,6 +315,8 @@ module tb_shn_formal
         "done: %0d holder checks on lines not busy, %0d filter evictions, %0d I/O writes given DataReq",
         quiet_holders, evictions, writes);
     $display("done: first snoop in cycle %0d after reset", first_snoop);
+    $display("done: oldest tracker %0d cycles, %0d RSP flits on lane 0 and %0d on lane 1", oldest,
+             lane_flits[0], lane_flits[1]);
     if (dut.Extended) begin
       $display("done: first atomic answered in cycle %0d, first offboarding ended in cycle %0d",
                first_atomic, first_offboard);
