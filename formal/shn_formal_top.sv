@@ -282,6 +282,7 @@ module shn_formal_top
 
   logic flush_done;
   logic offb_started;
+  logic offb_done;
   logic viol_apb_wait;
   logic viol_apb_slverr;
   logic viol_apb_data;
@@ -369,6 +370,7 @@ module shn_formal_top
   assign evict_release_valid = u_slice.evict_release_valid;
   assign evict_release_idx = u_slice.evict_release_idx;
   assign err_valid = u_slice.err_valid;
+  assign offb_done = u_slice.u_maint.offb_done_q;
   assign err = u_slice.err;
   assign snp_sender_credit = 8'(u_slice.u_snoop.credit_q);
   // Take off a credit spent in this cycle, because RSP flits and bypassed
@@ -886,6 +888,8 @@ module shn_formal_top
       c_ext_atomic : cover (atomic_lookup_q);
       c_ext_flush : cover (flush_done);
       c_ext_offboard : cover (offb_started);
+      c_ext_atomic_end : cover (atomic_done);
+      c_ext_offboard_end : cover (offb_done);
 `endif
     end
   end

@@ -348,10 +348,12 @@ module tb_shn_formal
 
   always @(posedge clk) begin
     if (rst_n && record_file != 0) begin
-      $fwrite(record_file, "%0d %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+      $fwrite(record_file,
+              "%0d %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
               cycle + 1, req_try, req_agent, req_line, req_kind, req_qos, drop_try, drop_agent,
               drop_line, store_try, rsp_hold, rsp_start, dat_hold, dat_start, credit_hold, ar_go,
-              r_go, r_pick, aw_go, w_go, b_go, data);
+              r_go, r_pick, aw_go, w_go, b_go, req_atomic, atomic_op, atomic_size, atomic_slot,
+              apb_go, apb_write, apb_reg, apb_value, data);
       if (dut.snp_valid) begin
         $display("record: cycle %0d, %s to node %0d for line %h", cycle + 1,
                  dut.snp_flit.op.name(), dut.snp_flit.tgt, dut.snp_flit.addr);

@@ -27,6 +27,14 @@ INPUTS = [
     ("aw_go_i", 1),
     ("w_go_i", 1),
     ("b_go_i", 1),
+    ("req_atomic_i", 1),
+    ("atomic_op_i", 3),
+    ("atomic_size_i", 1),
+    ("atomic_slot_i", 4),
+    ("apb_go_i", 1),
+    ("apb_write_i", 1),
+    ("apb_reg_i", 3),
+    ("apb_value_i", 4),
     ("data_i", 512),
 ]
 

@@ -7,7 +7,7 @@ export TMPDIR=/tmp
 
 OUT=${OUT:-build}/formal
 JOBS=${JOBS:-3}
-PROPS=${PROPS:-"ext conform snoop filter credit grant tracker complete"}
+PROPS=${PROPS:-"ext ends conform snoop filter credit grant tracker complete"}
 TASKS=${TASKS:-"bmc kind cover"}
 SEEDS=${SEEDS:-"1 2 3"}
 KNOWN=${KNOWN:-formal/known_failures.list}
@@ -25,6 +25,7 @@ declare -A title=(
   [complete]="answer within the completion bound"
   [conform]="message conformance"
   [ext]="every property, atomics and APB"
+  [ends]="end of an atomic and an offboarding"
 )
 
 sources="formal/shn_formal_agents.sv formal/shn_formal_mem.sv formal/shn_formal_apb.sv formal/shn_formal_top.sv"
@@ -79,11 +80,13 @@ run_task() {
       reached=$(grep -o 'reached cover statement .* step [0-9]*' "$dir.log" | head -1 | awk '{print $NF}')
       reached=${reached:-0}
       line="snoop reached in step $reached$from, trace in $dir/engine_0"
+      [ "$prop" = ends ] && line="end reached in step $reached$from, trace in $dir/engine_0"
       [ "$prop" = ext ] && line="every cover point reached, traces in $dir/engine_0"
       pass=1
       ;;
     cover/FAIL)
       line="undecided, no snoop is sent or unanswered within depth $depth$from"
+      [ "$prop" = ends ] && line="undecided, the end is not reached within depth $depth$from"
       [ "$prop" = ext ] && line="failed, a cover point is not reached within depth $depth"
       ;;
     cover/TIMEOUT) line="undecided, stopped by the ${limit} s limit" ;;
@@ -100,7 +103,7 @@ run_task() {
 
 # Read and flatten the harness once with the checks of every property
 defines=""
-for prop in $PROPS; do [ "$prop" = ext ] || defines="$defines -D SHN_FP_${prop^^}"; done
+for prop in $PROPS; do [ "$prop" = ext ] || [ "$prop" = ends ] || defines="$defines -D SHN_FP_${prop^^}"; done
 if [ -n "$defines" ]; then
   echo "formal: reading and flattening the harness"
   if ! nice yosys -q -l "$OUT/flat.log" -p "read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL \
@@ -113,7 +116,7 @@ fi
 
 # Read and flatten the extended harness, which adds atomics and APB
 # accesses, with the checks of every property
-if [[ " $PROPS " == *" ext "* ]]; then
+if [[ " $PROPS " == *" ext "* || " $PROPS " == *" ends "* ]]; then
   echo "formal: reading and flattening the extended harness"
   ext_defines="-D SHN_FORMAL_EXT"
   for prop in tracker credit grant snoop filter complete conform apb; do
@@ -132,6 +135,7 @@ read_rtlil shn_formal_ext_flat.il
 bmc: delete t:\$cover
 cover: chformal -lower
 cover: delete t:\$assert t:\$cover %u */c_ext_* %d
+cover: delete */c_ext_*_end
 script shn_formal_ext_reduce.ys
 
 [files]
@@ -157,6 +161,7 @@ prop_seeds() {
 seed_name() {
   awk -v p="$1" -v s="$2" '$1 == p && $2 == s {
     run = $4 == "+fast" ? "the fastest run" : "seed " substr($4, index($4, "seed+") + 5)
+    if ($4 == "+fast" && $5 != "") run = "the fastest run with " substr($5, 2)
     where = "at edge " $3
     if ($3 ~ /^@/) {
       split(substr($3, 2), part, ":")
@@ -189,7 +194,7 @@ build_harness() {
 # Give each property a copy of its sby file that starts from the flat
 # design and drops the checks of the other properties
 for prop in $PROPS; do
-  [ "$prop" = ext ] && continue
+  [ "$prop" = ext ] || [ "$prop" = ends ] && continue
   sed -e '/^\[script\]/,$d' "formal/shn_$prop.sby" >"$OUT/shn_$prop.sby"
   cat >>"$OUT/shn_$prop.sby" <<EOF
 [script]
@@ -208,7 +213,15 @@ done
 # choices on the flat design from reset and keep the last state as the
 # initial state. The replay fails if a check fails on the way.
 prepare_seed() {
-  local prop=$1 seed=$2 edge plusargs
+  local prop=$1 seed=$2 edge plusargs sim=sim flat=shn_formal_flat.il reduce=shn_formal_reduce.ys
+  local keep="delete t:\$assert t:\$cover %u */*_$prop %d"
+  # An end of the extended harness keeps every property and its own cover
+  if [ "$prop" = ends ]; then
+    sim=sim_ext
+    flat=shn_formal_ext_flat.il
+    reduce=shn_formal_ext_reduce.ys
+    keep="delete t:\$cover */c_ext_${seed}_end %d"
+  fi
   read -r edge plusargs < <(awk -v p="$prop" -v s="$seed" \
     '$1 == p && $2 == s { $1 = ""; $2 = ""; print; exit }' "$SEEDLIST")
   # Find the edge from the snoop it is tied to, so that a change of the
@@ -217,7 +230,7 @@ prepare_seed() {
     local nth=${edge#@} snoop
     nth=${nth%%:*}
     # shellcheck disable=SC2086
-    "$OUT/sim/Vtb" $plusargs +record="$OUT/seed_${prop}_$seed.probe" +record_cycles=2000 \
+    "$OUT/$sim/Vtb" $plusargs +record="$OUT/seed_${prop}_$seed.probe" +record_cycles=2000 \
       >"$OUT/seed_${prop}_$seed.probe.log" 2>&1
     snoop=$(grep -o '^record: cycle [0-9]*, Snp' "$OUT/seed_${prop}_$seed.probe.log" |
       sed -n "${nth}p" | awk '{print $3}' | tr -d ,)
@@ -226,13 +239,13 @@ prepare_seed() {
     echo "formal: $seed: snoop $nth leaves in cycle $snoop, start state at edge $edge"
   fi
   # shellcheck disable=SC2086
-  "$OUT/sim/Vtb" $plusargs +record="$OUT/seed_${prop}_$seed.rec" +record_cycles="$edge" \
+  "$OUT/$sim/Vtb" $plusargs +record="$OUT/seed_${prop}_$seed.rec" +record_cycles="$edge" \
     >"$OUT/seed_${prop}_$seed.log" 2>&1
   python3 scripts/formal_seed.py "$OUT/seed_${prop}_$seed.rec" "$OUT/seed_${prop}_$seed.yw" --cycles "$edge" \
     >>"$OUT/seed_${prop}_$seed.log" 2>&1 || return 1
-  nice yosys -q -l "$OUT/seed_${prop}_$seed.ys.log" -p "read_rtlil $OUT/shn_formal_flat.il; \
-    chformal -lower; delete t:\$assert t:\$cover %u */*_$prop %d; \
-    sim -r $OUT/seed_${prop}_$seed.yw -w -assert; script formal/shn_formal_reduce.ys; \
+  nice yosys -q -l "$OUT/seed_${prop}_$seed.ys.log" -p "read_rtlil $OUT/$flat; \
+    chformal -lower; $keep; \
+    sim -r $OUT/seed_${prop}_$seed.yw -w -assert; script formal/$reduce; \
     write_rtlil $OUT/seed_${prop}_$seed.il" >/dev/null 2>&1 || return 1
   sed -e '/^\[script\]/,$d' "formal/shn_$prop.sby" >"$OUT/shn_${prop}_$seed.sby"
   cat >>"$OUT/shn_${prop}_$seed.sby" <<EOF
@@ -267,8 +280,10 @@ run_seed() {
 # states
 for prop in $PROPS; do
   [ -n "$(selected_tasks "$prop")" ] && [ -n "$(prop_seeds "$prop")" ] || continue
-  if ! build_harness sim; then
-    echo "formal: the harness did not build, see $OUT/sim.build.log"
+  harness=sim
+  [ "$prop" = ends ] && harness=sim_ext
+  if ! build_harness "$harness" "$([ "$prop" = ends ] && echo -DSHN_FORMAL_EXT)"; then
+    echo "formal: the harness did not build, see $OUT/$harness.build.log"
     exit 1
   fi
 done
@@ -290,15 +305,17 @@ for prop in $PROPS; do
 done
 wait
 
-# A snoop check from a start state that reaches no snoop within the depth
-# is undecided
-for seed in $(prop_seeds snoop); do
-  if [ -f "$OUT/snoop_bmc_$seed.pass" ] && [ -f "$OUT/snoop_cover_$seed.result" ] &&
-    ! [ -f "$OUT/snoop_cover_$seed.pass" ]; then
-    sed -i 's/ passed BMC to depth \([0-9]*\)/ undecided, passed BMC to depth \1, which no snoop reaches/' \
-      "$OUT/snoop_bmc_$seed.result"
-    rm -f "$OUT/snoop_bmc_$seed.pass"
-  fi
+# A check from a start state whose cover task reaches nothing within the
+# depth is undecided
+for prop in snoop ends; do
+  for seed in $(prop_seeds "$prop"); do
+    if [ -f "$OUT/${prop}_bmc_$seed.pass" ] && [ -f "$OUT/${prop}_cover_$seed.result" ] &&
+      ! [ -f "$OUT/${prop}_cover_$seed.pass" ]; then
+      sed -i 's/ passed BMC to depth \([0-9]*\)/ undecided, passed BMC to depth \1, which its cover does not reach/' \
+        "$OUT/${prop}_bmc_$seed.result"
+      rm -f "$OUT/${prop}_bmc_$seed.pass"
+    fi
+  done
 done
 
 # Run the concurrent forms in Verilator

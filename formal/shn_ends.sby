@@ -1,0 +1,22 @@
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 12
+bmc: timeout 900
+bmc: aigsmt none
+cover: mode cover
+cover: depth 12
+cover: timeout 900
+
+[engines]
+bmc: abc bmc3
+cover: smtbmc yices
+
+[script]
+read_rtlil seed.il
+
+[files]
+seed.il
