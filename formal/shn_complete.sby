@@ -4,13 +4,13 @@ pdr
 
 [options]
 bmc: mode bmc
-bmc: depth 16
-bmc: timeout 600
+bmc: depth 20
+bmc: timeout 900
 pdr: mode prove
 pdr: timeout 2700
 
 [engines]
-bmc: smtbmc yices
+bmc: abc bmc3
 pdr: abc pdr
 
 [script]

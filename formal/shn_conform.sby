@@ -5,13 +5,14 @@ deep
 [options]
 bmc: mode bmc
 bmc: depth 16
-bmc: timeout 2400
+bmc: timeout 1200
 deep: mode bmc
 deep: depth 20
 deep: timeout 3600
 
 [engines]
-smtbmc yices
+bmc: abc bmc3
+deep: abc bmc3
 
 [script]
 read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL -D SHN_FP_CONFORM -f rtl/shn_formal.f formal/shn_formal_agents.sv formal/shn_formal_mem.sv formal/shn_formal_top.sv --top shn_formal_top

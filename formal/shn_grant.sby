@@ -5,8 +5,8 @@ pdr
 
 [options]
 bmc: mode bmc
-bmc: depth 16
-bmc: timeout 600
+bmc: depth 17
+bmc: timeout 1200
 deep: mode bmc
 deep: depth 20
 deep: timeout 3600
@@ -14,8 +14,8 @@ pdr: mode prove
 pdr: timeout 3000
 
 [engines]
-bmc: smtbmc yices
-deep: smtbmc yices
+bmc: abc bmc3
+deep: abc bmc3
 pdr: abc pdr
 
 [script]

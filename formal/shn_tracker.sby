@@ -5,17 +5,17 @@ pdr
 
 [options]
 bmc: mode bmc
-bmc: depth 16
-bmc: timeout 600
+bmc: depth 22
+bmc: timeout 900
 deep: mode bmc
-deep: depth 20
+deep: depth 26
 deep: timeout 3600
 pdr: mode prove
 pdr: timeout 2700
 
 [engines]
-bmc: smtbmc yices
-deep: smtbmc yices
+bmc: abc bmc3
+deep: abc bmc3
 pdr: abc pdr
 
 [script]
