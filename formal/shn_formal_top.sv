@@ -51,6 +51,10 @@ module shn_formal_top
   localparam line_t Line1 = line_t'(8);
   localparam int OutDepth = 2;
   localparam int WqSlots = SfWqDepth + 1;
+
+  // Match the error sources of the slice, a group of ports each for the
+  // receiver and the snoop unit
+  localparam int NumErrSrc = 4 + 2 * SnpRspPorts;
   localparam int CountW = $clog2(CompleteBound + 2);
 
   // Atomics and APB accesses widen every proof, so only the extended
@@ -344,8 +348,8 @@ module shn_formal_top
   evict_t evict_wake_idx;
   logic evict_release_valid;
   evict_t evict_release_idx;
-  logic [5:0] err_valid;
-  err_evt_t [5:0] err;
+  logic [NumErrSrc-1:0] err_valid;
+  err_evt_t [NumErrSrc-1:0] err;
   logic [7:0] snp_sender_credit;
   logic [7:0] rsp_sender_credit;
   logic [7:0] dat_sender_credit;
@@ -544,13 +548,11 @@ module shn_formal_top
   assign req_in_sum_bad = 8'(in_credit_req) + 8'(u_slice.u_ingress.credit_q) +
                           8'(u_slice.u_ingress.buf_count_q) + 8'(u_slice.u_ingress.owed_q) !=
                           8'(ReqBufDepth);
-  assign rsp_in_sum_bad[0] = 8'(in_credit_rsp[0]) + 8'(u_slice.u_rsp_rx.rsp_credit_q) +
-                             8'(u_slice.u_rsp_rx.rsp_count) + 8'(u_slice.u_rsp_rx.rsp_owed_q) !=
-                             (rsp_rx_started ? 8'(RspInDepth) : 8'd0);
-
-  // Bound the second lane at the port, because the receiver keeps no
-  // counters of its own for it
-  assign rsp_in_sum_bad[1] = in_credit_rsp[1] > 5'(RspInDepth);
+  for (genvar lane = 0; lane < RspInLanes; lane++) begin : g_rsp_in_sum
+    assign rsp_in_sum_bad[lane] = 8'(in_credit_rsp[lane]) +
+        8'(u_slice.u_rsp_rx.rsp_credit_q[lane]) + 8'(u_slice.u_rsp_rx.rsp_count[lane]) +
+        8'(u_slice.u_rsp_rx.rsp_owed_q[lane]) != (rsp_rx_started ? 8'(RspInDepth) : 8'd0);
+  end
   assign dat_in_sum_bad = 8'(in_credit_dat) + 8'(u_slice.u_rsp_rx.dat_credit_q) +
                           8'(u_slice.u_rsp_rx.dat_count) + 8'(u_slice.u_rsp_rx.dat_owed_q) !=
                           (rsp_rx_started ? 8'(DatInDepth) : 8'd0);
@@ -696,7 +698,7 @@ module shn_formal_top
       rsp_unexpected_q <= 1'b0;
     end else begin
       rsp_unexpected_q <= 1'b0;
-      for (int k = 0; k < 6; k++) begin
+      for (int k = 0; k < NumErrSrc; k++) begin
         if (err_valid[k] && err[k].code == ErrRspUnexpected) rsp_unexpected_q <= 1'b1;
       end
     end
