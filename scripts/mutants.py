@@ -121,10 +121,22 @@ def shuffled(lines, seed):
     return result.stdout.splitlines()
 
 
-def draw(count, seed, units=(), since=None):
+def in_ranges(path, number, ranges):
+    """True when no ranges are given or path:number falls in one of them."""
+    if not ranges:
+        return True
+    for entry in ranges:
+        where, span = entry.rsplit(":", 1)
+        first, _, last = span.partition("-")
+        if where == path and int(first) <= number <= int(last or first):
+            return True
+    return False
+
+
+def draw(count, seed, units=(), since=None, ranges=()):
     existing = read_table()
     taken = {(row["file"], int(row["line"])) for row in existing}
-    pool = candidates(units, since)
+    pool = [row for row in candidates(units, since) if in_ranges(row[0], row[1], ranges)]
     keys = [f"{path}:{number}" for path, number, *_ in pool]
     order = shuffled(keys, seed)
     by_key = {f"{entry[0]}:{entry[1]}": entry for entry in pool}
@@ -626,6 +638,8 @@ def main():
     d.add_argument("--units", nargs="*", default=[])
     d.add_argument("--changed-since", default=None,
                    help="draw only lines that differ from this git revision")
+    # draw only from these lines, given as file:first-last
+    d.add_argument("--lines", nargs="*", default=[])
     r = sub.add_parser("run")
     r.add_argument("--units", nargs="*", default=[])
     r.add_argument("--only", nargs="*", default=[])
@@ -637,7 +651,7 @@ def main():
     r.add_argument("--out", default="build/mutants")
     args = parser.parse_args()
     if args.cmd == "draw":
-        draw(args.count, args.seed, args.units, args.changed_since)
+        draw(args.count, args.seed, args.units, args.changed_since, args.lines)
         return 0
     return run(args)
 

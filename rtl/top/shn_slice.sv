@@ -77,12 +77,14 @@ module shn_slice
   logic hz_res_valid;
   trk_t hz_res_trk;
   logic hz_res_chained;
+  logic hz_rereport_valid;
+  trk_t hz_rereport_trk;
   logic [NumTrk-1:0] hz_chained;
   logic [NumTrk-1:0] hz_waiting;
   logic wake_valid;
   trk_t wake_trk;
-  logic release_valid;
-  trk_t release_trk;
+  logic [NumRelease-1:0] release_valid;
+  trk_t [NumRelease-1:0] release_trk;
 
   // I/O write stream order
   logic post_valid;
@@ -264,6 +266,8 @@ module shn_slice
       .hz_res_valid_o       (hz_res_valid),
       .hz_res_trk_o         (hz_res_trk),
       .hz_res_chained_o     (hz_res_chained),
+      .hz_rereport_valid_o  (hz_rereport_valid),
+      .hz_rereport_trk_o    (hz_rereport_trk),
       .hz_chained_o         (hz_chained),
       .hz_waiting_o         (hz_waiting),
       .wake_valid_o         (wake_valid),
@@ -364,6 +368,8 @@ module shn_slice
       .hz_res_valid_i       (hz_res_valid),
       .hz_res_trk_i         (hz_res_trk),
       .hz_res_chained_i     (hz_res_chained),
+      .hz_rereport_valid_i  (hz_rereport_valid),
+      .hz_rereport_trk_i    (hz_rereport_trk),
       .wake_valid_i         (wake_valid),
       .wake_trk_i           (wake_trk),
       .hz_waiting_i         (hz_waiting),
@@ -403,8 +409,8 @@ module shn_slice
       .hdr_req_valid_i      (hdr_req_valid),
       .hdr_req_trk_i        (hdr_req_trk),
       .hdr_o                (hdr),
-      .compack_valid_i      (compack_valid[0]),
-      .compack_trk_i        (compack_trk[0]),
+      .compack_valid_i      (compack_valid),
+      .compack_trk_i        (compack_trk),
       .wdata_valid_i        (wdata_valid),
       .wdata_trk_i          (wdata_trk),
       .ack_exp_o            (ack_exp),
@@ -489,13 +495,6 @@ module shn_slice
       .err_valid_o    (err_valid[ErrRspRx+:SnpRspPorts]),
       .err_o          (err[ErrRspRx+:SnpRspPorts])
   );
-
-  // The tracker table takes one CompAck a cycle, so only lane 0 is
-  // connected. Lane 1 must never carry a CompAck until it takes two.
-  logic unused_compack_lane;
-  assign unused_compack_lane = ^{compack_valid[1], compack_trk[1]};
-
-  `SHN_ASSERT(compack_lane1_idle_a, !compack_valid[1])
 
   // operand WriteData shares the receive payload
   shn_atomic u_atomic (
