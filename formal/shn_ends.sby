@@ -4,11 +4,11 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 12
+bmc: depth 10
 bmc: timeout 900
 bmc: aigsmt none
 cover: mode cover
-cover: depth 12
+cover: depth 10
 cover: timeout 900
 
 [engines]

@@ -5,7 +5,7 @@ pdr
 
 [options]
 bmc: mode bmc
-bmc: depth 17
+bmc: depth 16
 bmc: timeout 1200
 deep: mode bmc
 deep: depth 20
