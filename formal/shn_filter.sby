@@ -4,8 +4,8 @@ deep
 
 [options]
 bmc: mode bmc
-bmc: depth 19
-bmc: timeout 900
+bmc: depth 18
+bmc: timeout 1200
 deep: mode bmc
 deep: depth 22
 deep: timeout 3600
