@@ -793,7 +793,21 @@ M35  ``shn_maint_ctrl``     killed     small unit maint 1
 M36  ``shn_maint``          killed     small unit maint 1
 M37  ``shn_hazard_stream``  killed     small unit hazard 1
 M38  ``shn_hazard_stream``  killed     small unit hazard 1
+M39  ``shn_sf_wq``          killed     small unit sf_pipe 1
+M40  ``shn_sf_wq``          survived   none, listed as a known survivor
+M41  ``shn_sf_wq``          killed     small unit sf_pipe 1
+M42  ``shn_sf_wq``          survived   none, listed as a known survivor
 ==== ====================== ========== ============================
+
+Rows M39 to M42 were drawn later over the write queue drain and run by
+``make mutants MUTANT_UNITS="shn_sf_wq shn_sf_pipe shn_ingress"``, one
+mutant at a time on the loaded machine, with M06, M24 and M30, which were
+all caught again. M40 and M42 each extend a loop one past the last slot, so
+the extra iteration only writes out of range, as in M18, M19, M21 and M25.
+Their eqy proofs (``scripts/mutant_equiv.py``) did not finish, because the
+two copies of the set images split the write queue into 23,544 partitions,
+of which about 1,200 were proved in ten minutes. Both are therefore listed
+in ``dv/mutants/known_survivors.list``.
 
 Survivors
 ~~~~~~~~~

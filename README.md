@@ -143,7 +143,7 @@ each is given in `syn/README.rst`.
 | Cells, flops, RAM macros, one slice, flat | about 60,000 cells to route whole | **133,580**, 19,965, 110 | **333,003**, 51,022, 195 (commit 2874e85) | `make synth` |
 | Coverage of the design, small build | 90% line and branch | 99.6% line, 97.4% branch, 94.5% toggle (Verilator's statement blocks, 80 tests) | | `make coverage` |
 | Cover points of the test plan | every bin hit, or excluded with its reason | 115 of 115 bins hit (108 in the small build, 7 large-only from three large tests), none excluded | | `make coverage` |
-| Mutants of the table | every one killed, proved equivalent or one of at most two waived | 37 of 37 rows: 33 killed, 4 proved equivalent (M18, M19, M21, M25), none waived, 3.6 minutes | | `make mutants`, `make mutants-equiv` |
+| Mutants of the table | every one killed, proved equivalent or one of at most two waived | 37 of 37 rows: 33 killed, 4 proved equivalent (M18, M19, M21, M25), none waived, 3.6 minutes. Later write queue rows M39 to M42: M39 and M41 killed, M40 and M42 waived as known survivors | | `make mutants`, `make mutants-equiv` |
 | Protocol model, four cut-down variants | each within 5 minutes | 33,947 to 516,823 states, no error, 15 s to 266 s each | | `make model` |
 | Filter pipeline model, write queues of two and one | passes | 415,628 and 393,374 states, no error, 114 s and 123 s | | `make model` |
 | Formal, 2 agents, 2 colliding lines in a one-way filter, 4 trackers | proofs | link credits proved by k-induction; tracker, retry and grant credits (with the reserved tracker of each class), filter agreement and conformance pass BMC to depth 16; snoop passes BMC to depth 12 from five start states recorded in simulation, each reaching a snoop; every property with atomics and APB accesses passes BMC to depth 14; completion undecided | | `make formal` |
@@ -195,6 +195,11 @@ each is given in `syn/README.rst`.
   variant combines three caching agents with filter evictions, and three
   further cuts of that case did not finish in 300 s, so it is covered only
   by simulation (`evict_coarse`, `random_evict`).
+- Write queue mutants M40 and M42 survive their unit test and are listed in
+  `dv/mutants/known_survivors.list`. Each extends a loop one past the last
+  slot, whose extra iteration only writes out of range, but `make
+  mutants-equiv` did not finish for them (23,544 partitions, about 1,200
+  proved in ten minutes).
 - Of the formal proofs (`make formal`) only link credit conservation is
   unbounded (k-induction). Tracker, retry and grant credits (with the
   reserved tracker of each class), filter agreement and conformance pass
