@@ -929,6 +929,21 @@ function in ``shn_pkg`` (``rr_pick``), so the line of M32 has left
 in the shared function. ``scripts/mutants.py run --only M32 M59`` gave
 M59 killed by its test and M32 ``line gone``, and ``make mutants`` fails
 on that row until it is retired.
+M45  ``shn_sf_wq``          killed     small unit sf_pipe 1
+M46  ``shn_sf_wq``          survived   none, listed as a known survivor
+M47  ``shn_sf_wq``          killed     small unit sf_pipe 1
+M48  ``shn_sf_wq``          survived   none, listed as a known survivor
+==== ====================== ========== ============================
+
+Rows M45 to M48 were drawn later over the write queue drain and run by
+``make mutants MUTANT_UNITS="shn_sf_wq shn_sf_pipe shn_ingress"``, one
+mutant at a time on the loaded machine, with M06, M24 and M30, which were
+all caught again. M46 and M48 each extend a loop one past the last slot, so
+the extra iteration only writes out of range, as in M18, M19, M21 and M25.
+Their eqy proofs (``scripts/mutant_equiv.py``) did not finish, because the
+two copies of the set images split the write queue into 23,544 partitions,
+of which about 1,200 were proved in ten minutes. Both are therefore listed
+in ``dv/mutants/known_survivors.list``.
 
 Survivors
 ~~~~~~~~~

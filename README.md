@@ -204,6 +204,11 @@ each is given in `syn/README.rst`.
   variant combines three caching agents with filter evictions, and three
   further cuts of that case did not finish in 300 s, so it is covered only
   by simulation (`evict_coarse`, `random_evict`).
+- Write queue mutants M40 and M42 survive their unit test and are listed in
+  `dv/mutants/known_survivors.list`. Each extends a loop one past the last
+  slot, whose extra iteration only writes out of range, but `make
+  mutants-equiv` did not finish for them (23,544 partitions, about 1,200
+  proved in ten minutes).
 - Of the formal proofs (`make formal`) only link credit conservation is
   unbounded (k-induction). Tracker, retry and grant credits (with the
   reserved tracker of each class), filter agreement and conformance pass
