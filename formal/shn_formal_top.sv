@@ -552,8 +552,8 @@ module shn_formal_top
   assign rsp_rx_started = u_slice.u_rsp_rx.started_q;
 
   assign req_in_sum_bad = 8'(in_credit_req) + 8'(u_slice.u_ingress.credit_q) +
-                          8'(u_slice.u_ingress.buf_count_q) + 8'(u_slice.u_ingress.owed_q) !=
-                          8'(ReqBufDepth);
+                          8'(u_slice.u_ingress.in_valid_q) + 8'(u_slice.u_ingress.buf_count_q) +
+                          8'(u_slice.u_ingress.owed_q) != 8'(ReqBufDepth);
   for (genvar lane = 0; lane < RspInLanes; lane++) begin : g_rsp_in_sum
     assign rsp_in_sum_bad[lane] = 8'(in_credit_rsp[lane]) +
         8'(u_slice.u_rsp_rx.rsp_credit_q[lane]) + 8'(u_slice.u_rsp_rx.rsp_count[lane]) +
