@@ -41,14 +41,12 @@ always @(posedge clk) begin
   end
 end
 
-`ifdef SHN_TB_WQ_STALL
 // write-queue stalls of each slice while the R channel is measured
 longint wq_stalls[Slices];
 for (genvar g = 0; g < Slices; g++) begin : g_wq_probe
   always @(posedge clk)
     if (measure_r && u_dut.g_slice[g].u_slice.u_sf_pipe.wq_stall) wq_stalls[g]++;
 end
-`endif
 
 // ------------------------------------------------------------------
 // Helpers
@@ -213,12 +211,8 @@ task automatic stream_report(string name);
        env.lane_flits[0][0],
        env.lane_flits[0][1]
        ));
-`ifdef SHN_TB_WQ_STALL
   for (int s = 0; s < Slices; s++)
   note($sformatf("%s: slice %0d write queue stalled %0d of %0d cycles", name, s, wq_stalls[s], r_cycles));
-`else
-  note($sformatf("%s: write-queue stalls not counted, this build has no u_sf_pipe.wq_stall probe", name));
-`endif
 endtask
 
 task automatic stream_measure_start();
@@ -226,9 +220,7 @@ task automatic stream_measure_start();
   r_busy = 0;
   r_cycles = 0;
   env.clear_lane_use();
-`ifdef SHN_TB_WQ_STALL
   foreach (wq_stalls[s]) wq_stalls[s] = 0;
-`endif
 endtask
 
 // ------------------------------------------------------------------
