@@ -251,3 +251,15 @@ each is given in `syn/README.rst`.
 - The top-level testbench reads the filter through hierarchical paths, so it
   cannot run on the flat synthesized netlist. The gate-level check
   (`scripts/run_gls.sh`) runs its own ReadShared miss test instead.
+- The agents of the top-level testbench put each RSP flit on either lane,
+  but lane 1 returns no credit yet, so every flit still goes on lane 0. The
+  tests that need both lanes (`lanes_two_acks`, `lanes_ack_snoop`,
+  `lanes_evict_three`, `lanes_duplicate`, `lanes_unexpected`,
+  `lanes_credit_hold`, `lanes_reset` and `lanes_offboard`) fail in both
+  builds and are listed in `dv/tests/known_failures.list`. With one lane
+  the small build streams random sets into a full filter at 44.99% R-channel
+  use against its 45% target (`make test`, `small top
+  perf_stream_random_full`).
+- The stream tests count write-queue stalls only when `dv/top/tb.f` defines
+  `SHN_TB_WQ_STALL`, because the `u_sf_pipe.wq_stall` probe is not in this
+  design yet. Without it they print that the stalls were not counted.
