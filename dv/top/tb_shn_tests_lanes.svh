@@ -46,7 +46,8 @@ end
 longint wq_stalls[Slices];
 for (genvar g = 0; g < Slices; g++) begin : g_wq_probe
   always @(posedge clk)
-    if (measure_r && u_dut.g_slice[g].u_slice.u_sf_pipe.wq_stall) wq_stalls[g]++;
+    if (measure_r && u_dut.g_slice[g].u_slice.u_sf_pipe.wq_stall)
+      wq_stalls[g]++;
 end
 `endif
 
@@ -88,11 +89,14 @@ endfunction
 task automatic lanes_wait_queued(rsp_op_e op, int want, int src, string what);
   int n;
   n = 0;
-  while (lanes_queued(op, src) < want && n < 3000) begin
+  while (lanes_queued(
+      op, src
+  ) < want && n < 3000) begin
     @(posedge clk);
     n++;
   end
-  if (lanes_queued(op, src) < want) fail($sformatf("%s: %0d %s never queued", what, want, op.name()));
+  if (lanes_queued(op, src) < want)
+    fail($sformatf("%s: %0d %s never queued", what, want, op.name()));
 endtask
 
 // Move the first queued RSP flit of slice 0 that matches to the head of the queue, on a given lane
@@ -120,7 +124,9 @@ endfunction
 task automatic lanes_release(int rsp_count, int dat_count);
   int n;
   n = 0;
-  while (!lanes_due(rsp_count, dat_count) && n < 200) begin
+  while (!lanes_due(
+      rsp_count, dat_count
+  ) && n < 200) begin
     @(posedge clk);
     n++;
   end
@@ -132,8 +138,11 @@ task automatic lanes_release(int rsp_count, int dat_count);
     n++;
   end
   if (env.rsp_allow[0] > 0 || env.dat_allow[0] > 0)
-    fail($sformatf("lanes: %0d RSP and %0d DAT flits still held after 200 cycles", env.rsp_allow[0],
-                   env.dat_allow[0]));
+    fail($sformatf(
+         "lanes: %0d RSP and %0d DAT flits still held after 200 cycles",
+         env.rsp_allow[0],
+         env.dat_allow[0]
+         ));
   @(posedge clk);
 endtask
 
@@ -142,12 +151,15 @@ task automatic lanes_issue_wait(int agent, req_op_e op, line_t line);
   int txn;
   int n;
   txn = env.ag[agent].issue(op, line);
-  n = 0;
-  while (env.ag[agent].reqs.exists(txn) && n < 3000) begin
+  n   = 0;
+  while (env.ag[agent].reqs.exists(
+      txn
+  ) && n < 3000) begin
     @(posedge clk);
     n++;
   end
-  if (n >= 3000) fail($sformatf("%s from %0d to %s did not finish", op.name(), agent, hex_line(line)));
+  if (n >= 3000)
+    fail($sformatf("%s from %0d to %s did not finish", op.name(), agent, hex_line(line)));
 endtask
 
 function automatic void lanes_expect(int seen, string what);
@@ -160,8 +172,16 @@ function automatic void lanes_expect_credits(string what);
   for (int s = 0; s < Slices; s++)
   for (int l = 0; l < RspInLanes; l++)
   if (env.credits[s][env.rsp_channel(l)] != RspInDepth)
-    fail($sformatf("%s: slice %0d RSP lane %0d holds %0d credits, its buffer has %0d", what, s, l,
-                   env.credits[s][env.rsp_channel(l)], RspInDepth));
+    fail($sformatf(
+         "%s: slice %0d RSP lane %0d holds %0d credits, its buffer has %0d",
+         what,
+         s,
+         l,
+         env.credits[s][env.rsp_channel(
+             l
+         )],
+         RspInDepth
+         ));
 endfunction
 
 task automatic lanes_wait_credits(string what);
@@ -173,7 +193,8 @@ task automatic lanes_wait_credits(string what);
     n++;
     full = 1;
     for (int s = 0; s < Slices; s++)
-    for (int l = 0; l < RspInLanes; l++) if (env.credits[s][env.rsp_channel(l)] != RspInDepth) full = 0;
+    for (int l = 0; l < RspInLanes; l++)
+    if (env.credits[s][env.rsp_channel(l)] != RspInDepth) full = 0;
   end while (!full && n < 200);
   lanes_expect_credits(what);
 endtask
@@ -215,9 +236,11 @@ task automatic stream_report(string name);
        ));
 `ifdef SHN_TB_WQ_STALL
   for (int s = 0; s < Slices; s++)
-  note($sformatf("%s: slice %0d write queue stalled %0d of %0d cycles", name, s, wq_stalls[s], r_cycles));
+  note($sformatf(
+       "%s: slice %0d write queue stalled %0d of %0d cycles", name, s, wq_stalls[s], r_cycles));
 `else
-  note($sformatf("%s: write-queue stalls not counted, this build has no u_sf_pipe.wq_stall probe", name));
+  note($sformatf(
+       "%s: write-queue stalls not counted, this build has no u_sf_pipe.wq_stall probe", name));
 `endif
 endtask
 
@@ -313,8 +336,12 @@ task automatic test_lanes_evict_three();
   int n;
   data_t dirty;
   lanes_set_lines(SfSets - 9, 17, l);
-  note($sformatf("lanes_evict_three: set %0d of slice 0, V0 owned dirty by agent 1 and shared by 2 and 3",
-                 set_of(l[0])));
+  note($sformatf(
+       "lanes_evict_three: set %0d of slice 0, V0 owned dirty by agent 1 and shared by 2 and 3",
+       set_of(
+           l[0]
+       )
+       ));
   request(1, ReqReadUnique, l[0]);
   store_line(1, l[0]);
   dirty = env.shadow_of(l[0]);
@@ -332,15 +359,20 @@ task automatic test_lanes_evict_three();
   // Wait for the owner's SnpRespData and both sharers' SnpResps
   evict_txn = -1;
   n = 0;
-  while (n < 3000 && (evict_txn < 0 || env.dati_q[0].size() == 0 ||
-                      lanes_queued(RspSnpResp, -1, evict_txn) < 2)) begin
+  while (n < 3000 && (evict_txn < 0 || env.dati_q[0].size() == 0 || lanes_queued(
+      RspSnpResp, -1, evict_txn
+  ) < 2)) begin
     @(posedge clk);
     n++;
     foreach (env.rspi_q[0][i])
-    if (env.rspi_q[0][i].f.op == RspSnpResp && env.ref_model.is_evict_htxn(int'(env.rspi_q[0][i].f.txn)))
+    if (env.rspi_q[0][i].f.op == RspSnpResp && env.ref_model.is_evict_htxn(
+            int'(env.rspi_q[0][i].f.txn)
+        ))
       evict_txn = int'(env.rspi_q[0][i].f.txn);
   end
-  if (evict_txn < 0 || env.dati_q[0].size() == 0 || lanes_queued(RspSnpResp, -1, evict_txn) < 2) begin
+  if (evict_txn < 0 || env.dati_q[0].size() == 0 || lanes_queued(
+          RspSnpResp, -1, evict_txn
+      ) < 2) begin
     fail("lanes_evict_three: the eviction's three answers never queued");
     lanes_flow();
     return;
@@ -351,13 +383,14 @@ task automatic test_lanes_evict_three();
   // Move the eviction's last two SnpResps to the head, then release them with the SnpRespData
   picked.delete();
   for (int k = env.rspi_q[0].size() - 1; k >= 0 && picked.size() < 2; k--)
-  if (env.rspi_q[0][k].f.op == RspSnpResp && int'(env.rspi_q[0][k].f.txn) == evict_txn) begin
-    picked.push_front(env.rspi_q[0][k]);
-    env.rspi_q[0].delete(k);
-  end
+    if (env.rspi_q[0][k].f.op == RspSnpResp && int'(env.rspi_q[0][k].f.txn) == evict_txn) begin
+      picked.push_front(env.rspi_q[0][k]);
+      env.rspi_q[0].delete(k);
+    end
   for (int k = picked.size() - 1; k >= 0; k--) env.rspi_q[0].push_front(picked[k]);
-  note($sformatf("lanes_evict_three: two SnpResps and the SnpRespData of home txn %0d in one cycle",
-                 evict_txn));
+  note($sformatf(
+       "lanes_evict_three: two SnpResps and the SnpRespData of home txn %0d in one cycle", evict_txn
+       ));
   lanes_release(2, 1);
   lanes_flow();
   wait_quiet(5000);
@@ -462,16 +495,23 @@ task automatic test_lanes_credit_hold();
   agents = (NumCaching > 16) ? 16 : NumCaching;
   start_traffic(agents, 8, 12);
   for (int l = 0; l < RspInLanes; l++) begin
-    note($sformatf("lanes_credit_hold: the fabric keeps the credits of lane %0d from the agents", l));
+    note($sformatf("lanes_credit_hold: the fabric keeps the credits of lane %0d from the agents", l
+         ));
     lanes_clear();
     env.clear_lane_use();
     env.lane_held[0][l] = 1;
     wait_cycles(3000);
     env.lane_held[0][l] = 0;
-    note($sformatf("lanes_credit_hold: %0d flits on lane 0, %0d on lane 1, %0d transactions completed",
-                   env.lane_flits[0][0], env.lane_flits[0][1], completed));
-    if (env.lane_flits[0][l] != 0) fail($sformatf("lanes_credit_hold: lane %0d was used while held", l));
-    if (env.lane_flits[0][1-l] == 0) fail($sformatf("lanes_credit_hold: lane %0d carried nothing", 1 - l));
+    note($sformatf(
+         "lanes_credit_hold: %0d flits on lane 0, %0d on lane 1, %0d transactions completed",
+         env.lane_flits[0][0],
+         env.lane_flits[0][1],
+         completed
+         ));
+    if (env.lane_flits[0][l] != 0)
+      fail($sformatf("lanes_credit_hold: lane %0d was used while held", l));
+    if (env.lane_flits[0][1-l] == 0)
+      fail($sformatf("lanes_credit_hold: lane %0d carried nothing", 1 - l));
   end
 
   // both lanes again, then drain and count the credits
@@ -502,7 +542,8 @@ task automatic lanes_release_case(int set, int offset);
   for (int i = 1; i < 16; i++) lanes_issue_wait(3, ReqReadShared, l[i]);
   wait_cycles(20);
   if (env.ag[2].ack_wait.size() != 1) begin
-    fail($sformatf("lanes_release: agent 2 holds %0d CompAcks, expected 1", env.ag[2].ack_wait.size()));
+    fail($sformatf(
+         "lanes_release: agent 2 holds %0d CompAcks, expected 1", env.ag[2].ack_wait.size()));
     return;
   end
   env.ag[2].ack_delay = 0;
@@ -522,14 +563,16 @@ task automatic lanes_release_case(int set, int offset);
     void'(env.ag[0].issue(ReqReadUnique, l[0]));
   end
   wait_quiet(5000);
-  if (evictions_of(l[0]) == 0) fail($sformatf("lanes_release: V0 of set %0d was never evicted", set));
+  if (evictions_of(l[0]) == 0)
+    fail($sformatf("lanes_release: V0 of set %0d was never evicted", set));
   if (env.ag[0].reqs.size() != 0 || env.ag[4].reqs.size() != 0)
     fail($sformatf("lanes_release: requests of set %0d still open", set));
   env.ag[0].load(l[0]);
 endtask
 
 task automatic test_lanes_release();
-  note("lanes_release: a same-line request and an eviction insertion in every cycle around a release");
+  note(
+      "lanes_release: a same-line request and an eviction insertion in every cycle around a release");
   for (int offset = -4; offset <= 12; offset++) lanes_release_case(SfSets - 20 - offset, offset);
 endtask
 
@@ -635,10 +678,14 @@ task automatic test_lanes_offboard();
   alternate = 0;
   env.stop_traffic();
   wait_quiet(20000);
-  note($sformatf("lanes_offboard: agent 5 sent %0d flits on lane 0 and %0d on lane 1",
-                 lanes_node_flits[a][0], lanes_node_flits[a][1]));
+  note($sformatf(
+       "lanes_offboard: agent 5 sent %0d flits on lane 0 and %0d on lane 1",
+       lanes_node_flits[a][0],
+       lanes_node_flits[a][1]
+       ));
   for (int l = 0; l < RspInLanes; l++)
-  if (lanes_node_flits[a][l] == 0) fail($sformatf("lanes_offboard: agent 5 sent nothing on lane %0d", l));
+    if (lanes_node_flits[a][l] == 0)
+      fail($sformatf("lanes_offboard: agent 5 sent nothing on lane %0d", l));
   if (env.mem_of(held[1]) != dirty) fail("lanes_offboard: the agent's dirty line was not written");
   offboard_return(a, held[0]);
   void'(expect_state(a, held[0], CsE));
@@ -662,9 +709,13 @@ task automatic random_stream(int agents, int depth);
       if (env.ag[a].outstanding() >= depth) continue;
       // Draw a new tag with every set, because the slice hash may take tag bits alone
       do begin
-        line = {TagW'(32'h0040_0000 + a * 32'h0001_0000 + count[a]), SetW'($urandom_range(SfSets - 1, 0))};
+        line = {
+          TagW'(32'h0040_0000 + a * 32'h0001_0000 + count[a]), SetW'($urandom_range(SfSets - 1, 0))
+        };
         count[a]++;
-      end while (home_slice(line) != 0);
+      end while (home_slice(
+          line
+      ) != 0);
       void'(env.ag[a].issue(ReqReadShared, line));
     end
   end
@@ -674,8 +725,11 @@ task automatic perf_random(string name, bit full);
   real use_pct;
   real target;
   if (full) begin
-    note($sformatf("%s: every way of the %0d sets of slice 0 recorded for agents that dropped the lines",
-                   name, SfSets));
+    note($sformatf(
+         "%s: every way of the %0d sets of slice 0 recorded for agents that dropped the lines",
+         name,
+         SfSets
+         ));
     for (int set = 0; set < SfSets; set++) preload_set(0, set, TagW'(32'h0010_0000));
   end
   note($sformatf("%s: eight agents reading random sets of slice 0", name));
@@ -692,13 +746,17 @@ task automatic perf_random(string name, bit full);
   wait_cycles(10000);
   measure_r = 0;
   random_stream_on = 0;
-  note($sformatf("%s: %0d R beats in %0d cycles, %0d evictions", name, r_busy, r_cycles,
-                 env.ref_model.ev_count));
+  note(
+      $sformatf(
+      "%s: %0d R beats in %0d cycles, %0d evictions", name, r_busy, r_cycles, env.ref_model.ev_count
+      ));
   stream_report(name);
   use_pct = 100.0 * real'(r_busy) / real'(r_cycles);
   target  = (BuildName == "large") ? 85.0 : 45.0;
-  measure(full ? "R-channel use on random sets with a full filter, slice 0" :
-          "R-channel use on random sets, slice 0", use_pct, target, 1, "%");
+  measure(
+      full ? "R-channel use on random sets with a full filter, slice 0" :
+          "R-channel use on random sets, slice 0",
+      use_pct, target, 1, "%");
   if (full && env.ref_model.ev_count == 0) fail("no eviction while streaming into a full filter");
   wait_cycles(2);
   check_swmr_on = 1;

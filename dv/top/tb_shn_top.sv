@@ -158,7 +158,7 @@ module tb_shn_top;
         env.mem[s].step(ar_valid[s], ar[s], aw_valid[s], aw[s], w_valid[s], w[s], r_ready[s],
                         b_ready[s]);
         req_valid[s] <= env.req_valid[s];
-        req_flit[s] <= env.req_flit[s];
+        req_flit[s]  <= env.req_flit[s];
         rsp_valid[s] <= env.rsp_valid[s];
         for (int l = 0; l < RspInLanes; l++) rsp_flit[s][l] <= env.rsp_flit[s][l];
         dat_valid[s] <= env.dat_valid[s];
