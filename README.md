@@ -135,6 +135,8 @@ each is given in `syn/README.rst`.
 | Request to forwarding snoop | at most 9 cycles | 8 | 8 | `make test` (`top lat_snp`) |
 | R-channel use, 8 agents streaming read misses, empty filter | 45% small, 85% large | 45.5% | 100.0% | `make test` (`top perf_stream`) |
 | R-channel use as above, every filter way valid at the start | 45% small, 85% large | 45.0% | **50.0%** | `make test` (`top perf_stream_full`) |
+| R-channel use, 8 agents reading random sets, empty filter | 45% small, 85% large | 45.4% | **49.9%** | `make test` (`top perf_stream_random`) |
+| R-channel use on random sets, every filter way valid at the start | 45% small, 85% large | **44.99%** | **50.0%** | `make test` (`top perf_stream_random_full`) |
 | One line hammered with ReadUnique for 20,000 cycles, completions per agent max minus min | at most 1, no request retried twice | 1 | 1 | `make test` (`top perf_hammer`) |
 | Writes of one I/O stream in flight at once (150-cycle snoop answers) | at least 8 (test plan) | 14 | 14 | `make test` (`top io_stream_rate`) |
 | Write rate of one I/O stream, 150-cycle snoop answers | none | 54.8 per 1,000 cycles | 54.8 per 1,000 cycles | `make test` (`top io_stream_rate`) |
@@ -260,6 +262,10 @@ each is given in `syn/README.rst`.
   the small build streams random sets into a full filter at 44.99% R-channel
   use against its 45% target (`make test`, `small top
   perf_stream_random_full`).
+- Eight agents reading random sets of one slice reach only 49.9% R-channel
+  use in the large build with an empty filter (`make test`, `large top
+  perf_stream_random`), against 100.0% for consecutive lines. Only one RSP
+  flit arrives per line, so the RSP link is not what limits it.
 - The stream tests count write-queue stalls only when `dv/top/tb.f` defines
   `SHN_TB_WQ_STALL`, because the `u_sf_pipe.wq_stall` probe is not in this
   design yet. Without it they print that the stalls were not counted.
