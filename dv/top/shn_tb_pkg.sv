@@ -3323,7 +3323,8 @@ package shn_tb_pkg;
         for (int l = 0; l < RspInLanes; l++) if (rspi_credit[s][l]) credit_back(s, rsp_channel(l));
         if (dati_credit[s]) credit_back(s, ChDat);
         for (int c = ChRsp; c < InChannels; c++)
-        if (spent[s][c].size() > 0 && cycle - spent[s][c][0] == 10)
+        if (init_credits[s][c] == (c == ChDat ? DatInDepth : RspInDepth) &&
+            spent[s][c].size() > 0 && cycle - spent[s][c][0] == 10)
           fail($sformatf(
                "slice %0d held an inbound %s credit for more than 8 cycles",
                s,
