@@ -204,42 +204,119 @@ task automatic offb_traffic(int skip, line_t extra[$]);
   for (int a = 0; a < agents; a++) if (a != skip) env.ag[a].enabled = 1;
 endtask
 
+// Snoops to the departing agent and the interrupt, sampled at the same clock edges. The
+// offboarding end is dated by irq_o with only its own interrupt enabled, because a status poll
+// over APB sees it a few cycles late.
+int offb_watch = -1;
+longint offb_edge = 0;
+longint offb_last_snoop[Slices];
+longint offb_irq_rise = -1;
+bit offb_irq_q = 1'b0;
+logic [31:0] offb_irq_enable[Slices];
+
+always @(posedge clk) begin
+  offb_edge++;
+  if (offb_watch >= 0) begin
+    for (int s = 0; s < Slices; s++)
+      if (snp_valid[s] && int'(snp_flit[s].tgt) == offb_watch) offb_last_snoop[s] = offb_edge;
+    if (irq && !offb_irq_q) offb_irq_rise = offb_edge;
+  end
+  offb_irq_q = irq;
+end
+
 task automatic offboard_all(int agent, string what);
+  logic [31:0] v;
+
+  // leave only the offboarding interrupt enabled
+  for (int s = 0; s < Slices; s++) begin
+    apb_read(s, RegIrqEnable, offb_irq_enable[s]);
+    apb_write(s, RegIrqEnable, 32'(1) << 11);
+    apb_write(s, RegIrqStatus, 32'(1) << 11);
+    offb_last_snoop[s] = -1;
+  end
+  wait_cycles(3);
+  if (irq) fail($sformatf("%s: interrupt high with only the offboarding end enabled", what));
+  offb_irq_rise = -1;
+  offb_watch = agent;
+
   env.ref_model.offb_agent = agent;
   env.ref_model.offb_since = cycle;
   foreach (env.ref_model.offb_done[s]) env.ref_model.offb_done[s] = 0;
   for (int s = 0; s < Slices; s++) apb_write(s, RegOffboard, 32'(agent));
 endtask
 
+// Date the end of every slice by the rise of irq_o. A slice found done alone after a rise ended
+// in the cycle before the rise, and no snoop to the agent may leave it from that cycle on. When
+// two slices show done after one rise, the later end is known only to the poll, so it is checked
+// against the poll instead.
 task automatic offboard_finish(int agent, string what);
   logic [31:0] v;
   int n;
+  int found[$];
+  longint rise;
+  longint polled;
   bit all_done;
 
-  // Poll every slice and mark each end as soon as it shows, because that slice must never snoop
-  // the agent again.
   n = 0;
   do begin
     all_done = 1;
+    for (int s = 0; s < Slices; s++) if (!env.ref_model.offb_done[s]) all_done = 0;
+    if (all_done) break;
+
+    // wait for a rise, polling now and then in case the interrupt never comes
+    while (offb_irq_rise == -1 && n < 40 * SfSets) begin
+      @(posedge clk);
+      n++;
+      if (n % 4000 == 0) break;
+    end
+    rise = offb_irq_rise;
+
+    // find the slices that have ended
+    found.delete();
     for (int s = 0; s < Slices; s++) begin
       if (env.ref_model.offb_done[s]) continue;
       apb_read(s, RegStatus, v);
       n += 4;
-      if (v[StOffbDone]) begin
-        env.ref_model.offb_done[s] = 1;
-        env.ref_model.offb_done_at[s] = cycle;
-        note($sformatf("%s: slice %0d done after about %0d cycles", what, s, n));
-      end else all_done = 0;
+      if (v[StOffbDone]) found.push_back(s);
     end
-  end while (!all_done && n < 40 * SfSets);
+    polled = offb_edge;
+    foreach (found[i]) begin
+      int s;
+      s = found[i];
+      env.ref_model.offb_done[s] = 1;
+      env.ref_model.offb_done_at[s] = cycle;
+      if (rise >= 0 && found.size() == 1) begin
+        note($sformatf("%s: slice %0d done after about %0d cycles, dated by the interrupt", what, s, n));
+        if (offb_last_snoop[s] >= rise - 1)
+          fail($sformatf("%s: slice %0d snooped agent %0d at edge %0d, after its offboarding ended (interrupt high from edge %0d)",
+                         what, s, agent, offb_last_snoop[s], rise));
+      end else begin
+        note($sformatf("%s: slice %0d done after about %0d cycles, dated by polling", what, s, n));
+        if (offb_last_snoop[s] >= polled)
+          fail($sformatf("%s: slice %0d snooped agent %0d after its offboarding ended", what, s, agent));
+      end
+      apb_read(s, RegIrqStatus, v);
+      if (!v[11]) fail($sformatf("%s: interrupt status of the offboarding end is clear", what));
+      apb_write(s, RegIrqStatus, 32'(1) << 11);
+    end
+    if (rise >= 0 && found.size() == 0)
+      fail($sformatf("%s: interrupt rose but no slice shows its offboarding ended", what));
+
+    // a slice that ended while the others were cleared keeps the interrupt high
+    wait_cycles(3);
+    offb_irq_rise = -1;
+    if (irq) offb_irq_rise = -2;
+  end while (n < 40 * SfSets);
+
+  all_done = 1;
+  for (int s = 0; s < Slices; s++) if (!env.ref_model.offb_done[s]) all_done = 0;
   if (!all_done) fail($sformatf("%s: offboarding did not end within %0d cycles", what, n));
+  offb_watch = -1;
   env.active[agent] = 0;
   for (int s = 0; s < Slices; s++) begin
     apb_read(s, agent < 32 ? RegActiveLo : RegActiveHi, v);
     if (v[agent%32]) fail($sformatf("%s: active bit of agent %0d still set in slice %0d", what, agent, s));
-    apb_read(s, RegIrqStatus, v);
-    if (!v[11]) fail($sformatf("%s: interrupt status of the offboarding end is clear", what));
-    apb_write(s, RegIrqStatus, 32'(1) << 11);
+    apb_write(s, RegIrqEnable, offb_irq_enable[s]);
   end
   if (env.ag[agent].cache.size() != 0)
     fail($sformatf("%s: agent %0d still holds %0d lines", what, agent, env.ag[agent].cache.size()));
