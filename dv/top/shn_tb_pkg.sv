@@ -237,6 +237,17 @@ package shn_tb_pkg;
       groups = '0;
     endfunction
 
+    function automatic tb_dir copy();
+      tb_dir c;
+      c = new();
+      c.st = st;
+      c.owner = owner;
+      c.shr = shr;
+      c.coarse = coarse;
+      c.groups = groups;
+      return c;
+    endfunction
+
     function automatic void clear();
       st = SfI;
       owner = -1;
@@ -298,6 +309,7 @@ package shn_tb_pkg;
     bit ack_due = 1'b0;
     bit owner_wb = 1'b0;
     bit fwd_missing = 1'b0;
+    tb_dir dir_before;
 
     // progress
     bit got_resp = 1'b0;
@@ -444,6 +456,8 @@ package shn_tb_pkg;
     // evictions in flight and their counts
     tb_evict evs[TbSlices][int];
     int ev_count = 0;
+    bit behind_eviction[line_t];
+    int pushed_back = 0;
     int ev_snoops = 0;
     int ev_dirty = 0;
     int ev_shared = 0;
@@ -604,6 +618,7 @@ package shn_tb_pkg;
       forever begin
         h = head(line);
         if (h == null || h.status == StPending) return;
+        if (!h.started && behind_eviction.exists(line)) return;
         if (!h.started) start(h);
         if (!held.exists(line) || held[line].size() == 0) return;
         ev = held[line].pop_front();
@@ -652,6 +667,7 @@ package shn_tb_pkg;
       bit [NumCaching-1:0] act;
       t.started = 1'b1;
       d = get_dir(t.line);
+      t.dir_before = d.copy();
       was_coarse = d.coarse;
       r = t.src;
       st = d.st;
@@ -1660,6 +1676,50 @@ package shn_tb_pkg;
       return s;
     endfunction
 
+    // the ports have shown something of the transaction that only its lookup can cause
+    function automatic bit lookup_seen(tb_txn h);
+      return h.snp_sent > 0 || h.cov_ar || h.got_resp || h.mem_written || h.posted ||
+          h.recall_seen;
+    endfunction
+
+    // The model starts a head as soon as it is accepted and alone on its line, but the home may
+    // place an eviction ahead of a head that has not looked up yet. Undo that start, and start the
+    // head again once the eviction has ended.
+    function automatic void push_back(tb_txn h);
+      dir[h.line] = h.dir_before;
+      h.started = 1'b0;
+      h.found = SfI;
+      h.owner = -1;
+      h.exp_snp.delete();
+      h.opt_snp.delete();
+      h.phase2 = -1;
+      h.expect_data = 1'b0;
+      h.from_owner = 1'b0;
+      h.from_mem = 1'b0;
+      h.grant = CsI;
+      h.grant_any = 1'b0;
+      h.ack_due = 1'b0;
+      h.owner_wb = 1'b0;
+      foreach (wr_exp[h.line][i])
+        if (wr_exp[h.line][i].t == h) begin
+          wr_exp[h.line].delete(i);
+          break;
+        end
+      foreach (unacked_wr[h.line][i])
+        if (unacked_wr[h.line][i] == h) begin
+          unacked_wr[h.line].delete(i);
+          break;
+        end
+      foreach (io_txns[i])
+        if (io_txns[i] == h) begin
+          io_txns.delete(i);
+          break;
+        end
+      behind_eviction[h.line] = 1'b1;
+      pushed_back++;
+      if (env.verbose) note($sformatf("ref: %s pushed back behind an eviction", h.name()));
+    endfunction
+
     // The first snoop of an eviction shows that it has reached the head of its line's chain, after
     // every transaction that looked up before it and ahead of every one still waiting.
     function automatic tb_evict evict_begin(int slice, int idx, line_t line, int first_tgt);
@@ -1674,7 +1734,8 @@ package shn_tb_pkg;
       e.line = line;
       e.t_first = cycle;
       h = head(line);
-      if (h != null && h.started && !h.done)
+      if (h != null && h.started && !h.done && !lookup_seen(h)) push_back(h);
+      else if (h != null && h.started && !h.done)
         fail($sformatf("%s snoops while %s is in progress on the line", e.name(), h.name()));
       if (home_slice(line) != slice)
         fail($sformatf("%s: line of another slice", e.name()));
@@ -1815,6 +1876,10 @@ package shn_tb_pkg;
       if (e.exp_snp.size() == 0 && e.snp_acked == e.snp_sent) begin
         e.done = 1'b1;
         if (env.verbose) note($sformatf("ref: %s done", e.name()));
+        if (behind_eviction.exists(e.line)) begin
+          behind_eviction.delete(e.line);
+          advance(e.line);
+        end
       end
     endfunction
 
@@ -2052,7 +2117,8 @@ package shn_tb_pkg;
     endfunction
 
     function automatic void io_finish(int txn, logic err);
-      if (err) fail($sformatf("agent %0d: %s answered with the error flag", id, wops[txn].op.name()));
+      if (err && !env.atomic_err_allowed(wops[txn].op, reqs[txn].line))
+        fail($sformatf("agent %0d: %s answered with the error flag", id, wops[txn].op.name()));
       io_done++;
       wops.delete(txn);
       finish(txn);
@@ -2715,7 +2781,7 @@ package shn_tb_pkg;
         end
         RspComp: begin
           if (o.op == ReqAtomic && !f.err) fail("I/O agent: Atomic answered by Comp");
-          if (f.err && !o.expect_err)
+          if (f.err && !o.expect_err && !env.atomic_err_allowed(o.op, o.line))
             fail($sformatf("I/O agent: %s to %s answered with the error flag", o.op.name(),
                            hex_line(o.line)));
           if (!f.err && o.expect_err)
@@ -2736,7 +2802,7 @@ package shn_tb_pkg;
         fail($sformatf("I/O agent got CompData for %s", o.op.name()));
         return;
       end
-      if (f.hdr.err && !o.expect_err)
+      if (f.hdr.err && !o.expect_err && !env.atomic_err_allowed(o.op, o.line))
         fail($sformatf("I/O agent: Atomic to %s answered with the error flag", hex_line(o.line)));
       if (!accepted_at.exists(o.seq)) accepted_at[o.seq] = cycle;
       result[o.seq] = f.data;
@@ -3550,6 +3616,12 @@ package shn_tb_pkg;
       foreach (io.reqs[t])
       note($sformatf(
            "pending: I/O txn %0d %s %s", t, io.reqs[t].op.name(), hex_line(io.reqs[t].line)));
+    endfunction
+
+    // An Atomic whose memory read may have failed can carry the error flag, and the reference
+    // model checks whether it must.
+    function automatic bit atomic_err_allowed(req_op_e op, line_t line);
+      return op == ReqAtomic && ref_model.rresp_err_lines.exists(line);
     endfunction
 
     function automatic void stop_traffic();
