@@ -797,6 +797,7 @@ initial begin
       if (!found) run_kill_tests(test_name, found);
       if (!found) run_audit_tests(test_name, found);
       if (!found) run_cover_tests(test_name, found);
+      if (!found) run_closure_tests(test_name, found);
       if (!found) run_io_test(test_name);
     end
   endcase
