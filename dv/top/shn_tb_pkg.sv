@@ -618,7 +618,7 @@ package shn_tb_pkg;
       forever begin
         h = head(line);
         if (h == null || h.status == StPending) return;
-        if (!h.started && behind_eviction.exists(line)) return;
+        if (!h.started && (behind_eviction.exists(line) || evicting(line))) return;
         if (!h.started) start(h);
         if (!held.exists(line) || held[line].size() == 0) return;
         ev = held[line].pop_front();
@@ -1676,6 +1676,15 @@ package shn_tb_pkg;
       return s;
     endfunction
 
+    // A request that reaches the line while its eviction runs looks up after the eviction, and a
+    // write's memory data then follows the eviction's dirty line.
+    function automatic bit evicting(line_t line);
+      int s;
+      s = home_slice(line);
+      foreach (evs[s][i]) if (!evs[s][i].done && evs[s][i].line == line) return 1'b1;
+      return 1'b0;
+    endfunction
+
     // the ports have shown something of the transaction that only its lookup can cause
     function automatic bit lookup_seen(tb_txn h);
       return h.snp_sent > 0 || h.cov_ar || h.got_resp || h.mem_written || h.posted ||
@@ -1876,10 +1885,8 @@ package shn_tb_pkg;
       if (e.exp_snp.size() == 0 && e.snp_acked == e.snp_sent) begin
         e.done = 1'b1;
         if (env.verbose) note($sformatf("ref: %s done", e.name()));
-        if (behind_eviction.exists(e.line)) begin
-          behind_eviction.delete(e.line);
-          advance(e.line);
-        end
+        behind_eviction.delete(e.line);
+        advance(e.line);
       end
     endfunction
 
