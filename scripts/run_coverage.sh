@@ -1,72 +1,107 @@
 #!/usr/bin/env bash
-# Line and toggle coverage of the top-level suite of one build, and its cover points
+# Design coverage and cover points of the top-level suite
 set -u
-build=${BUILD:-small}
 out=${OUT:-build}
 list=${TESTS:-dv/tests/tests.list}
 jobs=${JOBS:-$(nproc)}
-dir="$out/cov_$build"
+builds=${COVERAGE_BUILDS:-small large}
 start=$(date +%s)
-mkdir -p "$dir/data" "$dir/logs"
-rm -f "$dir"/data/*.dat
+status=0
 
-# Build the instrumented testbench
-echo "coverage: building the $build top with line and toggle coverage"
-if ! make --no-print-directory BUILD="$build" OUT="$out" VJOBS="${VJOBS:-0}" \
-     "$dir/Vtb" > "$dir/build.log" 2>&1; then
-  tail -20 "$dir/build.log"
-  echo "coverage: build failed"
-  exit 1
-fi
+# Build the instrumented testbenches, two at a time
+build_one() {
+  local build=$1 dir="$OUT/cov_$1"
+  mkdir -p "$dir"
+  if make --no-print-directory BUILD="$build" OUT="$OUT" VJOBS="${VJOBS:-0}" \
+       "$dir/Vtb" > "$dir/build.log" 2>&1; then
+    echo "coverage: built the $build top with line and toggle coverage"
+  else
+    tail -20 "$dir/build.log"
+    echo "coverage: build of the $build top failed"
+  fi
+}
+export -f build_one
+export OUT=$out
+echo "coverage: building the instrumented top of $builds"
+printf '%s\n' $builds | xargs -P 2 -L 1 bash -c 'build_one "$@"' _
+for build in $builds; do
+  [ -x "$out/cov_$build/Vtb" ] || { echo "coverage: no $build binary"; exit 1; }
+  mkdir -p "$out/cov_$build/data" "$out/cov_$build/logs" "$out/cov_$build/results"
+  rm -f "$out/cov_$build"/data/*.dat "$out/cov_$build"/logs/*.log "$out/cov_$build"/results/*
+done
 
-# Run every top-level test of the build
-mapfile -t tests < <(sed 's/#.*//' "$list" | awk -v b="$build" 'NF == 4 && $1 == b && $2 == "top" {print $3, $4}')
-echo "coverage: running ${#tests[@]} tests, $jobs at a time"
+# Run every top-level test of the builds, the large build's first because they run longer. Each verdict uses the rule of
+# scripts/run_tests.sh, so that make test can take it over (REUSE_COVERAGE=1).
 run_one() {
-  local bin=$1 logs=$2 data=$3 name=$4 seed=$5 log result
-  log="$logs/${name}_${seed}.log"
-  if timeout "${TEST_TIMEOUT:-1800}" "$bin" +TEST="$name" +SEED="$seed" \
+  local build=$1 name=$2 seed=$3 dir="$OUT/cov_$1" log result
+  log="$dir/logs/${name}_${seed}.log"
+  if timeout "${TEST_TIMEOUT:-1800}" "$dir/Vtb" +TEST="$name" +SEED="$seed" \
        +verilator+seed+"$seed" +verilator+rand+reset+2 \
-       +verilator+coverage+file+"$data/${name//[:\/]/_}_${seed}.dat" > "$log" 2>&1 \
-     && grep -q "^TEST PASSED" "$log"; then
+       +verilator+coverage+file+"$dir/data/${name//[:\/]/_}_${seed}.dat" > "$log" 2>&1 \
+     && grep -q "^TEST PASSED" "$log" \
+     && ! grep -qE "^%Error|Assertion failed|assertion .* failed" "$log"; then
     result=PASS
   else
     result=FAIL
   fi
-  echo "coverage: $result $name $seed"
+  echo "$result" > "$dir/results/${name}_${seed}"
+  echo "coverage: $result $build $name $seed"
 }
 export -f run_one
-export dir
-printf '%s\n' "${tests[@]}" | sed "s|^|$dir/Vtb $dir/logs $dir/data |" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
+mapfile -t tests < <(for build in $builds; do
+  sed 's/#.*//' "$list" | awk -v b="$build" 'NF == 4 && $1 == b && $2 == "top" {print $1, $3, $4}'
+done | sort -s -k1,1)
+echo "coverage: running ${#tests[@]} tests, $jobs at a time"
+printf '%s\n' "${tests[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
 
-# Merge and report by module
-status=0
-verilator_coverage --write "$dir/merged.dat" "$dir"/data/*.dat > /dev/null || exit 1
-python3 scripts/coverage_report.py "$dir/merged.dat" "$dir/report.txt" || status=1
-echo "coverage: report in $dir/report.txt, holes in $dir/holes.txt"
-
-# Run the large-build tests that reach the cover points of its sharer format
-large=dv/coverage/cover_large.list
-runs=(--run "$build:$list:$dir/logs")
-if [ "$build" = small ]; then
-  echo "coverage: building the large top for its own cover points"
-  if ! make --no-print-directory BUILD=large OUT="$out" VJOBS="${VJOBS:-0}" \
-       "$out/top_large/Vtb" > "$dir/build_large.log" 2>&1; then
-    tail -20 "$dir/build_large.log"
-    echo "coverage: large build failed"
-    exit 1
-  fi
-  mkdir -p "$dir/logs_large" "$dir/data_large"
-  rm -f "$dir"/logs_large/*.log
-  sed 's/#.*//' "$large" | awk 'NF == 2' \
-    | sed "s|^|$out/top_large/Vtb $dir/logs_large $dir/data_large |" \
-    | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
-  runs+=(--run "large:$large:$dir/logs_large")
+# Merge and report by module, each build on its own and both together
+runs=()
+for build in $builds; do
+  dir="$out/cov_$build"
+  verilator_coverage --write "$dir/merged.dat" "$dir"/data/*.dat > /dev/null || exit 1
+  echo "coverage: $build build"
+  python3 scripts/coverage_report.py "$dir/merged.dat" "$dir/report.txt" || status=1
+  echo "coverage: report in $dir/report.txt, holes in $dir/holes.txt"
+  runs+=(--run "$build:$list:$dir/logs")
+done
+if [ "$(echo $builds | wc -w)" -gt 1 ]; then
+  mkdir -p "$out/cov_merged"
+  verilator_coverage --write "$out/cov_merged/merged.dat" \
+    $(for build in $builds; do echo "$out/cov_$build/merged.dat"; done) > /dev/null || exit 1
+  echo "coverage: builds merged"
+  python3 scripts/coverage_report.py "$out/cov_merged/merged.dat" "$out/cov_merged/report.txt" || status=1
 fi
+
+# The sharer format bins need the large build, so run its cover list when it was left out
+case " $builds " in
+  *" large "*) ;;
+  *)
+    echo "coverage: building the large top for its own cover points"
+    dir="$out/cov_small"
+    if ! make --no-print-directory BUILD=large OUT="$out" VJOBS="${VJOBS:-0}" \
+         "$out/top_large/Vtb" > "$dir/build_large.log" 2>&1; then
+      tail -20 "$dir/build_large.log"
+      echo "coverage: large build failed"
+      exit 1
+    fi
+    mkdir -p "$dir/logs_large"
+    rm -f "$dir"/logs_large/*.log
+    while read -r name seed; do
+      if "$out/top_large/Vtb" +TEST="$name" +SEED="$seed" +verilator+seed+"$seed" \
+           +verilator+rand+reset+2 > "$dir/logs_large/${name}_${seed}.log" 2>&1; then
+        echo "coverage: ran large $name $seed"
+      else
+        echo "coverage: large $name $seed failed"
+      fi
+    done < <(sed 's/#.*//' dv/coverage/cover_large.list | awk 'NF == 2')
+    runs+=(--run "large:dv/coverage/cover_large.list:$dir/logs_large")
+    ;;
+esac
 
 # Merge the cover points of the test plan
 echo "coverage: merging the test plan's cover points"
-python3 scripts/cover_points.py "${runs[@]}" --report "$dir/cover_points.txt" || status=1
-echo "coverage: cover points in $dir/cover_points.txt"
+first=${builds%% *}
+python3 scripts/cover_points.py "${runs[@]}" --report "$out/cov_$first/cover_points.txt" || status=1
+echo "coverage: cover points in $out/cov_$first/cover_points.txt"
 echo "coverage: $(( ($(date +%s) - start) / 60 )) minutes"
 exit $status

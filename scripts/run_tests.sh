@@ -18,6 +18,23 @@ binary() {
   if [ "$2" = unit ]; then echo "$out/unit_$3_$1/Vtb"; else echo "$out/top_$1/Vtb"; fi
 }
 
+# With REUSE_COVERAGE=1, take the verdict of a top-level test from the coverage run when the
+# instrumented binary is up to date with the sources and the verdict is newer than it
+reuse_builds=""
+if [ "${REUSE_COVERAGE:-0}" = 1 ]; then
+  for b in large small; do
+    if [ -x "$out/cov_$b/Vtb" ] && make -q --no-print-directory BUILD="$b" OUT="$out" "$out/cov_$b/Vtb" 2> /dev/null; then
+      reuse_builds="$reuse_builds $b"
+    fi
+  done
+  echo "test: reusing the coverage run's top-level verdicts of:${reuse_builds:- no build}"
+fi
+export reuse_builds
+reused() {
+  local verdict="$out/cov_$1/results/$3_$4"
+  [ "$2" = top ] && [[ " $reuse_builds " == *" $1 "* ]] && [ -f "$verdict" ] && [ "$verdict" -nt "$out/cov_$1/Vtb" ]
+}
+
 # Read the list
 mapfile -t tests < <(sed 's/#.*//' "$list" | awk 'NF == 4 {print $1, $2, $3, $4}')
 if [ "${#tests[@]}" -eq 0 ]; then
@@ -29,10 +46,11 @@ fi
 # Build each binary once, a few at a time, sharing the cores among them
 mapfile -t builds < <(for t in "${tests[@]}"; do
   set -- $t
-  echo "$1 $(binary "$1" "$2" "$3")"
+  reused "$@" || echo "$1 $(binary "$1" "$2" "$3")"
 done | sort -u)
 bjobs=$(( ${#builds[@]} < 4 ? ${#builds[@]} : 4 ))
 [ "$bjobs" -gt "$cores" ] && bjobs=$cores
+[ "$bjobs" -lt 1 ] && bjobs=1
 vjobs=${VJOBS:-$(( cores / bjobs > 0 ? cores / bjobs : 1 ))}
 echo "test: building ${#builds[@]} testbenches, $bjobs at a time"
 build_one() {
@@ -47,7 +65,9 @@ build_one() {
 }
 export -f build_one
 export VJOBS=$vjobs
-printf '%s\n' "${builds[@]}" | xargs -P "$bjobs" -L 1 bash -c 'build_one "$@"' _
+if [ "${#builds[@]}" -gt 0 ]; then
+  printf '%s\n' "${builds[@]}" | xargs -P "$bjobs" -L 1 bash -c 'build_one "$@"' _
+fi
 
 # Run each test with its own log and result file
 run_one() {
@@ -59,6 +79,13 @@ run_one() {
     args="+TEST=$name +SEED=$seed +verilator+seed+$seed +verilator+rand+reset+2"
   fi
   log="$out/logs/${build}_${kind}_${name}_${seed}.log"
+  if reused "$build" "$kind" "$name" "$seed"; then
+    cp "$out/cov_$build/logs/${name}_${seed}.log" "$log" 2> /dev/null || echo "no coverage log" > "$log"
+    result=$(cat "$out/cov_$build/results/${name}_${seed}")
+    echo "$result" > "$out/results/${build}_${kind}_${name}_${seed}"
+    echo "test: $result $build $kind $name $seed (coverage run)"
+    return
+  fi
   if [ ! -x "$target" ]; then
     echo "no binary $target" > "$log"
     result=FAIL
@@ -71,7 +98,7 @@ run_one() {
   echo "$result" > "$out/results/${build}_${kind}_${name}_${seed}"
   echo "test: $result $build $kind $name $seed"
 }
-export -f run_one binary
+export -f run_one binary reused
 rm -f "$out"/results/*
 echo "test: running ${#tests[@]} tests, $jobs at a time"
 printf '%s\n' "${tests[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
