@@ -175,6 +175,10 @@ package shn_tb_pkg;
 
     // each snoop answered this many cycles after it arrives, without holding up the channel
     int snp_delay = 0;
+
+    // Drop a line granted with the error flag at once. The line then holds what R returned
+    // with its error, which the reference model does not follow into later recalls.
+    bit drop_poison = 1'b0;
   endclass
 
   typedef class tb_env;
@@ -2124,7 +2128,7 @@ package shn_tb_pkg;
     endfunction
 
     function automatic void io_finish(int txn, logic err);
-      if (err && !env.atomic_err_allowed(wops[txn].op, reqs[txn].line))
+      if (err && !reqs[txn].expect_err && !env.atomic_err_allowed(wops[txn].op, reqs[txn].line))
         fail($sformatf("agent %0d: %s answered with the error flag", id, wops[txn].op.name()));
       io_done++;
       wops.delete(txn);
@@ -2305,7 +2309,7 @@ package shn_tb_pkg;
         if (!c.poison && c.data != env.shadow_of(o.line))
           fail($sformatf(
                "agent %0d: CompData for %s of %s is stale", id, o.op.name(), hex_line(o.line)));
-        if (!stream && !drop_fills) cache[o.line] = c;
+        if (!stream && !drop_fills && !(c.poison && cfg_drop_poison())) cache[o.line] = c;
       end
       send_ack(txn, int'(f.hdr.dbid));
       finish(txn);
@@ -2428,6 +2432,10 @@ package shn_tb_pkg;
       if (in_wbuf) wbuf[f.addr] = c;
       else if (held && c.st == CsI) cache.delete(f.addr);
       else if (held) cache[f.addr] = c;
+    endfunction
+
+    function automatic bit cfg_drop_poison();
+      return env.cfg.drop_poison;
     endfunction
 
     // store to a line held E or M

@@ -40,6 +40,10 @@ endtask
 task automatic offboard_under_traffic(int agent, string what);
   int n;
   env.ag[agent].enabled = 0;
+
+  // A retried request resent during the offboarding is answered with the error flag, and so may
+  // be one already waiting at the REQ port. The reference model checks which it must be.
+  foreach (env.ag[agent].reqs[t]) env.ag[agent].reqs[t].expect_err = 1;
   note($sformatf(
        "%s: offboarding agent %0d with %0d requests in flight and %0d lines held",
        what,
@@ -134,6 +138,7 @@ task automatic test_random_all();
   env.cfg.r_stall_pct = 20;
   env.cfg.rresp_err_pct = 2;
   env.cfg.bresp_err_pct = 2;
+  env.cfg.drop_poison = 1;
 
   // reads, writebacks, evictions, I/O writes and atomics of every class
   env.cfg.jitter = 3;
