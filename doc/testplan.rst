@@ -75,10 +75,10 @@ result.
      - at most 9 cycles
    * - completions per agent, every agent hammering one line with
        ReadUnique for 20,000 cycles
-     - ``perf_hammer``
+     - ``perf_hammer``, ``hammer_retry``
      - differ by at most one
    * - retries of one request
-     - ``retry_grant``, ``perf_hammer``
+     - ``retry_grant``, ``perf_hammer``, ``hammer_retry``
      - at most one
 
 R-channel use is the number of cycles with ``r_valid_i`` and ``r_ready_o``
@@ -91,7 +91,13 @@ lines in the run.
 
 In ``perf_hammer`` each agent sends ReadUnique for the line, and sends it
 again once a snoop has taken the line away. A completion is a CompData
-received. The count starts after the first 1,000 cycles.
+received. The count starts after the first 1,000 cycles. ``hammer_retry``
+does the same in class 3, while each agent also keeps ``3 x NumTrk /
+agents + 2`` ReadShared to new lines of the slice in flight in classes 0
+to 2, with memory answering after 300 cycles. The line has a class of its
+own because an agent resends its retried requests of one class in the
+order they were retried, so a ReadUnique behind the agent's own background
+reads would measure the agent and not the home.
 
 Tests
 -----
@@ -221,11 +227,11 @@ Test                         What it shows
                              free way, and commands refused while a flush runs.
 ``offboard``                 Offboarding an agent that holds E, M, S and O lines while other
                              agents run, its reads refused from the start, and its return.
-                             A snoop to the agent that appears at a slice's port after the
-                             testbench has read that slice's ``OFFB_DONE`` is an error. For a
-                             request that reached the slice before that read, a SnpInv for a
-                             coarse group bit may be sent or omitted, because the request can
-                             have looked up before step 5.
+                             A snoop to the agent that appears at a slice's port after that
+                             slice's offboarding ended is an error. For a request that
+                             reached the slice before the end, a SnpInv for a coarse group bit
+                             may be sent or omitted, because the request can have looked up
+                             before step 5.
 ``offboard_inflight``        Offboarding an agent with reads in flight and a forwarding
                              snoop waiting at it, while another agent's ReadUnique meets the
                              sweep on a line the agent shares.
@@ -316,6 +322,13 @@ Test                         What it shows
 ``req_err_causes``           An Atomic whose operand is not aligned to its size, and a request
                              from a node that is not defined, each answered with the error
                              flag and counted, and the line served afterwards.
+``random_all``               Every feature at once, described below.
+``hammer_retry``             Every agent hammers one line with ReadUnique for 20,000 cycles
+                             while its own background reads to other lines of the slice keep
+                             the trackers taken, so that the line's requests are retried and
+                             granted. Completions of the line per agent differ by at most
+                             one, no request is retried twice, and the test fails if no
+                             RetryAck or no CreditGrant was sent.
 ``case:<name>``              A case file of ``dv/tests/cases/``, described below.
 ============================ ================================================================
 
@@ -325,6 +338,31 @@ in E for a line that no agent holds, owned by agent ``set mod 8``, and the
 reference model records the same entries. Every streaming read therefore
 allocates into a full set, and its eviction sends SnpCleanInv to an agent
 that answers SnpResp I.
+
+``random_all`` runs 8 agents in the small build and 16 in the large
+build, with the I/O agent, over 20 lines of one set in each slice and 12
+lines of their own sets in each slice. Before the traffic starts, every way
+of slice 0 is written as for ``perf_stream_full``, so the filter of that
+slice is full and every new line evicts. The traffic has every request type
+of every class, WriteBack, Evict and silent drops, I/O WriteFull and
+WritePartial on eight streams, caching agents' writes and Atomics of all
+seven operations in both sizes. Every link and AXI channel is stalled in
+random stretches, and 2% of the R and B transfers return an error. A
+caching agent drops a line granted with the error flag at once, as it may
+drop any clean line, because the line then holds what R returned and the
+reference model does not follow that value into later recalls. Every
+second window of 2,000 cycles a random way of a crowded set is flushed, and
+in the middle window one agent (5 small, 9 large) stops, is offboarded in
+both slices with its requests in flight and is made active again. The test
+fails unless full and partial writes, every Atomic kind, filter evictions
+with dirty data, both AXI errors and stalls on every channel took place.
+``+WINDOWS=<n>`` sets the number of windows (8 by default).
+
+The soak is ``random_all`` with more windows on a seed of its own, run
+outside CI with ``Vtb +TEST=random_all +SEED=4 +WINDOWS=<n>``. No soak
+has run to its end yet. Two soak runs in the small build, of 30 and 20
+windows, were stopped after 31 s and 79 s of CPU time to free the machine
+for other runs, and neither had reported an error by then.
 
 Case files
 ----------
@@ -804,22 +842,36 @@ reason.
 Coverage
 --------
 
-``make coverage`` builds the top-level testbench of one build (``BUILD``,
-small by default) with Verilator line and toggle coverage, runs every
-top-level test of that build in ``dv/tests/tests.list``, and merges the
-results. The testbench is excluded from the count. The report
-``build/cov_small/report.txt`` gives line, branch and toggle coverage by
+``make coverage`` builds the top-level testbench of the small and the large
+build with Verilator line and toggle coverage, runs every top-level test of
+both builds in ``dv/tests/tests.list`` on them, and merges the results of
+each build. ``COVERAGE_BUILDS`` picks the builds (``small large`` by
+default). The testbench is excluded from the count. The report
+``build/cov_<build>/report.txt`` gives line, branch and toggle coverage by
 module, and ``holes.txt`` beside it lists every point that was never hit.
-The run fails when line or branch coverage of the design is below 90%.
+``build/cov_merged/report.txt`` counts both builds together, with a point
+hit when either build hit it. The run fails when line or branch coverage of
+the design is below 90% in any of these reports. Every exclusion in
+``dv/coverage/exclusions.list`` applies to both builds and gives its
+reason.
+
+Each coverage run of a test also writes the verdict that ``make test``
+would give it, by the same rule (``TEST PASSED`` and no assertion
+message). ``make test REUSE_COVERAGE=1`` takes that verdict and log
+instead of running the test again, but only when the instrumented binary is
+up to date with the sources and the verdict is newer than the binary. CI
+runs ``make coverage`` before ``make test`` in this way, so each top-level
+test runs once. The instrumented binary is built from the same sources and
+options as the plain one, with line and toggle counters added.
 
 The same run collects the cover points of the test plan from the logs of
-its tests. With the small build it also builds the large top-level
-testbench without coverage and runs the tests of
-``dv/coverage/cover_large.list`` in it, because only the large build has
-pointers and a coarse vector. ``scripts/cover_points.py`` adds up the hits
-of every passing test and writes ``build/cov_small/cover_points.txt``, with
-the hits of each bin in each build and the first test, in list order, that
-hit it. The run fails when any of these holds:
+its tests. ``scripts/cover_points.py`` adds up the hits of every passing
+test and writes ``build/cov_small/cover_points.txt``, with the hits of each
+bin in each build and the first test, in list order, that hit it. When the
+large build is left out, the run builds the large top-level testbench
+without coverage and runs the tests of ``dv/coverage/cover_large.list`` in
+it, because only the large build has pointers and a coarse vector. The run
+fails when any of these holds:
 
 * a bin of ``dv/coverage/cover_points.list`` has no hit in the build that
   must reach it and is not excluded,
@@ -834,15 +886,12 @@ An exclusion in ``dv/coverage/cover_exclusions.list`` names the bin, says
 why no test can reach it. A bin that can be reached but that no test hits
 stays listed as ``unhit`` and is a known issue.
 
-The large top-level testbench is the one that ``make test`` uses, so the
-coverage run adds to CI only the runs of the tests in
-``dv/coverage/cover_large.list``. With ``BUILD=large`` the run checks only
-the bins of the large build, and the report counts the others as not
-checked.
-
 The last ``make coverage`` run recorded here ran the 68 top-level tests of
 the small build and the three large-build tests of the cover list, and
-every test passed.
+every test passed. Line and branch coverage of the large build has not
+been measured yet. Its instrumented testbench was built, but the machine
+it shared ran only a few of the large top-level tests in the time
+available, too few for a figure.
 
 =================================== ===================== =========================
 Figure                              Target                Result
@@ -1026,3 +1075,46 @@ there.
 
 ``make coverage`` and the formal and model runs are described above and in
 :doc:`design_review` (Model and proof runs).
+
+CI time
+-------
+
+In the earlier ``.ci/run`` of 33.2 minutes the steps ran in this order:
+``make lint`` and ``make elab`` (1.3 minutes), then ``make mutants`` (3.6
+minutes) and ``make coverage`` (11.4 minutes) while ``make formal`` and
+``make mutants-equiv`` ran beside them. ``make test`` started only once
+both proofs had ended, about 23 minutes into the run, and took about 10
+minutes. It rebuilt the plain small top-level testbench and ran the
+small top-level tests again that ``make coverage`` had run a few minutes
+before. Three things therefore cost time without adding a check: the wait
+for the proofs before ``make test``, the second build of the small top, and
+the second run of every small top-level test.
+
+``.ci/run`` now runs ``make test REUSE_COVERAGE=1`` right after ``make
+coverage`` and waits for the proofs afterwards, and ``make coverage`` runs
+the top-level tests of both builds on instrumented binaries, whose verdicts
+``make test`` takes over. Every check of the earlier run is still made,
+each top-level test runs once, and the large build's tests now also count
+for coverage. The proofs start 1.3 minutes into the run and took 22
+minutes, so the run cannot end before about 23.3 minutes. The serial path
+is lint, elaboration, mutants, coverage of both builds and the unit tests.
+
+The present ``.ci/run`` has not been timed as a whole. The figures below
+were measured one by one on the 8-core machine while other builds, a layout
+and a synthesis kept its load average between 27 and 40, so wall times
+are several times those of an idle machine. Verilator ran with two jobs
+(``VJOBS=2``).
+
+===================================================== ==================
+Step                                                  Measured
+===================================================== ==================
+plain small top-level testbench, build                4.6 to 11.9 min
+plain large top-level testbench, build                9.6 min
+instrumented large top-level testbench, build         12.1 min
+instrumented small top-level testbench, build         16.7 min
+``random_all``, small, instrumented, seed 1            101 s of CPU time
+``random_all``, large, instrumented, seed 1            1,017 s of wall time
+===================================================== ==================
+
+The CPU time of a test run on the instrumented binary was not compared
+with a run of the same test on the plain binary.
