@@ -179,6 +179,10 @@ package shn_tb_pkg;
 
     // each snoop answered this many cycles after it arrives, without holding up the channel
     int snp_delay = 0;
+
+    // Drop a line granted with the error flag at once. The line then holds what R returned
+    // with its error, which the reference model does not follow into later recalls.
+    bit drop_poison = 1'b0;
   endclass
 
   typedef class tb_env;
@@ -239,6 +243,17 @@ package shn_tb_pkg;
       shr = '0;
       coarse = 1'b0;
       groups = '0;
+    endfunction
+
+    function automatic tb_dir copy();
+      tb_dir c;
+      c = new();
+      c.st = st;
+      c.owner = owner;
+      c.shr = shr;
+      c.coarse = coarse;
+      c.groups = groups;
+      return c;
     endfunction
 
     function automatic void clear();
@@ -302,6 +317,7 @@ package shn_tb_pkg;
     bit ack_due = 1'b0;
     bit owner_wb = 1'b0;
     bit fwd_missing = 1'b0;
+    tb_dir dir_before;
 
     // progress
     bit got_resp = 1'b0;
@@ -448,6 +464,8 @@ package shn_tb_pkg;
     // evictions in flight and their counts
     tb_evict evs[TbSlices][int];
     int ev_count = 0;
+    bit behind_eviction[line_t];
+    int pushed_back = 0;
     int ev_snoops = 0;
     int ev_dirty = 0;
     int ev_shared = 0;
@@ -608,6 +626,7 @@ package shn_tb_pkg;
       forever begin
         h = head(line);
         if (h == null || h.status == StPending) return;
+        if (!h.started && (behind_eviction.exists(line) || evicting(line))) return;
         if (!h.started) start(h);
         if (!held.exists(line) || held[line].size() == 0) return;
         ev = held[line].pop_front();
@@ -656,6 +675,7 @@ package shn_tb_pkg;
       bit [NumCaching-1:0] act;
       t.started = 1'b1;
       d = get_dir(t.line);
+      t.dir_before = d.copy();
       was_coarse = d.coarse;
       r = t.src;
       st = d.st;
@@ -1664,6 +1684,59 @@ package shn_tb_pkg;
       return s;
     endfunction
 
+    // A request that reaches the line while its eviction runs looks up after the eviction, and a
+    // write's memory data then follows the eviction's dirty line.
+    function automatic bit evicting(line_t line);
+      int s;
+      s = home_slice(line);
+      foreach (evs[s][i]) if (!evs[s][i].done && evs[s][i].line == line) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // the ports have shown something of the transaction that only its lookup can cause
+    function automatic bit lookup_seen(tb_txn h);
+      return h.snp_sent > 0 || h.cov_ar || h.got_resp || h.mem_written || h.posted ||
+          h.recall_seen;
+    endfunction
+
+    // The model starts a head as soon as it is accepted and alone on its line, but the home may
+    // place an eviction ahead of a head that has not looked up yet. Undo that start, and start the
+    // head again once the eviction has ended.
+    function automatic void push_back(tb_txn h);
+      dir[h.line] = h.dir_before;
+      h.started = 1'b0;
+      h.found = SfI;
+      h.owner = -1;
+      h.exp_snp.delete();
+      h.opt_snp.delete();
+      h.phase2 = -1;
+      h.expect_data = 1'b0;
+      h.from_owner = 1'b0;
+      h.from_mem = 1'b0;
+      h.grant = CsI;
+      h.grant_any = 1'b0;
+      h.ack_due = 1'b0;
+      h.owner_wb = 1'b0;
+      foreach (wr_exp[h.line][i])
+        if (wr_exp[h.line][i].t == h) begin
+          wr_exp[h.line].delete(i);
+          break;
+        end
+      foreach (unacked_wr[h.line][i])
+        if (unacked_wr[h.line][i] == h) begin
+          unacked_wr[h.line].delete(i);
+          break;
+        end
+      foreach (io_txns[i])
+        if (io_txns[i] == h) begin
+          io_txns.delete(i);
+          break;
+        end
+      behind_eviction[h.line] = 1'b1;
+      pushed_back++;
+      if (env.verbose) note($sformatf("ref: %s pushed back behind an eviction", h.name()));
+    endfunction
+
     // The first snoop of an eviction shows that it has reached the head of its line's chain, after
     // every transaction that looked up before it and ahead of every one still waiting.
     function automatic tb_evict evict_begin(int slice, int idx, line_t line, int first_tgt);
@@ -1678,7 +1751,8 @@ package shn_tb_pkg;
       e.line = line;
       e.t_first = cycle;
       h = head(line);
-      if (h != null && h.started && !h.done)
+      if (h != null && h.started && !h.done && !lookup_seen(h)) push_back(h);
+      else if (h != null && h.started && !h.done)
         fail($sformatf("%s snoops while %s is in progress on the line", e.name(), h.name()));
       if (home_slice(line) != slice)
         fail($sformatf("%s: line of another slice", e.name()));
@@ -1819,6 +1893,8 @@ package shn_tb_pkg;
       if (e.exp_snp.size() == 0 && e.snp_acked == e.snp_sent) begin
         e.done = 1'b1;
         if (env.verbose) note($sformatf("ref: %s done", e.name()));
+        behind_eviction.delete(e.line);
+        advance(e.line);
       end
     endfunction
 
@@ -2056,7 +2132,8 @@ package shn_tb_pkg;
     endfunction
 
     function automatic void io_finish(int txn, logic err);
-      if (err) fail($sformatf("agent %0d: %s answered with the error flag", id, wops[txn].op.name()));
+      if (err && !reqs[txn].expect_err && !env.atomic_err_allowed(wops[txn].op, reqs[txn].line))
+        fail($sformatf("agent %0d: %s answered with the error flag", id, wops[txn].op.name()));
       io_done++;
       wops.delete(txn);
       finish(txn);
@@ -2236,7 +2313,7 @@ package shn_tb_pkg;
         if (!c.poison && c.data != env.shadow_of(o.line))
           fail($sformatf(
                "agent %0d: CompData for %s of %s is stale", id, o.op.name(), hex_line(o.line)));
-        if (!stream && !drop_fills) cache[o.line] = c;
+        if (!stream && !drop_fills && !(c.poison && cfg_drop_poison())) cache[o.line] = c;
       end
       send_ack(txn, int'(f.hdr.dbid));
       finish(txn);
@@ -2359,6 +2436,10 @@ package shn_tb_pkg;
       if (in_wbuf) wbuf[f.addr] = c;
       else if (held && c.st == CsI) cache.delete(f.addr);
       else if (held) cache[f.addr] = c;
+    endfunction
+
+    function automatic bit cfg_drop_poison();
+      return env.cfg.drop_poison;
     endfunction
 
     // store to a line held E or M
@@ -2719,7 +2800,7 @@ package shn_tb_pkg;
         end
         RspComp: begin
           if (o.op == ReqAtomic && !f.err) fail("I/O agent: Atomic answered by Comp");
-          if (f.err && !o.expect_err)
+          if (f.err && !o.expect_err && !env.atomic_err_allowed(o.op, o.line))
             fail($sformatf("I/O agent: %s to %s answered with the error flag", o.op.name(),
                            hex_line(o.line)));
           if (!f.err && o.expect_err)
@@ -2740,7 +2821,7 @@ package shn_tb_pkg;
         fail($sformatf("I/O agent got CompData for %s", o.op.name()));
         return;
       end
-      if (f.hdr.err && !o.expect_err)
+      if (f.hdr.err && !o.expect_err && !env.atomic_err_allowed(o.op, o.line))
         fail($sformatf("I/O agent: Atomic to %s answered with the error flag", hex_line(o.line)));
       if (!accepted_at.exists(o.seq)) accepted_at[o.seq] = cycle;
       result[o.seq] = f.data;
@@ -3630,6 +3711,12 @@ package shn_tb_pkg;
       foreach (io.reqs[t])
       note($sformatf(
            "pending: I/O txn %0d %s %s", t, io.reqs[t].op.name(), hex_line(io.reqs[t].line)));
+    endfunction
+
+    // An Atomic whose memory read may have failed can carry the error flag, and the reference
+    // model checks whether it must.
+    function automatic bit atomic_err_allowed(req_op_e op, line_t line);
+      return op == ReqAtomic && ref_model.rresp_err_lines.exists(line);
     endfunction
 
     function automatic void stop_traffic();
