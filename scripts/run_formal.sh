@@ -83,6 +83,12 @@ run_task() {
       [ "$prop" = ends ] && line="end reached in step $reached$from, trace in $dir/engine_0"
       [ "$prop" = ext ] && line="every cover point reached, traces in $dir/engine_0"
       pass=1
+      # Fail a start state that is already at its end, because its BMC task
+      # would then check nothing up to the end
+      if [ "$prop" = ends ] && [ "$reached" = 0 ]; then
+        line="failed, the start state$from is already at its end"
+        pass=0
+      fi
       ;;
     cover/FAIL)
       line="undecided, no snoop is sent or unanswered within depth $depth$from"
