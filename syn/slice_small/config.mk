@@ -35,7 +35,7 @@ export SHN_MACROS = fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39 \
 export ADDITIONAL_LEFS = $(foreach m,$(SHN_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(SHN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = 4 4
 
 # Floorplan
 export CORE_UTILIZATION = 35
