@@ -7,8 +7,7 @@ full queues, errors and resets in mid-operation, and the budgets. Each row
 below is a case that broke the plan as first written, the fix that was made
 and the test or run that covers it. Rows DR-1 to DR-11 come from the first
 review of the architecture and rows R2-1 to R2-5 from a second review of the
-amended plan. Rows from DR-12 on come from the review of the change that
-gives the inbound RSP channel two lanes and registers the tracker release. Tests are top-level tests (``+TEST=<name>``), described in
+amended plan. Tests are top-level tests (``+TEST=<name>``), described in
 :doc:`testplan`.
 
 .. list-table::
@@ -151,30 +150,6 @@ gives the inbound RSP channel two lanes and registers the tracker release. Tests
      - The memory write is cancelled, CompData carries the error flag and
        the line is released.
      - ``atomic_rresp``
-   * - DR-12
-     - Two agents hammered one line. The CompAck of B completed its tracker
-       and the release sat in the release register, while A's new
-       ReadUnique compared against the line, still saw B's tracker and was
-       chained behind it. That tracker never released again, so A and every
-       later request on the line hung. An eviction entry inserted behind it
-       in the same window never freed either.
-     - high
-     - A CAM hit on an entry whose release is in the register, or that is
-       released in the cycle of the compare, is ignored when a new tracker
-       is linked and when an eviction entry is inserted.
-     - unit test ``hazard`` (small, large), ``perf_hammer``
-   * - DR-14
-     - The small build had no margin at 45% with a full filter, and a
-       registered release added a cycle to the tracker hold of every
-       streaming read, which took it below its target.
-     - high
-     - Ingress, the hazard unit and maintenance act on the release register
-       in the cycle it is shown, so a tracker is allocated or granted again
-       in the same cycle as with the release of the CompAck cycle. A
-       tracker that owes only CompAck is released in the cycle after the
-       CompAck, from either lane.
-     - ``perf_stream``, ``perf_stream_full``, ``dr8_grant``, unit tests
-       ``tracker_table`` and ``ingress``
 
 Two-lane response review
 ------------------------
@@ -192,6 +167,42 @@ reviewed in the same way. Its rows follow.
      - Severity
      - Fix
      - Covered by
+   * - DR-12
+     - Two agents hammered one line. The CompAck of B completed its tracker
+       and the release sat in the release register, while A's new
+       ReadUnique compared against the line, still saw B's tracker and was
+       chained behind it. That tracker never released again, so A and every
+       later request on the line hung. An eviction entry inserted behind it
+       in the same window never freed either.
+     - high
+     - A CAM hit on an entry whose release is in the register, or that is
+       released in the cycle of the compare, is ignored when a new tracker
+       is linked and when an eviction entry is inserted.
+     - unit test ``hazard`` (small, large), ``lanes_release``,
+       ``perf_hammer``
+   * - DR-13
+     - The write queue drained only its oldest write, which waited whenever
+       S0 read that write's bank. On random sets this capped the pipeline
+       near 0.8 operations a cycle, below the 0.85 that the large stream
+       needs. Sequential streams rotate the banks and hid it.
+     - high
+     - The oldest queued write whose bank S0 does not read drains in every
+       cycle. The same-set hold keeps one image per set in the queue, so
+       writes to one set drain in order.
+     - unit test ``sf_pipe`` (small, large), ``perf_stream_random``,
+       ``sf_pipeline`` and ``sf_pipeline_wq1`` in ``make model``
+   * - DR-14
+     - The small build had no margin at 45% with a full filter, and a
+       registered release added a cycle to the tracker hold of every
+       streaming read, which took it below its target.
+     - high
+     - Ingress, the hazard unit and maintenance act on the release register
+       in the cycle it is shown, so a tracker is allocated or granted again
+       in the same cycle as with the release of the CompAck cycle. A
+       tracker that owes only CompAck is released in the cycle after the
+       CompAck, from either lane.
+     - ``perf_stream``, ``perf_stream_full``, ``lanes_two_acks``,
+       ``dr8_grant``, unit tests ``tracker_table`` and ``ingress``
    * - DR-15
      - A tracker expected one SnpResp. Lane 0 carried it and lane 1 a
        duplicate in the same cycle. Each passed a check against a count
@@ -202,7 +213,8 @@ reviewed in the same way. Its rows follow.
        counted in the order DAT, lane 0, lane 1, and the surplus is
        dropped with one ``ErrRspUnexpected`` event per response, each
        counted, while the log keeps one.
-     - unit tests ``rsp_rx`` and ``snoop`` (both builds)
+     - unit tests ``rsp_rx`` and ``snoop`` (both builds),
+       ``lanes_duplicate``, ``lanes_unexpected``, ``lanes_evict_three``
    * - DR-16
      - The architecture's table of builds gave 16 and 8 eviction entries,
        while 0.85 and 0.45 victims a cycle held about 25 cycles each need
@@ -219,17 +231,7 @@ in steady state the victim's owner answers SnpResp I on RSP beside the
 requester's CompAck, and one lane caps the stream at 50%, as measured
 before the change. An owner that still holds the line answers on DAT, and
 the two lanes serve both cases.
-   * - DR-13
-     - The write queue drained only its oldest write, which waited whenever
-       S0 read that write's bank. On random sets this capped the pipeline
-       near 0.8 operations a cycle, below the 0.85 that the large stream
-       needs. Sequential streams rotate the banks and hid it.
-     - high
-     - The oldest queued write whose bank S0 does not read drains in every
-       cycle. The same-set hold keeps one image per set in the queue, so
-       writes to one set drain in order.
-     - unit test ``sf_pipe`` (small, large), ``sf_pipeline`` and
-       ``sf_pipeline_wq1`` in ``make model``
+
 
 Protocol model
 --------------
