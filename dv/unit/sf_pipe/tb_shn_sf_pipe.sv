@@ -879,8 +879,7 @@ module tb_shn_sf_pipe;
     if (dut.wq_wr_valid !== (drained >= 0))
       fail($sformatf("write queue drain %0b, expected %0b", dut.wq_wr_valid, drained >= 0));
     if (dut.wq_second_valid !== (second >= 0))
-      fail($sformatf("second write queue drain %0b, expected %0b", dut.wq_second_valid,
-                     second >= 0));
+      fail($sformatf("second drain %0b, expected %0b", dut.wq_second_valid, second >= 0));
     if (second >= 0) begin
       check_eq("second drained set", 128'(dut.wq_second_set), 128'(queued[second].set));
       drained_second++;
