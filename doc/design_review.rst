@@ -320,7 +320,7 @@ Variant                      Scope                                           Lea
 ``sf_pipeline``              2 trackers, 1 eviction entry, a write queue of  the full-queue stall
                              2, 5 lines in 3 one-way sets and 2 banks
 ``sf_pipeline_wq1``          as ``sf_pipeline`` with a write queue of 1      the drain order among queued
-                                                                             writes
+                                                                             writes, the second drain
 ============================ =============================================== ==============================
 
 Both pipeline variants leave out maintenance, the initialization sweep,

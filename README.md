@@ -138,9 +138,9 @@ each is given in `syn/README.rst`.
 | Request to AXI AR on a filter miss | at most 8 cycles | 8 | 8 | `make test` (`top lat_ar`) |
 | Request to forwarding snoop | at most 9 cycles | 9 | 9 | `make test` (`top lat_snp`) |
 | R-channel use, 8 agents streaming read misses, empty filter | 45% small, 85% large | 45.0% | 100.0% | `make test` (`top perf_stream`) |
-| R-channel use as above, every filter way valid at the start | 45% small, 85% large | 45.0% | **50.0%** | `make test` (`top perf_stream_full`) |
-| R-channel use, 8 agents reading random sets, empty filter | 45% small, 85% large | 45.4% | **49.9%** | `make test` (`top perf_stream_random`) |
-| R-channel use on random sets, every filter way valid at the start | 45% small, 85% large | **44.99%** | **50.0%** | `make test` (`top perf_stream_random_full`) |
+| R-channel use as above, every filter way valid at the start | 45% small, 85% large | 45.0% | 100.0% | `make test` (`top perf_stream_full`) |
+| R-channel use, 8 agents reading random sets, empty filter | 45% small, 85% large | **44.96%** | 99.9% | `make test` (`top perf_stream_random`) |
+| R-channel use on random sets, every filter way valid at the start | 45% small, 85% large | **44.98%** | 99.8% | `make test` (`top perf_stream_random_full`) |
 | One line hammered with ReadUnique for 20,000 cycles, completions per agent max minus min | at most 1, no request retried twice | 1 | 1 | `make test` (`top perf_hammer`) |
 | Writes of one I/O stream in flight at once (150-cycle snoop answers) | at least 8 (test plan) | 14 | 14 | `make test` (`top io_stream_rate`) |
 | Write rate of one I/O stream, 150-cycle snoop answers | none | 54.8 per 1,000 cycles | 54.8 per 1,000 cycles | `make test` (`top io_stream_rate`) |
@@ -150,21 +150,22 @@ each is given in `syn/README.rst`.
 | Cover points of the test plan | every bin hit, or excluded with its reason | 115 of 115 bins hit (108 in the small build, 7 large-only from three large tests), none excluded | | `make coverage` |
 | Mutants of the table | every one killed, proved equivalent or one of at most two waived | 37 of 37 rows: 33 killed, 4 proved equivalent (M18, M19, M21, M25), none waived, 3.6 minutes. The later rows M39 to M44 ran only with the other rows of their two units: 4 killed, M39 proved equivalent | | `make mutants`, `make mutants-equiv` |
 | Protocol model, four cut-down variants | each within 5 minutes | 33,947 to 516,823 states, no error, 15 s to 266 s each | | `make model` |
-| Filter pipeline model, write queues of two and one | passes | 415,628 and 393,374 states, no error, 114 s and 123 s | | `make model` |
+| Filter pipeline model, write queues of two and one | passes | 409,868 and 393,374 states, no error, 66 s and 65 s | | `make model` |
 | Formal, 2 agents, 2 colliding lines in a one-way filter, 4 trackers | proofs | link credits proved by k-induction; tracker, retry and grant credits (with the reserved tracker of each class), filter agreement and conformance pass BMC to depth 16; snoop passes BMC to depth 12 from five start states recorded in simulation, each reaching a snoop; every property with atomics and APB accesses passes BMC to depth 14; completion undecided | | `make formal` |
 
 ## Known issues
 
-- The large build reaches 50.0% R-channel use with a full filter against its
-  85% target (`make test`, `top perf_stream_full`). Each line then needs two
-  flits on the inbound RSP link, the requester's CompAck and the SnpResp of
-  its victim's back-invalidation, and one RSP lane carries one flit a cycle,
-  so it is busy in every cycle at 50%. The slice takes two RSP lanes, but
-  the top-level testbench sends every RSP flit on lane 0, so the figure
-  above is the one-lane limit. The test stays in the suite and is listed
-  in `dv/tests/known_failures.list`. The small build meets its 45% target
-  with 45.0% on an empty and on a full filter, with no margin, because the
-  REQ input register adds a cycle to the grant round trip of every resend.
+- The small build reaches 44.96% R-channel use on random sets and 44.98%
+  with a full filter on random sets, against its 45% target (`make test`,
+  `top perf_stream_random` and `top perf_stream_random_full`). Its 48
+  trackers are all busy in these tests, so every read is retried once and
+  the tracker hold includes the grant round trip of the resend. The REQ
+  input register adds a cycle to that round trip. Both tests stay in the
+  suite and are listed in `dv/tests/known_failures.list`. The sequential
+  streams reach exactly 45.0%, with no margin.
+- The filter write queue drains a second write beside its oldest one, so
+  each filter bank selects its own write data. No synthesis has run since
+  that change, and the figures above predate its area.
 - The large build missed 600 MHz by 286.1 ps before placement in the last
   flat synthesis that finished (`make synth` on commit 2874e85, which has
   the filter bank request registers but not the later area changes). The
