@@ -44,7 +44,7 @@ module shn_sf_wq
   // address drives every macro of its file and must come from a register.
   // When the head drains, the oldest entry of another bank drains with it
   // unless S0 reads that bank. One drain a cycle only matches the push rate,
-  // so the queue would fill on random banks and stall S0 for good.
+  // so on random banks the queue fills and each S0 stall it causes is lost.
   // A slot drained now is not free until the next cycle, so the queue has
   // one slot more than its depth.
   logic    [ Slots-1:0] valid_q;
