@@ -271,21 +271,16 @@ each is given in `syn/README.rst`.
   end for every snoop response still owed to a transaction or eviction that
   owes any, not only the departing agent's. A flush waits only for its own
   eviction.
-- `random_all` fails in the large build on both seeds of the test list
-  (`make test`, `large top random_all`). With seed 1 an Atomic of the I/O
-  agent to a line recorded E recalls a line that differs from the latest
-  value, so its CompData and the line written after it differ from the
-  reference model. The same message in the small build came from a line
-  granted with an RRESP error, which holds what R returned and which the
-  reference model does not follow, and the test now drops such lines at
-  once. The large run has not been repeated since, so its cause is not
-  confirmed. With seed 2 a ReadUnique from agent 10 looks
-  up in slice 1 just before the offboarded agent 9 is made active again,
-  and sends no SnpInv to agent 9 for its coarse group bit, which the order
-  rules allow. The reference model applies the active mask when it starts
-  the transaction, which is later, and expects that SnpInv, so this run
-  fails on a testbench fault. Both runs are listed in
-  `dv/tests/known_failures.list`.
+- A line granted with an RRESP error holds the data that R returned, and
+  the home ignores `err` on SnpRespData. When such a line is later recalled
+  from its owner by an Atomic or a WritePartial, R's data is taken as the
+  current line and written to memory without the error flag.
+  `random_all` therefore has its agents drop a line granted with the error
+  flag, because the reference model does not follow R's data. In the large
+  build the test passes with seeds 1, 3 and 4 (`Vtb +TEST=random_all
+  +SEED=<n>`).
+- `random_all` fails in the large build with seed 2 (`make test`,
+  `large top random_all`). It is listed in `dv/tests/known_failures.list`.
 - The testbench dates the end of an offboarding by the rise of `irq_o`,
   with only the offboarding interrupt enabled. When both slices show
   `OFFB_DONE` after one rise, the later end is known only from polling over
