@@ -409,6 +409,9 @@ package shn_tb_pkg;
     bit maybe_partial = 1'b0;
     bit optional[int];
 
+    // a SnpCleanInv to an owner that a repair pass had not yet removed when the victim was taken
+    bit optional_clean[int];
+
     function automatic string name();
       return $sformatf("eviction %0d of slice %0d line %s (%s)", idx, slice, hex_line(line),
                        found.name());
@@ -444,6 +447,12 @@ package shn_tb_pkg;
     int rerelated = 0;
     bit rresp_err_lines[line_t];
     int snp_data_unexpected = 0;
+
+    // The home removes an owner that forwarded nothing in a second filter pass, but an eviction
+    // can take the entry before that pass. Keep the removed owner until the line's next eviction
+    // or the end of a later transaction on the line, so that the eviction may still snoop it.
+    int repaired_owner[line_t];
+    tb_txn repaired_by[line_t];
 
     // I/O writes and atomics
     tb_txn stream_q[TbSlices][NumStreams][$];
@@ -1244,6 +1253,8 @@ package shn_tb_pkg;
           // the home removes an owner that no longer holds the line
           if (t.req.op inside {ReqReadShared, ReqReadOnce} && dir.exists(t.line)) begin
             if (dir[t.line].st inside {SfE, SfO} && dir[t.line].owner == int'(f.src)) begin
+              repaired_owner[t.line] = int'(f.src);
+              repaired_by[t.line] = t;
               dir[t.line].owner = -1;
               if (dir[t.line].st == SfO && dir[t.line].holders('1) != '0) begin
                 dir[t.line].st = SfS;
@@ -1346,6 +1357,10 @@ package shn_tb_pkg;
       if (!ok) return;
       t.done = 1'b1;
       completed++;
+      if (repaired_by.exists(t.line) && repaired_by[t.line] != t) begin
+        repaired_owner.delete(t.line);
+        repaired_by.delete(t.line);
+      end
       cover_done(t);
       if (!t.is_err && is_io_op(t.req.op)) io_done(t);
       if (env.verbose) note($sformatf("ref: done %s", t.name()));
@@ -1758,6 +1773,25 @@ package shn_tb_pkg;
         fail($sformatf("%s: line of another slice", e.name()));
       d = get_dir(line);
       e.found = d.st;
+
+      // take the owner of an entry evicted before its repair pass
+      if (repaired_owner.exists(line)) begin
+        if (d.st == SfI) begin
+          e.found = SfE;
+          e.owner = repaired_owner[line];
+          e.exp_snp[e.owner] = SnpCleanInv;
+          repaired_owner.delete(line);
+          repaired_by.delete(line);
+          ev_count++;
+          ev_log.push_back(e);
+          if (env.verbose) note($sformatf("ref: %s begins before its repair pass", e.name()));
+          return e;
+        end
+        e.optional_clean[repaired_owner[line]] = 1'b1;
+        repaired_owner.delete(line);
+        repaired_by.delete(line);
+      end
+
       if (d.st == SfI) begin
         fail($sformatf("%s: the filter does not record the line", e.name()));
         return e;
@@ -1818,6 +1852,10 @@ package shn_tb_pkg;
       if (e.optional.exists(a) && f.op == SnpInv) begin
         e.optional.delete(a);
         e.exp_snp[a] = SnpInv;
+      end
+      if (e.optional_clean.exists(a) && f.op == SnpCleanInv && !e.exp_snp.exists(a)) begin
+        e.optional_clean.delete(a);
+        e.exp_snp[a] = SnpCleanInv;
       end
       if (e.acked.exists(a) || (!e.exp_snp.exists(a) && e.found != SfI)) begin
         fail($sformatf("%s: unexpected %s to agent %0d", e.name(), f.op.name(), a));

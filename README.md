@@ -277,10 +277,12 @@ each is given in `syn/README.rst`.
   current line and written to memory without the error flag.
   `random_all` therefore has its agents drop a line granted with the error
   flag, because the reference model does not follow R's data. In the large
-  build the test passes with seeds 1, 3 and 4 (`Vtb +TEST=random_all
+  build the test passes with seeds 1 to 4 (`Vtb +TEST=random_all
   +SEED=<n>`).
-- `random_all` fails in the large build with seed 2 (`make test`,
-  `large top random_all`). It is listed in `dv/tests/known_failures.list`.
+- When a forwarding read finds that its owner dropped the line, a filter
+  eviction can take the entry before the read's second pass removes that
+  owner. The eviction then sends SnpCleanInv to the owner, which answers
+  SnpResp I. This costs one snoop and is accepted by the reference model.
 - The testbench dates the end of an offboarding by the rise of `irq_o`,
   with only the offboarding interrupt enabled. When both slices show
   `OFFB_DONE` after one rise, the later end is known only from polling over
