@@ -895,12 +895,13 @@ task automatic poll_read(int agent, line_t line, output data_t data, output bit 
   drop(agent, line);
 endtask
 
-task automatic poll_loop(int agent);
+task automatic poll_loop(int agent, int first = 0, int last = -1);
   int k;
   data_t got;
   bit ok;
+  if (last < 0) last = order_later.size() - 1;
   while (order_running) begin
-    k = $urandom_range(order_later.size() - 1, 0);
+    k = $urandom_range(last, first);
     poll_read(agent, order_later[k], got, ok);
     if (!ok || got != order_later_val[k]) continue;
     poll_read(agent, order_earlier[k], got, ok);
@@ -935,7 +936,7 @@ task automatic test_io_stream_order();
   ly = '{lx0[0], lx1[0], lx0[1], lx1[1]};
 
   // even writes slow (line held E, late snoop answers), odd writes to uncached lines
-  note("io_stream_order: 16 writes of one stream in one slice and 4 across slices, four pollers");
+  note("io_stream_order: 16 writes of one stream in one slice and 4 across slices, six pollers");
   for (int i = 0; i < 16; i += 2) void'(env.ag[1].issue(ReqReadShared, ls[i]));
   void'(env.ag[1].issue(ReqReadShared, ly[0]));
   wait_quiet(5000);
@@ -969,6 +970,11 @@ task automatic test_io_stream_order();
     poll_loop(3);
     poll_loop(4);
     poll_loop(5);
+
+    // Keep two pollers on the cross-slice pairs. A poller on the slow stream
+    // can wait behind a held write for its whole run and see nothing.
+    poll_loop(6, 15, 17);
+    poll_loop(7, 15, 17);
     begin
       io_wait_all(seqs, 40000);
       order_streaming = 0;
