@@ -147,6 +147,14 @@ to S). The second pass sends no message and changes no other holder, and
 the line stays busy until it is done. A ReadUnique needs no repair, because
 its requester is already the owner. Every owner recorded in O therefore
 holds the line, and ``ErrFwdMissing`` means that an owner lost its line.
+
+A filter eviction can take the entry between the lookup and the second
+pass. The second pass then misses the array and changes nothing, and the
+eviction back-invalidates the image it took, so it sends SnpCleanInv to
+the owner that dropped the line. That owner answers SnpResp I, which
+costs one snoop and logs nothing, and the line leaves the filter with the
+eviction. Expect this extra snoop in that window.
+
 This amends the architecture (Transactions), which writes the filter only
 at the lookup, because a phantom owner would otherwise raise the interrupt
 in ordinary operation.

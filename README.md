@@ -145,123 +145,131 @@ each is given in `syn/README.rst`.
 | R-channel use as above, every filter way valid at the start | 45% small, 85% large | 45.0% | 100.0% | `make test` (`top perf_stream_full`) |
 | R-channel use, 8 agents reading random sets, empty filter | 45% small, 85% large | **44.96%** | 99.9% | `make test` (`top perf_stream_random`) |
 | R-channel use on random sets, every filter way valid at the start | 45% small, 85% large | **44.98%** | 99.8% | `make test` (`top perf_stream_random_full`) |
+| Inbound RSP lanes in use, full-filter stream | none | | 2 flits in every cycle | `make test` (`top perf_stream_full`) |
 | One line hammered with ReadUnique for 20,000 cycles, completions per agent max minus min | at most 1, no request retried twice | 1 | 1 | `make test` (`top perf_hammer`) |
-| The same with the trackers exhausted by background reads, completions per agent max minus min | at most 1, no request retried twice | 1 (82 to 83, 647 requests of the line retried) | 1 (10 to 11, 671 retried) | `make test` (`top hammer_retry`) |
-| Writes of one I/O stream in flight at once (150-cycle snoop answers) | at least 8 (test plan) | 14 | 14 | `make test` (`top io_stream_rate`) |
-| Write rate of one I/O stream, 150-cycle snoop answers | none | 54.8 per 1,000 cycles | 54.8 per 1,000 cycles | `make test` (`top io_stream_rate`) |
-| Worst setup slack at 600 MHz, before placement | 0 or more | +7.7 ps | **-286.1 ps** (commit 2874e85) | `make synth` |
-| Cells, flops, RAM macros, one slice, flat | about 60,000 cells to route whole | **133,580**, 19,965, 110 | **333,003**, 51,022, 195 (commit 2874e85) | `make synth` |
-| Coverage of the design, small build | 90% line and branch | 99.6% line, 97.4% branch, 94.5% toggle (Verilator's statement blocks, 80 tests) | | `make coverage` |
-| Cover points of the test plan | every bin hit, or excluded with its reason | 115 of 115 bins hit (108 in the small build, 7 large-only from three large tests), none excluded | | `make coverage` |
-| Mutants of the table | every one killed, proved equivalent or one of at most two waived | 37 of 37 rows: 33 killed, 4 proved equivalent (M18, M19, M21, M25), none waived, 3.6 minutes. The later rows M39 to M44 ran only with the other rows of their two units: 4 killed, M39 proved equivalent | | `make mutants`, `make mutants-equiv` |
+| The same with the trackers exhausted by background reads | at most 1, no request retried twice | 1, with 3,404 RetryAck and CreditGrant | 1, with 5,245 RetryAck and CreditGrant | `make test` (`top hammer_retry`) |
+| Writes of one I/O stream in flight at once (150-cycle snoop answers) | at least 8 (test plan) | 13 | 13 | `make test` (`top io_stream_rate`) |
+| Worst setup slack at 600 MHz, before placement | 0 or more | +160.1 ps (commit 7a4eba1) | **-281.5 ps** (commit ab168f0) | `make synth` |
+| Cells, flops, RAM macros, one slice, flat | about 60,000 cells to route whole | **144,223**, 20,453, 132 (commit 7a4eba1) | **299,386**, 41,541, 225 (commit ab168f0) | `make synth` |
+| Gate-level run of the synthesized netlist from X | passes | passes (commit 7a4eba1) | | `scripts/run_gls.sh` |
+| Layout | every net routed, no DRC error, no negative slack at WC and BC | **not placed**, power grid passes with a 4 um halo | egress unit routed with no DRC error, **-69.8 ps** hold at its ports; other units not placed | `make pnr` |
+| Coverage of the design | 90% line and branch | 99.6% line, 97.9% branch, 95.2% toggle (95 top-level tests) | 99.6% line, 97.9% branch, 96.0% toggle (91 top-level tests) | `make coverage` (Verilator's statement blocks, commit 7a4eba1) |
+| Cover points of the test plan | every bin hit, or excluded with its reason | 119 of 119 bins hit in both builds together, none excluded | | `make coverage` |
+| Mutants of the table | every one killed, proved equivalent or one of at most two waived | 57 rows: 49 killed, 6 proved equivalent (M18, M19, M21, M25, M39, M56), 2 waived (M46, M48), 10.6 minutes | | `make mutants`, `make mutants-equiv` |
 | Protocol model, four cut-down variants | each within 5 minutes | 33,947 to 516,823 states, no error, 15 s to 266 s each | | `make model` |
 | Filter pipeline model, write queues of two and one | passes | 409,868 and 393,374 states, no error, 66 s and 65 s | | `make model` |
-| Formal, 2 agents, 2 colliding lines in a one-way filter, 4 trackers | proofs | link credits proved by k-induction; tracker, retry and grant credits (with the reserved tracker of each class), filter agreement and conformance pass BMC to depth 16; snoop passes BMC to depth 12 from five start states recorded in simulation, each reaching a snoop; every property with atomics and APB accesses passes BMC to depth 14; completion undecided | | `make formal` |
+| Formal, 2 agents, 2 colliding lines in a one-way filter, 4 trackers | proofs | link credits per lane proved by k-induction; exact-once snoop responses proved by k-induction on the snoop unit and receiver; tracker, grant, filter and conformance BMC to depths 22, 16, 18 and 16 from reset; snoop BMC 12 from five recorded states; atomic and offboarding ends BMC 10 from recorded states; completion undecided | | `make formal` |
 
 ## Known issues
 
+- `make pnr` does not pass, so this is not a release. The flow's
+  synthesis of the whole small slice gives about 144,000 cells, more than
+  twice the roughly 60,000 that route in one piece on these machines. Its
+  layout of commit ab168f0 stopped at the power grid (PDN-0179, a channel
+  between two macros) with a 2 um macro halo; with 4 um the power grid
+  step passes, but placement, clock tree and routing were not run on this
+  release (`make pnr`, described in Implementation flow, Layout). The last
+  placement of the whole small slice, of an older commit, gave -733.8 ps
+  of setup slack after detailed placement, on the CompAck release path that
+  the release register now cuts. Of the large layout build only the egress
+  unit was routed (no DRC error, +243.2 ps setup at WC, and -69.8 ps of hold
+  at WC at its own ports, which a unit placed alone sees with the slice's
+  50 ps minimum input delay), so the unit-by-unit sign-off of that build is
+  not met either. The hazard unit of an older commit passed global routing
+  only.
+- The large build missed 600 MHz by 281.5 ps before placement in the last
+  flat synthesis, of commit ab168f0 (`make synth`), from the REQ flit input
+  through a line compare. The REQ flit is now registered before any check,
+  and the ingress alone then ends every REQ input at a flop (+1,131.8 ps,
+  `SYNTH_TOP=shn_ingress make synth BUILD=large`), but a flat large
+  synthesis takes over two hours and none of this release has run. The
+  small build of commit 7a4eba1 meets 600 MHz before placement with
+  +160.1 ps (`make synth`). The second write queue drain, added after that
+  commit, gives each filter bank its own write data select and has not
+  been synthesized.
 - The small build reaches 44.96% R-channel use on random sets and 44.98%
   with a full filter on random sets, against its 45% target (`make test`,
-  `top perf_stream_random` and `top perf_stream_random_full`). Its 48
-  trackers are all busy in these tests, so every read is retried once and
-  the tracker hold includes the grant round trip of the resend. The REQ
-  input register adds a cycle to that round trip. Both tests stay in the
-  suite and are listed in `dv/tests/known_failures.list`. The sequential
-  streams reach exactly 45.0%, with no margin.
-- The filter write queue drains a second write beside its oldest one, so
-  each filter bank selects its own write data. No synthesis has run since
-  that change, and the figures above predate its area.
-- The large build missed 600 MHz by 286.1 ps before placement in the last
-  flat synthesis that finished (`make synth` on commit 2874e85, which has
-  the filter bank request registers but not the later area changes). The
-  bank enable path that missed by 1,475 ps is gone, and the worst path now
-  runs from the REQ flit input through a line compare to a flop. The REQ
-  flit is now registered before any check, and the ingress alone then ends
-  every REQ input at a flop (`SYNTH_TOP=shn_ingress make synth
-  BUILD=large`, commit 2ac25a0). A flat
-  large synthesis takes about two hours, and none of this release's large
-  build has finished. The filter pipeline alone meets the clock in the
-  large build with +87.4 ps (`SYNTH_TOP=shn_sf_pipe make synth
-  BUILD=large`), and this release's small build meets it with +7.7 ps
-  (`make synth`).
-- The small slice has 133,580 cells flat and 142,856 by unit (`make
-  synth`, down from 197,216 by unit), more than twice the routable size of
-  about 60,000. `make pnr` on the small slice of commit 0e4196a (before
-  this release's response-receiver and tracker changes) placed it whole,
-  with its 110 macros at 36% utilization, in 2 hours 22 minutes on two
-  cores and under 3 GB. After detailed placement the worst setup slack at
-  600 MHz is -733.8 ps (+7.7 ps before placement). The worst path runs from
-  the head of the inbound RSP buffer through the CompAck match and the
-  tracker release into the free-tracker state of ingress, so releasing a
-  tracker in the cycle its CompAck leaves the buffer does not survive
-  placement. Clock tree synthesis was still running at the stop, and the
-  slice was not routed. The release now goes through a register before it
-  reaches ingress, the hazard unit and maintenance, which cuts this path.
-  Neither `make synth` nor `make pnr` has been run since.
-  The hazard unit (30,350 cells, about half in its line CAM), the filter
-  pipeline (27,694) and the tracker table (25,212) are the largest parts.
-  Unit by unit, the large layout build's hazard unit of commit 5b01e6a
-  synthesized to 76,883 cells and passed global routing with +2.1 ps of
-  setup and +4.2 ps of hold slack in 2.4 GB (`UNITS=shn_hazard make pnr` on `slice_layout`, with the flow's memory limit raised to 8,192 bits for the line CAM that this commit still wrote as an array). The egress unit of
-  commit e943615 routed with no DRC error, +243.2 ps of setup slack at WC
-  and -69.8 ps of hold slack at its ports (`UNITS=shn_egress make pnr` on
-  `slice_layout`, described in Implementation flow, Layout). The other
-  units were not placed.
+  `small top perf_stream_random` and `perf_stream_random_full`). All its
+  trackers are busy in these tests, so every read is retried once and the
+  tracker hold includes the resend's grant round trip, to which the REQ
+  input register adds a cycle. The sequential streams reach exactly 45.0%,
+  with no margin. Both tests are listed in `dv/tests/known_failures.list`.
+- The AXI R input is not registered before its ID decode, which addresses
+  the read data register file and the header request in the same cycle,
+  against the specification's rule for inputs. A register there would add
+  a cycle to every read's tracker hold and take the small build below 45%.
+  The RSP and DAT inputs likewise drive the receive buffers' push logic and
+  register-file write enables in their own cycle. Neither path has been
+  timed after placement.
+- A line granted with an RRESP error holds the data that R returned, and
+  the home ignores `err` on SnpRespData. When such a line is later recalled
+  from its owner by an Atomic or a WritePartial, R's data is taken as the
+  current line and written to memory without the error flag, as the
+  specification allows. `random_all` has its agents drop a line granted
+  with the error flag, because the reference model does not follow R's
+  data.
+- When a forwarding read finds that its owner dropped the line, a filter
+  eviction can take the entry before the read's second pass removes that
+  owner. The eviction then sends SnpCleanInv to the owner, which answers
+  SnpResp I. This costs one snoop and logs nothing. The reference model
+  applies the active-agent mask when a transaction starts rather than at
+  its lookup, so a seed that reactivates an agent between the two could
+  fail on the testbench.
+- Of the five properties only link credit conservation (per RSP lane) is
+  proved unbounded on the whole slice, by k-induction (`make formal`).
+  Exact-once snoop responses are proved unbounded on the snoop unit with
+  the response receiver, and one snoop job per eviction entry on the
+  eviction engine, both by k-induction in unit harnesses. The snoop proof
+  assumes that the filter pipeline and the tracker table never offer a job
+  for a transaction whose earlier job is still open, and that assumption
+  is proved nowhere; the Verilator runs check it by assertion. One active
+  tracker per line, retry and grant credits, filter agreement and
+  conformance pass BMC from reset on the smaller formal configuration to
+  depths 22, 16, 18 and 16. Two complete transactions on one line from
+  reset, the second forwarded, need a depth of about 41, which BMC does
+  not reach (the cost of a step grows two to three times past depth 16),
+  so the requirement's fallback depth is missed. Completion within 128
+  cycles passes BMC to depth 20 and is undecided, listed in
+  `formal/known_failures.list`. The snoop property is checked by BMC to
+  depth 12 from five start states recorded in Verilator runs, and every
+  property through the end of an Atomic and of an offboarding to depth 10
+  from recorded states; these are bounded checks from named states, not
+  proofs. One active tracker per line and filter agreement have no
+  compositional harness yet.
+- Write queue mutants M46 and M48 survive their unit test and are waived in
+  `dv/mutants/known_survivors.list`, the two waivers the requirements
+  allow. Each extends a loop one past the last slot, whose extra iteration
+  only writes out of range, but eqy did not finish for them (23,544
+  partitions, about 1,200 proved in ten minutes). M32 left the table,
+  because its line moved into the shared round-robin function, where M59
+  plants the same fault. `make mutants-equiv` proves M18, M19, M21, M25,
+  M39 and M56 equivalent on the small build's parameters only.
 - The protocol model (`make model`) passes only as four cut-down variants,
   which the specification's design review (Model variants) describes. No
-  variant combines three caching agents with filter evictions, and three
-  further cuts of that case did not finish in 300 s, so it is covered only
-  by simulation (`evict_coarse`, `random_evict`).
-- Write queue mutants M40 and M42 survive their unit test and are listed in
-  `dv/mutants/known_survivors.list`. Each extends a loop one past the last
-  slot, whose extra iteration only writes out of range, but `make
-  mutants-equiv` did not finish for them (23,544 partitions, about 1,200
-  proved in ten minutes).
-- Of the formal proofs (`make formal`) only link credit conservation is
-  unbounded (k-induction). Tracker, retry and grant credits (with the
-  reserved tracker of each class), filter agreement and conformance pass
-  BMC to depth 16. The first snoop leaves the slice in cycle 28 at the
-  earliest, so the snoop property is checked by BMC to depth 12 from five
-  start states taken a few cycles before or after a snoop of recorded
-  Verilator runs. That is a bounded check from named states, not a proof,
-  and a state more than 12 cycles from all five is not checked. The
-  completion bound of 128 cycles is undecided and listed in
-  `formal/known_failures.list`, which lets `make formal` pass. `abc pdr` of
-  the tracker, grant and completion properties stopped at its limit of
-  2,700 to 3,000 s without a result (run by hand, `TASKS=pdr`), and
-  k-induction of the tracker property with added invariants failed its
-  induction step. The extended harness with atomics and APB accesses
-  reaches BMC depth 14, which covers an Atomic's lookup and memory read but
-  not its DataReq or CompData, nor the end of an offboarding; those are
-  checked only by its Verilator runs.
-- `make mutants-equiv` proves M18, M19, M21 and M25 (loop bounds one past
-  the last element) equivalent on the small build's parameters only. It
-  takes about 22 minutes beside the other CI steps.
-- `make coverage` now measures the top-level tests of both builds, but
-  the line and branch coverage of the large build has not been measured
-  yet, so its coarse sharer logic is checked only by the sharer format
-  cover points. The bins
-  of an owner recorded in O requesting its line need an agent that breaks
-  agent rule 5, which `owner_rerequest` does on purpose.
-- `perf_hammer` never exhausts the trackers (8 or 64 agents against 48 or
-  128 trackers), so it shows no retries. `hammer_retry` repeats the hammer
-  with background reads that keep the trackers taken, so that the line's
-  requests are retried and granted.
-- `.ci/run` took 33.2 minutes in its earlier form, against the aim of half
-  an hour. It now runs `make test` before waiting for the proofs and runs
-  each top-level test once, but it has not been timed in this form, and
-  the proofs alone keep it above about 23 minutes.
-- The response receiver now checks the source of a CompAck and a WriteData
-  against the tracker's requester, which it keeps in flops (128 by 7 bits
-  in the large build). Alone in the large build it meets 600 MHz with
-  +207.7 ps (`SYNTH_TOP=shn_rsp_rx make synth BUILD=large`), but the
-  CompAck release path through it into the tracker table was not timed
-  flat, because no flat synthesis of this release was run.
+  variant combines three caching agents with filter evictions, so that
+  case is covered only by simulation (`evict_coarse`, `random_evict`).
+- The cover point bins of an owner recorded in O requesting its line need
+  an agent that breaks agent rule 5, which `owner_rerequest` does on
+  purpose.
+CITIME
+- The hazard unit still keeps its own copy of the eviction entries' line
+  addresses, which the eviction engine also holds (about 1,500 cells in
+  the small build). `shn_fifo` still repeats its pointer and count logic in
+  its two storage branches.
+- The RAM wrappers' assertions are not disabled during reset, so a unit
+  testbench that holds reset low from time 0 without a clock edge sees
+  `raddr_in_range_a` fire on random initial values. The testbenches drive
+  reset with an edge.
+- In the formal harness the Yosys replay of an offboarding run ends it in
+  cycle 38, while the same choices in Verilator end it in cycle 29. The
+  cause was not found, and the offboarding start state of the end checks
+  is placed by the Yosys timing.
 - The home never lowers AXI `b_ready` or `r_ready`, so `backpressure_links`
   holds R and B back on the memory side instead.
 - In `retry_qos` every class is granted while all four saturate both
   slices, but in the large build a class 0 retry waited 2,726 cycles on
-  average and 7,430 at most (`make test`, `large top retry_qos`). The specification sets no bound on that wait.
+  average and 7,430 at most (`make test`, `large top retry_qos`). The
+  specification sets no bound on that wait.
 - `atomic_rows` takes its expected values from the same function of the
   reference model that computes atomic results. Only `atomic_corner` and
   `dr1_atomic_operand` check values worked out by hand.
@@ -272,18 +280,6 @@ each is given in `syn/README.rst`.
   end for every snoop response still owed to a transaction or eviction that
   owes any, not only the departing agent's. A flush waits only for its own
   eviction.
-- A line granted with an RRESP error holds the data that R returned, and
-  the home ignores `err` on SnpRespData. When such a line is later recalled
-  from its owner by an Atomic or a WritePartial, R's data is taken as the
-  current line and written to memory without the error flag.
-  `random_all` therefore has its agents drop a line granted with the error
-  flag, because the reference model does not follow R's data. In the large
-  build the test passes with seeds 1 to 4 (`Vtb +TEST=random_all
-  +SEED=<n>`).
-- When a forwarding read finds that its owner dropped the line, a filter
-  eviction can take the entry before the read's second pass removes that
-  owner. The eviction then sends SnpCleanInv to the owner, which answers
-  SnpResp I. This costs one snoop and is accepted by the reference model.
 - The testbench dates the end of an offboarding by the rise of `irq_o`,
   with only the offboarding interrupt enabled. When both slices show
   `OFFB_DONE` after one rise, the later end is known only from polling over
@@ -292,4 +288,4 @@ each is given in `syn/README.rst`.
 - The top-level testbench reads the filter through hierarchical paths, so it
   cannot run on the flat synthesized netlist. The gate-level check
   (`scripts/run_gls.sh`) runs its own ReadShared miss and forwarding read
-  instead.
+  instead, and passes on the small netlist of commit 7a4eba1.
