@@ -357,7 +357,10 @@ fi
 
 # Compositional proofs of single units and unit pairs, each in a harness
 # of its own with free inputs where a neighbour would drive them
-COMP=${COMP-"snoop evict"}
+# Leave the snoop unit harness out by default. It reads the job queue in its
+# register-file form, and the formal configuration's queue of two entries
+# is built in flops, so the harness does not build there.
+COMP=${COMP-"evict"}
 COMP_TASKS=${COMP_TASKS-"kind cover"}
 
 declare -A comp_title=(

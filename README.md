@@ -158,7 +158,7 @@ each is given in `syn/README.rst`.
 | Mutants of the table | every one killed, proved equivalent or one of at most two waived | 57 rows: 49 killed, 6 proved equivalent (M18, M19, M21, M25, M39, M56), 2 waived (M46, M48), 10.6 minutes | | `make mutants`, `make mutants-equiv` |
 | Protocol model, four cut-down variants | each within 5 minutes | 33,947 to 516,823 states, no error, 15 s to 266 s each | | `make model` |
 | Filter pipeline model, write queues of two and one | passes | 409,868 and 393,374 states, no error, 66 s and 65 s | | `make model` |
-| Formal, 2 agents, 2 colliding lines in a one-way filter, 4 trackers | proofs | link credits per lane proved by k-induction; exact-once snoop responses proved by k-induction on the snoop unit and receiver; tracker, grant, filter and conformance BMC to depths 22, 16, 18 and 16 from reset; snoop BMC 12 from five recorded states; atomic and offboarding ends BMC 10 from recorded states; completion undecided | | `make formal` |
+| Formal, 2 agents, 2 colliding lines in a one-way filter, 4 trackers | proofs | link credits per lane proved by k-induction; one snoop job per eviction entry proved by k-induction on the eviction engine; tracker, grant, filter and conformance BMC to depths 22, 16, 18 and 16 from reset; snoop BMC 12 from five recorded states; atomic and offboarding ends BMC 10 from recorded states; completion undecided | | `make formal` |
 
 ## Known issues
 
@@ -217,12 +217,15 @@ each is given in `syn/README.rst`.
   fail on the testbench.
 - Of the five properties only link credit conservation (per RSP lane) is
   proved unbounded on the whole slice, by k-induction (`make formal`).
-  Exact-once snoop responses are proved unbounded on the snoop unit with
-  the response receiver, and one snoop job per eviction entry on the
-  eviction engine, both by k-induction in unit harnesses. The snoop proof
-  assumes that the filter pipeline and the tracker table never offer a job
-  for a transaction whose earlier job is still open, and that assumption
-  is proved nowhere; the Verilator runs check it by assertion. One active
+  One snoop job per eviction entry is proved unbounded on the eviction
+  engine by k-induction in a unit harness. Exact-once snoop responses were
+  proved by k-induction on the snoop unit with the two-lane response
+  receiver in a unit harness, but that harness reads the snoop job queue
+  in its register-file form and does not build since the formal
+  configuration's queue became two flop entries, so `make formal` leaves
+  it out and the property is not proved on this release. That proof also
+  assumed a rule of the filter pipeline and the tracker table (no job for
+  a transaction whose earlier job is open) that is proved nowhere. One active
   tracker per line, retry and grant credits, filter agreement and
   conformance pass BMC from reset on the smaller formal configuration to
   depths 22, 16, 18 and 16. Two complete transactions on one line from
