@@ -47,18 +47,21 @@ filter cut to 1,024 sets, for placement).
 
 - Four-channel credited fabric interface (REQ, SNP, RSP, 512-bit DAT),
   with two agent-to-home RSP lanes of their own credits.
-- Request ingress with link credits, four QoS classes with one reserved
+- Request ingress with a registered REQ input, link credits, four QoS classes with one reserved
   tracker each, RetryAck and CreditGrant in FIFO order per class.
 - Line CAM over every tracker and eviction entry with FIFO chains per busy
   line, so same-line requests are served in arrival order and never refused.
 - One tracker FSM per transaction (128 or 48), completing only when
-  everything owed has arrived.
+  everything owed has arrived, with up to two releases a cycle through a
+  release register that ingress, the hazard unit and maintenance act on in
+  the cycle it is shown.
 - Snoop-filter pipeline (S0 to S5) on four single-port banks per slice, true
   LRU over 16 ways, SECDED on every entry and on the LRU state, and an
   initialization sweep after reset. The banks register their request at
   every macro column, and the write queue keeps its set images in a
-  register file, drains the oldest write whose bank is not being read, and
-  holds a set at S0 until its write has drained.
+  register file, drains its oldest write and the oldest write of another
+  bank in one cycle, each only when S0 does not read that bank, and holds a
+  set at S0 until its write has drained.
 - Filter eviction engine: the LRU victim of a full set moves to an eviction
   buffer (32 entries large, 16 small), is back-invalidated in its line's
   chain, and its dirty data is written to memory.
@@ -117,14 +120,7 @@ the test command is `make test`. `make test` builds each testbench once and
 runs the tests in parallel on every core (`JOBS=N` sets the count). In CI
 each top-level test runs once, on the coverage binary of its build, and
 `make test` builds and runs only the unit tests and takes the top-level
-verdicts over. On 8 cores shared with a layout run, the earlier `.ci/run`
-took 33.2 minutes on a clean clone: `make lint` 47 s, `make elab` 29 s,
-`make mutants` 3.6 minutes and `make coverage` of the small build 11.4
-minutes while `make formal` and `make mutants-equiv` ran beside them for 22
-minutes each, then, after waiting for the proofs, `make test` (189 tests,
-one of them a listed known failure) about 10 minutes. The present `.ci/run`
-has not been timed as a whole (see the test plan, CI time). A
-machine with 2 cores takes about four times as long.
+verdicts over. The run takes over an hour on 8 cores (see Known issues).
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
 eqy, ccache, rumur (Debian package) and the OpenROAD flow with the ASAP7
 platform.
@@ -254,7 +250,13 @@ each is given in `syn/README.rst`.
 - The cover point bins of an owner recorded in O requesting its line need
   an agent that breaks agent rule 5, which `owner_rerequest` does on
   purpose.
-CITIME
+- `.ci/run` takes over an hour against the aim of half an hour. On a
+  clean clone of commit 7a4eba1, on 8 cores shared with a synthesis run
+  and two debug builds, `make lint` took 1.5 minutes, `make elab` 43 s,
+  `make mutants` 10.6 minutes and `make coverage` of both builds 47.8
+  minutes, while `make formal` (63 minutes) and `make mutants-equiv` (59
+  minutes) ran beside them. The coverage runs of the large build's long
+  tests and the proofs set the time.
 - The hazard unit still keeps its own copy of the eviction entries' line
   addresses, which the eviction engine also holds (about 1,500 cells in
   the small build). `shn_fifo` still repeats its pointer and count logic in
