@@ -867,24 +867,16 @@ killed for memory is retried once, alone.
 Results
 ~~~~~~~
 
-``make mutants`` ran every row of the table in 3.9 minutes on 8 cores, 8
-mutants at a time with one compile job each and an empty cache, while other
-jobs kept the load average between 8 and 16. Every row was caught by its unit test
-or is one of the four mutants that ``make mutants-equiv`` proves equivalent,
-so no top-level testbench was built. The unmutated unit testbenches took
-from 14 s to 139 s to build with 4 compile jobs (the filter pipeline's is the
-longest, at 1.41 GiB), and the 37 mutant builds a median of 13 s and at most
-40 s, with 0.65 GiB at most. ``make
-mutants-equiv`` proved M18, M19, M21 and M25 in 28 minutes on the same
-machine.
-
-Rows M39 to M48 were drawn over the lines of the registered release in the
-tracker table, ingress and the hazard unit (``scripts/mutants.py draw
---lines``). ``make mutants MUTANT_UNITS="shn_tracker_table shn_tracker
-shn_hazard shn_ingress" MUTANT_JOBS=1`` ran those and the older rows of
-these units, 17 in all, in 29.4 minutes. M46 survived its unit test and
-``scripts/mutant_equiv.py M46`` proved it equivalent in 9.4 minutes. The
-other rows of the table were not run again.
+``make mutants`` in the CI run of commit 7a4eba1 ran all 57 rows of the
+table in 10.5 minutes on 8 cores, 8 mutants at a time, on a machine shared
+with the proofs and other builds. It killed 49 rows with their unit tests,
+took M18, M19, M21, M25, M39 and M56 as equivalent from
+``dv/mutants/equivalent.list`` (``make mutants-equiv`` proved all six again
+in the same run, in 59 minutes), and took M46 and M48 as the two waived
+survivors of ``dv/mutants/known_survivors.list``. No top-level testbench was
+built. The 12 unmutated unit testbenches took a median of 48 s to build and
+at most 271 s, with 5.72 GiB at most, and the 57 mutant builds a median of
+19 s and at most 83 s.
 
 ==== ====================== ========== ============================
 Row  Unit                   Verdict    Deciding test
@@ -919,7 +911,6 @@ M28  ``shn_sf_decide``      killed     small unit sf_pipe 1
 M29  ``shn_snoop``          killed     small unit snoop 1
 M30  ``shn_sf_pipe``        killed     small unit sf_pipe 1
 M31  ``shn_sf_evict``       killed     small unit sf_evict 1
-M32  ``shn_sf_evict``       killed     small unit sf_evict 1
 M33  ``shn_atomic``         killed     small unit atomic 1
 M34  ``shn_atomic_alu``     killed     small unit atomic 1
 M35  ``shn_maint_ctrl``     killed     small unit maint 1
@@ -932,6 +923,10 @@ M41  ``shn_snoop``          killed     small unit snoop 1
 M42  ``shn_snoop``          killed     small unit snoop 1
 M43  ``shn_rsp_rx``         killed     small unit rsp_rx 1
 M44  ``shn_rsp_rx``         killed     small unit rsp_rx 1
+M45  ``shn_sf_wq``          killed     small unit sf_pipe 1
+M46  ``shn_sf_wq``          waived     none, listed as a known survivor
+M47  ``shn_sf_wq``          killed     small unit sf_pipe 1
+M48  ``shn_sf_wq``          waived     none, listed as a known survivor
 M49  ``shn_tracker_table``  killed     small unit tracker_table 1
 M50  ``shn_tracker_table``  killed     small unit tracker_table 1
 M51  ``shn_hazard``         killed     small unit hazard 1
@@ -942,46 +937,23 @@ M55  ``shn_hazard``         killed     small unit hazard 1
 M56  ``shn_ingress``        equivalent none, proved equivalent
 M57  ``shn_hazard``         killed     small unit hazard 1
 M58  ``shn_hazard``         killed     small unit hazard 1
-==== ====================== ========== ============================
-
-Rows M39 to M44 were drawn over the lines of ``shn_rsp_rx`` and
-``shn_snoop`` that changed for the second RSP lane (``python3
-scripts/mutants.py draw --count 6 --units shn_rsp_rx shn_snoop
---changed-since <revision>``). ``make mutants MUTANT_UNITS="shn_rsp_rx
-shn_snoop" MUTANT_JOBS=1`` then ran the 14 rows of the two units, one
-mutant at a time with two compile jobs, in 40.0 minutes on a machine with
-a load average near 24. It killed 11 rows, reported M19 and M21 equivalent
-from the list, and M39 survived. M39 and M44 each move a loop over the RSP
-lanes one lane past the last. ``scripts/mutant_equiv.py M39 M44`` proved
-both equivalent with eqy in 40 minutes, so M39 was added to
-``dv/mutants/equivalent.list``. M44 is killed in simulation all the same,
-because Verilator lets the write one past the last lane land on lane 0.
-``scripts/mutant_equiv.py M19 M21`` proved those two equivalent again
-after the change to the snoop counting.
 M59  ``shn_pkg``            killed     small unit sf_evict 1
 ==== ====================== ========== ============================
 
-The round-robin pick of the eviction engine and the hazard unit is now one
-function in ``shn_pkg`` (``rr_pick``), so the line of M32 has left
-``shn_sf_evict`` and M32 reports ``line gone``. M59 plants the same fault
-in the shared function. ``scripts/mutants.py run --only M32 M59`` gave
-M59 killed by its test and M32 ``line gone``, and ``make mutants`` fails
-on that row until it is retired.
-M45  ``shn_sf_wq``          killed     small unit sf_pipe 1
-M46  ``shn_sf_wq``          survived   none, listed as a known survivor
-M47  ``shn_sf_wq``          killed     small unit sf_pipe 1
-M48  ``shn_sf_wq``          survived   none, listed as a known survivor
-==== ====================== ========== ============================
-
-Rows M45 to M48 were drawn later over the write queue drain and run by
-``make mutants MUTANT_UNITS="shn_sf_wq shn_sf_pipe shn_ingress"``, one
-mutant at a time on the loaded machine, with M06, M24 and M30, which were
-all caught again. M46 and M48 each extend a loop one past the last slot, so
-the extra iteration only writes out of range, as in M18, M19, M21 and M25.
-Their eqy proofs (``scripts/mutant_equiv.py``) did not finish, because the
-two copies of the set images split the write queue into 23,544 partitions,
-of which about 1,200 were proved in ten minutes. Both are therefore listed
-in ``dv/mutants/known_survivors.list``.
+Rows M39 to M44 were drawn over the lines of ``shn_rsp_rx`` and
+``shn_snoop`` that changed for the second RSP lane, rows M45 to M48 over
+the write queue drain, rows M49 to M58 over the registered tracker release
+in the tracker table, ingress and the hazard unit, and M59 over the shared
+round-robin pick in ``shn_pkg``, each with ``scripts/mutants.py draw``.
+M32 left the table, because its line moved from ``shn_sf_evict`` into the
+shared pick, where M59 plants the same fault. M46 and M48 each extend a
+loop one past the last slot of the write queue, so the extra iteration
+only writes out of range, as in M18, M19, M21 and M25. Their eqy proofs
+(``scripts/mutant_equiv.py``) did not finish, because the two copies of
+the set images split the write queue into 23,544 partitions, of which
+about 1,200 were proved in ten minutes. The second write queue drain was
+merged after this run and changes the lines around M45 to M48, which have
+not been run against it.
 
 Survivors
 ~~~~~~~~~

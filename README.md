@@ -47,8 +47,8 @@ filter cut to 1,024 sets, for placement).
 
 - Four-channel credited fabric interface (REQ, SNP, RSP, 512-bit DAT),
   with two agent-to-home RSP lanes of their own credits.
-- Request ingress with a registered REQ input, link credits, four QoS classes with one reserved
-  tracker each, RetryAck and CreditGrant in FIFO order per class.
+- Request ingress with a registered REQ input, link credits, four QoS
+  classes with one reserved tracker each, RetryAck and CreditGrant in FIFO order per class.
 - Line CAM over every tracker and eviction entry with FIFO chains per busy
   line, so same-line requests are served in arrival order and never refused.
 - One tracker FSM per transaction (128 or 48), completing only when
