@@ -187,8 +187,9 @@ reviewed in the same way. Its rows follow.
        needs. Sequential streams rotate the banks and hid it.
      - high
      - The oldest queued write whose bank S0 does not read drains in every
-       cycle. The same-set hold keeps one image per set in the queue, so
-       writes to one set drain in order.
+       cycle, and beside it the oldest write of another bank that S0 does
+       not read. The same-set hold keeps one image per set in the queue,
+       so writes to one set drain in order.
      - unit test ``sf_pipe`` (small, large), ``perf_stream_random``,
        ``sf_pipeline`` and ``sf_pipeline_wq1`` in ``make model``
    * - DR-14
