@@ -598,18 +598,11 @@ check. The check has room for this because the macro output is valid about
 220 ps after the clock at the slow corner, so the registered request costs
 no cycle. The write data is not registered in the bank (``LateWdata``).
 The write queue reads it from its register file in the cycle of the
-request, so that it arrives in the next cycle. Each bank takes the word of
-the queue port that wrote it.
+request, so that it arrives in the next cycle, and the four banks share it.
 
 The write queue holds 4 sets. In every cycle the oldest queued write whose
 bank S0 does not read goes to its bank, so a read of one bank never blocks
-the writes of the other three. When that write is the oldest entry, the
-oldest entry of another bank goes to its bank in the same cycle, unless S0
-reads that bank. The second write is needed because every lookup pushes
-one write, so a queue that drains one write a cycle only keeps pace with
-the pipeline. On random sets such a queue fills whenever its writes wait
-on the read bank, and each full-queue stall costs a lookup cycle that a
-saturated stream never wins back. A full queue stalls reads of the banks it
+the writes of the other three. A full queue stalls reads of the banks it
 holds, so that it drains. A write passes the same request registers as a
 read, so it reaches the macros one cycle after it leaves the queue. A set
 whose image waits in the queue is therefore held at S0 like a set in
@@ -621,13 +614,13 @@ contains two images of one set, so writes to one set drain in the order of
 their lookups. The same-set hold and the full-queue stall are the only
 stalls of the pipeline, and the pipeline model contains exactly these.
 
-The first drained write is either the oldest entry or, when S0 reads the
-oldest entry's bank, the oldest entry of another bank. The second is always
-that oldest entry of another bank. Both candidates are chosen a cycle ahead
-and read from two copies of the register file, one at each address. Every
-register file address comes from a register, because each drives every
-macro of its file and must not depend on the S0 choice. The S0 choice only
-selects which of the two words goes to each bank in the next cycle.
+The drained write is either the oldest entry or, when S0 reads the oldest
+entry's bank, the oldest entry of another bank. Both candidates are chosen
+a cycle ahead and read from two copies of the register file, one at each
+address. Every register file address comes from a register, because each
+drives every macro of its file and must not depend on the S0 choice. The
+S0 choice only selects which of the two words goes to the bank in the next
+cycle.
 
 The filter pipeline drives a performance probe named ``wq_stall``. It has
 no port, and you reach it at the hierarchical path ``u_sf_pipe.wq_stall``

@@ -951,9 +951,7 @@ loop one past the last slot of the write queue, so the extra iteration
 only writes out of range, as in M18, M19, M21 and M25. Their eqy proofs
 (``scripts/mutant_equiv.py``) did not finish, because the two copies of
 the set images split the write queue into 23,544 partitions, of which
-about 1,200 were proved in ten minutes. The second write queue drain was
-merged after this run and changes the lines around M45 to M48, which have
-not been run against it.
+about 1,200 were proved in ten minutes.
 
 Survivors
 ~~~~~~~~~

@@ -668,7 +668,6 @@ module tb_shn_sf_pipe;
   } queued_t;
   queued_t queued[$];
   int drained_past_head = 0;
-  int drained_second = 0;
   int wq_stall_cycles = 0;
 
   // a set is held while a lookup of it is in S1 to S5 or its image waits
@@ -821,8 +820,6 @@ module tb_shn_sf_pipe;
     bit  want_stall;
     int  read_bank;
     int  drained;
-    int  head;
-    int  second;
     int  count;
     if (init_busy && (alloc_spec_taken || replay_ready)) fail("lookup taken during the sweep");
 
@@ -851,8 +848,7 @@ module tb_shn_sf_pipe;
       fail($sformatf("wq_stall %0b, expected %0b", dut.wq_stall, want_stall));
     if (want_stall) wq_stall_cycles++;
 
-    // the oldest queued image whose bank is not read this cycle is written,
-    // and with the head the oldest image of another bank unless it is read
+    // the oldest queued image whose bank is not read this cycle is written
     read_bank = -1;
     if (want_replay) read_bank = set_index(rq_op.req.addr) % SfBanks;
     else if (want_alloc) read_bank = set_index(aq_op.req.addr) % SfBanks;
@@ -865,31 +861,13 @@ module tb_shn_sf_pipe;
       if (drained < 0 && queued[i].enter <= cycle && queued[i].set % SfBanks != read_bank)
         drained = i;
     end
-    head = -1;
-    foreach (queued[i]) if (head < 0 && queued[i].enter <= cycle) head = i;
-    second = -1;
-    if (drained >= 0 && drained == head) begin
-      foreach (queued[i]) begin
-        if (second < 0 && queued[i].enter <= cycle &&
-            queued[i].set % SfBanks != queued[head].set % SfBanks)
-          second = i;
-      end
-      if (second >= 0 && queued[second].set % SfBanks == read_bank) second = -1;
-    end
     if (dut.wq_wr_valid !== (drained >= 0))
       fail($sformatf("write queue drain %0b, expected %0b", dut.wq_wr_valid, drained >= 0));
-    if (dut.wq_second_valid !== (second >= 0))
-      fail($sformatf("second drain %0b, expected %0b", dut.wq_second_valid, second >= 0));
-    if (second >= 0) begin
-      check_eq("second drained set", 128'(dut.wq_second_set), 128'(queued[second].set));
-      drained_second++;
-    end
     if (drained >= 0) begin
       check_eq("drained set", 128'(dut.wq_wr_set), 128'(queued[drained].set));
-      if (drained > head) drained_past_head++;
+      if (drained > 0) drained_past_head++;
+      queued.delete(drained);
     end
-    if (second >= 0) queued.delete(second);
-    if (drained >= 0) queued.delete(drained);
 
     if (want_maint) begin
       mop_t mo;
@@ -1619,11 +1597,10 @@ module tb_shn_sf_pipe;
     rate  = real'(takes) / real'(span);
     check_eq("random-set lookups", 128'(takes), 128'(count));
     $display(
-        "[%0d] random sets: %0d lookups in %0d cycles (%0.3f a cycle), %0d drains past the head, %0d second drains",
-        cycle, takes, span, rate, drained_past_head, drained_second);
+        "[%0d] random sets: %0d lookups in %0d cycles (%0.3f a cycle), %0d drains past the head",
+        cycle, takes, span, rate, drained_past_head);
     if (rate < 0.85) fail($sformatf("random-set lookup rate %0.3f below 0.85", rate));
     if (drained_past_head == 0) fail("no write drained past the oldest entry");
-    if (drained_second == 0) fail("no second write drained beside the head");
     alloc_pct = 90;
     replay_pct = 90;
     evict_free_pct = 85;

@@ -59,9 +59,8 @@ filter cut to 1,024 sets, for placement).
   LRU over 16 ways, SECDED on every entry and on the LRU state, and an
   initialization sweep after reset. The banks register their request at
   every macro column, and the write queue keeps its set images in a
-  register file, drains its oldest write and the oldest write of another
-  bank in one cycle, each only when S0 does not read that bank, and holds a
-  set at S0 until its write has drained.
+  register file, drains the oldest write whose bank is not being read, and
+  holds a set at S0 until its write has drained.
 - Filter eviction engine: the LRU victim of a full set moves to an eviction
   buffer (32 entries large, 16 small), is back-invalidated in its line's
   chain, and its dirty data is written to memory.
@@ -139,8 +138,8 @@ each is given in `syn/README.rst`.
 | Request to forwarding snoop | at most 9 cycles | 9 | 9 | `make test` (`top lat_snp`) |
 | R-channel use, 8 agents streaming read misses, empty filter | 45% small, 85% large | 45.0% | 100.0% | `make test` (`top perf_stream`) |
 | R-channel use as above, every filter way valid at the start | 45% small, 85% large | 45.0% | 100.0% | `make test` (`top perf_stream_full`) |
-| R-channel use, 8 agents reading random sets, empty filter | 45% small, 85% large | **44.96%** | 99.9% | `make test` (`top perf_stream_random`) |
-| R-channel use on random sets, every filter way valid at the start | 45% small, 85% large | **44.98%** | 99.8% | `make test` (`top perf_stream_random_full`) |
+| R-channel use, 8 agents reading random sets, empty filter | 45% small, 85% large | **44.96%** | **48.6%** | `make test` (`top perf_stream_random`) |
+| R-channel use on random sets, every filter way valid at the start | 45% small, 85% large | **44.98%** | **48.1%** | `make test` (`top perf_stream_random_full`) |
 | Inbound RSP lanes in use, full-filter stream | none | | 2 flits in every cycle | `make test` (`top perf_stream_full`) |
 | One line hammered with ReadUnique for 20,000 cycles, completions per agent max minus min | at most 1, no request retried twice | 1 | 1 | `make test` (`top perf_hammer`) |
 | The same with the trackers exhausted by background reads | at most 1, no request retried twice | 1, with 3,404 RetryAck and CreditGrant | 1, with 5,245 RetryAck and CreditGrant | `make test` (`top hammer_retry`) |
@@ -153,7 +152,7 @@ each is given in `syn/README.rst`.
 | Cover points of the test plan | every bin hit, or excluded with its reason | 119 of 119 bins hit in both builds together, none excluded | | `make coverage` |
 | Mutants of the table | every one killed, proved equivalent or one of at most two waived | 57 rows: 49 killed, 6 proved equivalent (M18, M19, M21, M25, M39, M56), 2 waived (M46, M48), 10.6 minutes | | `make mutants`, `make mutants-equiv` |
 | Protocol model, four cut-down variants | each within 5 minutes | 33,947 to 516,823 states, no error, 15 s to 266 s each | | `make model` |
-| Filter pipeline model, write queues of two and one | passes | 409,868 and 393,374 states, no error, 66 s and 65 s | | `make model` |
+| Filter pipeline model, write queues of two and one | passes | 415,628 and 393,374 states, no error, 114 s and 123 s | | `make model` |
 | Formal, 2 agents, 2 colliding lines in a one-way filter, 4 trackers | proofs | link credits per lane proved by k-induction; one snoop job per eviction entry proved by k-induction on the eviction engine; tracker, grant, filter and conformance BMC to depths 22, 16, 18 and 16 from reset; snoop BMC 12 from five recorded states; atomic and offboarding ends BMC 10 from recorded states; completion undecided | | `make formal` |
 
 ## Known issues
@@ -180,9 +179,21 @@ each is given in `syn/README.rst`.
   `SYNTH_TOP=shn_ingress make synth BUILD=large`), but a flat large
   synthesis takes over two hours and none of this release has run. The
   small build of commit 7a4eba1 meets 600 MHz before placement with
-  +160.1 ps (`make synth`). The second write queue drain, added after that
-  commit, gives each filter bank its own write data select and has not
-  been synthesized.
+  +160.1 ps (`make synth`).
+- The large build reaches 48.6% R-channel use on random sets and 48.1%
+  with a full filter on random sets, against its 85% target (`make test`,
+  `large top perf_stream_random` and `perf_stream_random_full`). Every
+  lookup pushes one set write, and the write queue drains one write a
+  cycle, so on random banks it fills whenever its writes wait on the bank
+  being read, and each S0 cycle it stalls is lost at one request a cycle.
+  The waiting lookups then fill every tracker, every read is retried once,
+  and the REQ and outbound RSP links carry first tries, resends, RetryAck
+  and CreditGrant, which holds the slice near 50%. A second drain of
+  another bank's oldest write in the same cycle reached 99.9% and 99.8%,
+  but with it the small build's `random_all` seed 3 broke single writer
+  or multiple readers on one line, so it was taken out again before
+  landing and the cause was not traced. Both tests are listed in
+  `dv/tests/known_failures.list`.
 - The small build reaches 44.96% R-channel use on random sets and 44.98%
   with a full filter on random sets, against its 45% target (`make test`,
   `small top perf_stream_random` and `perf_stream_random_full`). All its
