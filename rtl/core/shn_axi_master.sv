@@ -26,6 +26,9 @@ module shn_axi_master
     output rd_done_t   rd_done_o,
     output logic       wr_posted_valid_o,
     output slot_t      wr_posted_o,
+    // memory data arrival, from the R register
+    output logic       rd_arrive_valid_o,
+    output trk_t       rd_arrive_trk_o,
     // CompData header lookup, result one cycle later
     output logic       hdr_req_valid_o,
     output trk_t       hdr_req_trk_o,
@@ -468,14 +471,49 @@ module shn_axi_master
   rd_done_t rd_done_q;
   logic rerr_valid_q;
   line_t rerr_line_q;
+  logic r_valid_q;
+  logic r_new_q;
+  trk_t r_trk_q;
+  logic r_err_q;
+  data_t r_data_q;
+
+  // Load the R register whenever it is empty or its beat moves on. The R
+  // pins reach nothing but these flops, so the ID decode, the header
+  // request and the slot write start from the registered beat.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_valid_q <= 1'b0;
+      r_new_q   <= 1'b0;
+      r_trk_q   <= '0;
+      r_err_q   <= 1'b0;
+    end else begin
+      r_new_q <= r_ready_o && r_valid_i;
+      if (r_ready_o) begin
+        r_valid_q <= r_valid_i;
+        r_trk_q   <= trk_t'(r_i.id);
+        r_err_q   <= r_i.resp[1];
+      end
+    end
+  end
+
+  // Announce each beat once, in its first cycle in the register, so that
+  // the tracker table can report the read grantable in that cycle. The
+  // CompData header follows when the beat moves on, which is a cycle later
+  // at the earliest.
+  assign rd_arrive_valid_o = r_new_q;
+  assign rd_arrive_trk_o   = r_trk_q;
+
+  always_ff @(posedge clk_i) begin
+    if (r_ready_o) r_data_q <= r_i.data;
+  end
 
   // Forwarded lines go first, and R waits while a read error is unlogged
-  assign r_trk = trk_t'(r_i.id);
+  assign r_trk = r_trk_q;
   assign p1_free = !p1_valid_q || p1_leave;
   assign take_fwd = !fwd_empty && p1_free;
   assign r_block = rerr_valid_q || (p1_valid_q && p1_first_q && p1_err_q);
-  assign r_ready_o = live_q && p1_free && fwd_empty && !r_block;
-  assign take_r = r_valid_i && r_ready_o;
+  assign take_r = r_valid_q && p1_free && fwd_empty && !r_block;
+  assign r_ready_o = live_q && (!r_valid_q || take_r);
   assign fwd_pop = take_fwd;
   assign fwd_rd_valid = take_fwd;
   assign fwd_rd_idx = fwd_head.idx;
@@ -528,7 +566,7 @@ module shn_axi_master
       p1_valid_q <= 1'b1;
       p1_first_q <= 1'b1;
       p1_ram_q   <= take_fwd;
-      p1_err_q   <= take_r && r_i.resp[1];
+      p1_err_q   <= take_r && r_err_q;
       p1_trk_q   <= take_fwd ? fwd_head.trk : r_trk;
     end else if (p1_leave) begin
       p1_valid_q <= 1'b0;
@@ -542,7 +580,7 @@ module shn_axi_master
   // Copy a stalled forwarded line out of the buffer's read register,
   // because W prefetch reuses that read port from the next cycle.
   always_ff @(posedge clk_i) begin
-    if (take_r) p1_data_q <= r_i.data;
+    if (take_r) p1_data_q <= r_data_q;
     else if (p1_valid_q && p1_ram_q && !p1_leave) p1_data_q <= fwd_data;
   end
 
@@ -605,10 +643,13 @@ module shn_axi_master
   `SHN_ASSERT_STABLE(buf_wr_stable_a, buf_wr_valid_o, buf_wr_ready_i, buf_wr_o)
   `SHN_ASSERT_STABLE(r_stable_a, r_valid_i, r_ready_o, r_i)
   `SHN_ASSERT(ar_id_unique_a, !ar_take || !outstanding_q[ar_trk_q])
-  `SHN_ASSERT(r_id_outstanding_a, !r_valid_i || (int'(r_i.id) < NumTrk && outstanding_q[r_trk]))
+  `SHN_ASSERT(r_id_outstanding_a,
+              !r_valid_i || (int'(r_i.id) < NumTrk && outstanding_q[trk_t'(r_i.id)]))
   `SHN_ASSERT(r_single_beat_a, !r_valid_i || r_i.last)
   `SHN_ASSERT(rerr_free_a, !(p1_valid_q && p1_first_q && p1_err_q) || !rerr_valid_q)
   `SHN_ASSERT(p1_enter_free_a, !(take_fwd || take_r) || p1_free)
+  `SHN_ASSERT(r_reg_id_outstanding_a, !r_valid_q || outstanding_q[r_trk])
+  `SHN_ASSERT(r_arrive_held_a, !r_new_q || r_valid_q)
   `SHN_ASSERT(ar_fifo_room_a, !ar_fifo_push || !ar_full || ar_fifo_pop)
   `SHN_ASSERT(
       sf_dest_room_a,
@@ -616,5 +657,6 @@ module shn_axi_master
   `SHN_ASSERT_KNOWN(ar_valid_known_a, ar_valid_o)
   `SHN_ASSERT_KNOWN(r_ready_known_a, r_ready_o)
   `SHN_ASSERT_KNOWN(rd_done_known_a, rd_done_valid_o)
+  `SHN_ASSERT_KNOWN(rd_arrive_known_a, rd_arrive_valid_o)
 
 endmodule

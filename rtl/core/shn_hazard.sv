@@ -29,6 +29,7 @@ module shn_hazard
     input  logic                    evict_ins_valid_i,
     input  evict_t                  evict_ins_idx_i,
     input  line_t                   evict_ins_addr_i,
+    input  line_t  [  NumEvict-1:0] evict_addr_i,
     input  logic                    evict_release_valid_i,
     input  evict_t                  evict_release_idx_i,
     output logic                    evict_wake_valid_o,
@@ -99,7 +100,6 @@ module shn_hazard
   entry_idx_t [NumEntries-1:0] waits_on_q;
   entry_idx_t [NumEntries-1:0] waits_on_d;
   line_t [NumTrk-1:0] trk_addr_q;
-  line_t [NumEvict-1:0] evict_addr_q;
   line_t [NumEntries-1:0] addr;
   logic [NumTrk-1:0] looked_q;
   logic [NumTrk-1:0] looked_d;
@@ -145,6 +145,7 @@ module shn_hazard
   entry_idx_t alloc_entry;
   entry_idx_t evict_new_entry;
   entry_vec_t pending_evict;
+  entry_vec_t new_evict;
   entry_vec_t alloc_match;
   entry_vec_t evict_match;
 
@@ -163,22 +164,22 @@ module shn_hazard
   // allocation compared in that cycle must still see it.
   always_comb begin
     pending_evict = '0;
+    new_evict = '0;
     if (evict_ins_valid_q) pending_evict[evict_entry(evict_ins_idx_q)] = 1'b1;
+    if (evict_ins_valid_i) new_evict[evict_new_entry] = 1'b1;
   end
 
   // Compare the new line against every held line. An eviction inserted in
   // the same cycle goes ahead of the allocation, so it is compared too.
+  // Its line is already held by the eviction engine when it is inserted.
   // An entry released in this cycle is skipped, because its tracker has
   // already completed and would never wake a successor. Its tracker may
   // even be the one allocated now.
   always_comb begin
     for (int i = 0; i < NumEntries; i++) begin
-      alloc_match[i] = (valid_q[i] || pending_evict[i]) && !release_vec[i] &&
+      alloc_match[i] = (valid_q[i] || pending_evict[i] || new_evict[i]) && !release_vec[i] &&
                        addr[i] == alloc_i.req.addr;
       evict_match[i] = valid_q[i] && !release_vec[i] && addr[i] == evict_ins_addr_i;
-    end
-    if (evict_ins_valid_i && evict_ins_addr_i == alloc_i.req.addr) begin
-      alloc_match[evict_new_entry] = 1'b1;
     end
   end
 
@@ -193,30 +194,24 @@ module shn_hazard
     end else begin
       alloc_ins_valid_q <= alloc_ok;
       evict_ins_valid_q <= evict_ins_valid_i;
-      if (alloc_ok) begin
-        alloc_ins_trk_q   <= alloc_i.trk;
-        alloc_ins_match_q <= alloc_match;
-      end
-      if (evict_ins_valid_i) begin
-        evict_ins_idx_q   <= evict_ins_idx_i;
-        evict_ins_match_q <= evict_match;
-      end
+      alloc_ins_trk_q   <= alloc_i.trk;
+      alloc_ins_match_q <= alloc_match;
+      evict_ins_idx_q   <= evict_ins_idx_i;
+      evict_ins_match_q <= evict_match;
     end
   end
 
-  // Keep tracker and eviction lines apart, so that each has one write port.
+  // Hold tracker lines here and read eviction lines from the eviction
+  // engine, which keeps each one from victim capture until its entry frees.
   // The lines are packed vectors rather than arrays, because every one is
   // compared in parallel and must stay in flops. They need no reset.
   always_ff @(posedge clk_i) begin
     for (int t = 0; t < NumTrk; t++) begin
       if (alloc_ok && alloc_i.trk == trk_t'(t)) trk_addr_q[t] <= alloc_i.req.addr;
     end
-    for (int e = 0; e < NumEvict; e++) begin
-      if (evict_ins_valid_i && evict_ins_idx_i == evict_t'(e)) evict_addr_q[e] <= evict_ins_addr_i;
-    end
   end
 
-  assign addr = {evict_addr_q, trk_addr_q};
+  assign addr = {evict_addr_i, trk_addr_q};
 
   // Treat an eviction entry as looked up, and count a lookup of this cycle.
   always_comb begin
@@ -426,7 +421,6 @@ module shn_hazard
   trk_t rereport_pick;
   trk_t rereport_last_q;
   logic rereport_valid_q;
-  trk_t rereport_trk_q;
 
   assign rereport_pick = pick_trk(rereport_pending_q, rereport_last_q);
   assign rereport_fire = |rereport_pending_q;
@@ -444,19 +438,13 @@ module shn_hazard
       rereport_pending_q <= '0;
       rereport_last_q    <= '0;
       rereport_valid_q   <= 1'b0;
-      rereport_trk_q     <= '0;
     end else begin
       result_valid_q     <= alloc_ins_valid_q;
+      result_trk_q       <= alloc_ins_trk_q;
+      result_chained_q   <= alloc_waiting;
       rereport_pending_q <= rereport_pending_d;
       rereport_valid_q   <= rereport_fire;
-      if (alloc_ins_valid_q) begin
-        result_trk_q     <= alloc_ins_trk_q;
-        result_chained_q <= alloc_waiting;
-      end
-      if (rereport_fire) begin
-        rereport_trk_q  <= rereport_pick;
-        rereport_last_q <= rereport_pick;
-      end
+      if (rereport_fire) rereport_last_q <= rereport_pick;
     end
   end
 
@@ -464,7 +452,7 @@ module shn_hazard
   assign hz_res_trk_o        = result_trk_q;
   assign hz_res_chained_o    = result_chained_q;
   assign hz_rereport_valid_o = rereport_valid_q;
-  assign hz_rereport_trk_o   = rereport_trk_q;
+  assign hz_rereport_trk_o   = rereport_last_q;
 
   // ------------------------------------------------------------------
   // Wake ports
@@ -477,7 +465,6 @@ module shn_hazard
   logic wake_fire;
   trk_t wake_last_q;
   logic wake_valid_q;
-  trk_t wake_trk_q;
   evict_t evict_wake_pick;
   logic evict_wake_fire;
   logic evict_wake_valid_q;
@@ -505,7 +492,6 @@ module shn_hazard
       wake_pending_q       <= '0;
       wake_last_q          <= '0;
       wake_valid_q         <= 1'b0;
-      wake_trk_q           <= '0;
       evict_wake_pending_q <= '0;
       evict_wake_valid_q   <= 1'b0;
       evict_wake_idx_q     <= '0;
@@ -514,16 +500,13 @@ module shn_hazard
       wake_valid_q         <= wake_fire;
       evict_wake_pending_q <= evict_wake_pending_d;
       evict_wake_valid_q   <= evict_wake_fire;
-      if (wake_fire) begin
-        wake_trk_q  <= wake_pick;
-        wake_last_q <= wake_pick;
-      end
-      if (evict_wake_fire) evict_wake_idx_q <= evict_wake_pick;
+      evict_wake_idx_q     <= evict_wake_pick;
+      if (wake_fire) wake_last_q <= wake_pick;
     end
   end
 
   assign wake_valid_o       = wake_valid_q;
-  assign wake_trk_o         = wake_trk_q;
+  assign wake_trk_o         = wake_last_q;
   assign evict_wake_valid_o = evict_wake_valid_q;
   assign evict_wake_idx_o   = evict_wake_idx_q;
 

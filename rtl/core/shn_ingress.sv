@@ -489,9 +489,10 @@ module shn_ingress
     else head_from_ram_q <= next_in_ram;
   end
 
+  // Load the hold register in every cycle. After a pop it is read again
+  // only once it has been loaded with a new head.
   always_ff @(posedge clk_i) begin
-    if (next_is_new) head_hold_q <= in_payload;
-    else if (!pop) head_hold_q <= head_payload;
+    head_hold_q <= next_is_new ? in_payload : head_payload;
   end
 
   // track the freeing of granted trackers
@@ -693,19 +694,18 @@ module shn_ingress
     end
   end
 
+  // The event is read only with its valid, so it loads without an enable
   always_ff @(posedge clk_i) begin
-    if (alloc_valid_o) begin
-      unique case (alloc_o.err)
-        ReqErrSlice: err_q.code <= ErrReqSlice;
-        ReqErrOpcode: err_q.code <= ErrReqOpcode;
-        ReqErrAgent: err_q.code <= ErrReqAgent;
-        default: err_q.code <= ErrNone;
-      endcase
-      err_q.info <= '0;
-      err_q.info[7:0] <= head.flit.txn;
-      err_q.info[15:8] <= 8'(head.flit.src);
-      err_q.info[19:16] <= head.flit.op;
-    end
+    unique case (alloc_o.err)
+      ReqErrSlice: err_q.code <= ErrReqSlice;
+      ReqErrOpcode: err_q.code <= ErrReqOpcode;
+      ReqErrAgent: err_q.code <= ErrReqAgent;
+      default: err_q.code <= ErrNone;
+    endcase
+    err_q.info <= '0;
+    err_q.info[7:0] <= head.flit.txn;
+    err_q.info[15:8] <= 8'(head.flit.src);
+    err_q.info[19:16] <= head.flit.op;
   end
 
   assign err_valid_o = err_valid_q;

@@ -269,6 +269,21 @@ module shn_maint
   // Error event decode
   // ------------------------------------------------------------------
 
+  logic [NumErrSrc-1:0] err_valid_q;
+  err_evt_t [NumErrSrc-1:0] err_q;
+
+  // Register the error events before the pick, because a source's event can
+  // come straight from a slice input and the pick is a chain over every source.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_q <= '0;
+      err_q <= '0;
+    end else begin
+      err_valid_q <= err_valid_i;
+      err_q <= err_i;
+    end
+  end
+
   inc_t evt_inc_q[NumCodes];
   inc_t evt_inc_d[NumCodes];
   logic evt_log_valid_q;
@@ -280,18 +295,18 @@ module shn_maint
   // count every source per code and keep the lowest code for the log
   always_comb begin
     for (int c = 0; c < NumCodes; c++) evt_inc_d[c] = '0;
-    evt_log_valid_d = |err_valid_i;
-    evt_log_d = err_i[0];
+    evt_log_valid_d = |err_valid_q;
+    evt_log_d = err_q[0];
     evt_log_found = 1'b0;
     for (int s = 0; s < NumErrSrc; s++) begin
-      if (err_valid_i[s] && (!evt_log_found || err_i[s].code < evt_log_d.code)) begin
-        evt_log_d = err_i[s];
+      if (err_valid_q[s] && (!evt_log_found || err_q[s].code < evt_log_d.code)) begin
+        evt_log_d = err_q[s];
         evt_log_found = 1'b1;
       end
     end
     for (int s = 0; s < NumErrSrc; s++) begin
       for (int c = 1; c < NumCodes; c++) begin
-        if (err_valid_i[s] && int'(err_i[s].code) == c) evt_inc_d[c] = evt_inc_d[c] + 1'b1;
+        if (err_valid_q[s] && int'(err_q[s].code) == c) evt_inc_d[c] = evt_inc_d[c] + 1'b1;
       end
     end
   end

@@ -78,59 +78,55 @@ module shn_rsp_rx
   endfunction
 
   // ------------------------------------------------------------------
-  // Receive buffers
+  // Input registers
   // ------------------------------------------------------------------
 
-  // Every head leaves in the cycle it is seen, so a pop is simply a
-  // non-empty buffer.
+  // Register every flit before it is classified. Each head leaves in the
+  // cycle it is seen, so the input register is the whole receive buffer and
+  // never holds more than one flit. The depth advertised as credits covers
+  // the credit loop of the link, not storage. The flit registers load in
+  // every cycle, so the valid inputs reach one flop each.
+  logic [RspInLanes-1:0] rsp_valid_q;
+  rsp_flit_t [RspInLanes-1:0] rsp_flit_q;
+  logic dat_valid_q;
+  dat_flit_t dat_flit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= '0;
+      dat_valid_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= rsp_valid_i;
+      dat_valid_q <= dat_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rsp_flit_q <= rsp_flit_i;
+    dat_flit_q <= dat_flit_i;
+  end
+
+  // head of each link
   logic [RspInLanes-1:0] rsp_pop;
   logic [RspInLanes-1:0] rsp_empty;
-  logic [RspInLanes-1:0] rsp_full;
   rsp_count_t [RspInLanes-1:0] rsp_count;
   rsp_flit_t [RspInLanes-1:0] rsp_head;
   logic dat_pop;
   logic dat_empty;
-  logic dat_full;
   dat_count_t dat_count;
   dat_flit_t dat_head;
 
   for (genvar lane = 0; lane < RspInLanes; lane++) begin : g_lane
-    // Keep each RSP buffer in a register file although it is below the
-    // usual size, because its 444 flops took 2,247 cells with the read mux.
-    shn_fifo #(
-        .T          (rsp_flit_t),
-        .Depth      (RspInDepth),
-        .MaxFlopBits(0)
-    ) u_rsp_fifo (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .push_i (rsp_valid_i[lane]),
-        .data_i (rsp_flit_i[lane]),
-        .pop_i  (rsp_pop[lane]),
-        .data_o (rsp_head[lane]),
-        .empty_o(rsp_empty[lane]),
-        .full_o (rsp_full[lane]),
-        .count_o(rsp_count[lane])
-    );
+    assign rsp_count[lane] = rsp_count_t'(rsp_valid_q[lane]);
   end
 
-  shn_fifo #(
-      .T    (dat_flit_t),
-      .Depth(DatInDepth)
-  ) u_dat_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (dat_valid_i),
-      .data_i (dat_flit_i),
-      .pop_i  (dat_pop),
-      .data_o (dat_head),
-      .empty_o(dat_empty),
-      .full_o (dat_full),
-      .count_o(dat_count)
-  );
-
-  assign rsp_pop = ~rsp_empty;
-  assign dat_pop = !dat_empty;
+  assign rsp_head  = rsp_flit_q;
+  assign rsp_empty = ~rsp_valid_q;
+  assign rsp_pop   = rsp_valid_q;
+  assign dat_head  = dat_flit_q;
+  assign dat_empty = !dat_valid_q;
+  assign dat_pop   = dat_valid_q;
+  assign dat_count = dat_count_t'(dat_valid_q);
 
   // ------------------------------------------------------------------
   // Link credits
@@ -383,9 +379,8 @@ module shn_rsp_rx
     unused_rsp_fields = 1'b0;
     for (int lane = 0; lane < RspInLanes; lane++) begin
       unused_rsp_fields ^= ^{rsp_head[lane].tgt, rsp_head[lane].dbid, rsp_head[lane].err,
-                             rsp_head[lane].qos, rsp_full[lane]};
+                             rsp_head[lane].qos};
     end
-    unused_rsp_fields ^= dat_full;
   end
 
   for (genvar lane = 0; lane < RspInLanes; lane++) begin : g_compack
@@ -411,12 +406,10 @@ module shn_rsp_rx
   for (genvar lane = 0; lane < RspInLanes; lane++) begin : g_lane_check
     `SHN_ASSERT(rsp_credit_held_a,
                 rsp_valid_i[lane] |-> started_q && int'(rsp_count[lane]) + int'(rsp_owed_q[lane]) + int'(rsp_credit_q[lane]) < RspInDepth)
-    `SHN_ASSERT(rsp_no_overflow_a, !(rsp_valid_i[lane] && rsp_full[lane] && !rsp_pop[lane]))
   end
   `SHN_ASSERT(
       dat_credit_held_a,
       dat_valid_i |-> started_q && int'(dat_count) + int'(dat_owed_q) + int'(dat_credit_q) < DatInDepth)
-  `SHN_ASSERT(dat_no_overflow_a, !(dat_valid_i && dat_full && !dat_pop))
   `SHN_ASSERT(one_data_dest_a, !(buf_wr_valid_o && opnd_wr_valid_o))
   `SHN_ASSERT(one_use_per_head_a, (snp_valid_d & err_valid_d) == '0)
   `SHN_ASSERT(one_compack_per_trk_a,

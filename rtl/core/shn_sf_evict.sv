@@ -16,6 +16,7 @@ module shn_sf_evict
     output logic                      ins_valid_o,
     output evict_t                    ins_idx_o,
     output line_t                     ins_addr_o,
+    output line_t      [NumEvict-1:0] addr_o,
     input  logic                      wake_valid_i,
     input  evict_t                    wake_idx_i,
     output logic                      release_valid_o,
@@ -79,6 +80,7 @@ module shn_sf_evict
   // Insert into the victim line's chain one cycle later
   logic   ins_valid_q;
   evict_t ins_idx_q;
+  line_t  ins_addr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -86,13 +88,19 @@ module shn_sf_evict
       ins_idx_q   <= '0;
     end else begin
       ins_valid_q <= alloc;
-      if (alloc) ins_idx_q <= alloc_idx;
+      ins_idx_q   <= alloc_idx;
     end
+  end
+
+  // Keep a copy of the victim line for the insert, which costs fewer cells
+  // than reading it back from the entry.
+  always_ff @(posedge clk_i) begin
+    ins_addr_q <= victim_i.addr;
   end
 
   assign ins_valid_o = ins_valid_q;
   assign ins_idx_o = ins_idx_q;
-  assign ins_addr_o = entry_q[ins_idx_q].addr;
+  assign ins_addr_o = ins_addr_q;
 
   // The slot of a new entry is cleared so that recalled data fills it whole.
   assign buf_clr_valid_o = alloc;
@@ -207,6 +215,11 @@ module shn_sf_evict
   // Recorded holders, which stay part of the filter until the entry frees
   always_ff @(posedge clk_i) begin
     if (alloc) entry_q[alloc_idx] <= victim_i;
+  end
+
+  // Show every entry line to the hazard CAM
+  always_comb begin
+    for (int e = 0; e < NumEvict; e++) addr_o[e] = entry_q[e].addr;
   end
 
   `SHN_ASSERT(victim_has_room_a, !victim_valid_i || free_o)

@@ -278,38 +278,47 @@ module shn_sf_pipe
   logic                  wq_wr_valid;
   logic    [   SetW-1:0] wq_wr_set;
   sf_set_t               wq_wr_word;
+  logic                  wq_second_valid;
+  logic    [   SetW-1:0] wq_second_set;
+  sf_set_t               wq_second_word;
+  logic    [SfBanks-1:0] bank_second;
+  logic    [SfBanks-1:0] bank_second_q;
   logic    [SfBanks-1:0] ram_req;
   logic    [SfBanks-1:0] ram_we;
-  logic    [   RowW-1:0] ram_addr     [SfBanks];
-  sf_set_t               ram_wdata;
+  logic    [   RowW-1:0] ram_addr        [SfBanks];
+  sf_set_t               ram_wdata       [SfBanks];
   logic                  sweep_data_q;
-  sf_set_t               ram_rdata    [SfBanks];
+  sf_set_t               ram_rdata       [SfBanks];
 
   shn_sf_wq #(
       .Depth(WqDepth)
   ) u_wq (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .push_i       (wq_push),
-      .push_set_i   (s5_set_q),
-      .push_word_i  (wq_push_word),
-      .entry_valid_o(wq_valid),
-      .entry_set_o  (wq_set),
-      .rd_valid_i   (s0_valid),
-      .rd_bank_i    (s0_set[BankW-1:0]),
-      .wr_valid_o   (wq_wr_valid),
-      .wr_set_o     (wq_wr_set),
-      .wr_word_o    (wq_wr_word),
-      .full_o       (wq_full),
-      .bank_held_o  (wq_bank_held)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .push_i           (wq_push),
+      .push_set_i       (s5_set_q),
+      .push_word_i      (wq_push_word),
+      .entry_valid_o    (wq_valid),
+      .entry_set_o      (wq_set),
+      .rd_valid_i       (s0_valid),
+      .rd_bank_i        (s0_set[BankW-1:0]),
+      .wr_valid_o       (wq_wr_valid),
+      .wr_set_o         (wq_wr_set),
+      .wr_word_o        (wq_wr_word),
+      .wr_second_valid_o(wq_second_valid),
+      .wr_second_set_o  (wq_second_set),
+      .wr_second_word_o (wq_second_word),
+      .full_o           (wq_full),
+      .bank_held_o      (wq_bank_held)
   );
 
   // Drive each bank: sweep, else the S0 read, else a queued write
   always_comb begin
     for (int b = 0; b < SfBanks; b++) begin
-      ram_req[b]  = 1'b0;
-      ram_we[b]   = 1'b0;
+      ram_req[b] = 1'b0;
+      ram_we[b] = 1'b0;
       ram_addr[b] = row_of(s0_set);
+      bank_second[b] = 1'b0;
       if (init_busy_q) begin
         ram_req[b]  = 1'b1;
         ram_we[b]   = 1'b1;
@@ -320,17 +329,34 @@ module shn_sf_pipe
         ram_req[b]  = 1'b1;
         ram_we[b]   = 1'b1;
         ram_addr[b] = row_of(wq_wr_set);
+      end else if (wq_second_valid && int'(wq_second_set[BankW-1:0]) == b) begin
+        ram_req[b] = 1'b1;
+        ram_we[b] = 1'b1;
+        ram_addr[b] = row_of(wq_second_set);
+        bank_second[b] = 1'b1;
       end
     end
   end
 
-  // Send the write data a cycle after the request, shared by every bank
+  // Send the write data a cycle after the request, from the queue port
+  // that each bank took
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) sweep_data_q <= 1'b1;
-    else sweep_data_q <= init_busy_q;
+    if (!rst_ni) begin
+      sweep_data_q  <= 1'b1;
+      bank_second_q <= '0;
+    end else begin
+      sweep_data_q  <= init_busy_q;
+      bank_second_q <= bank_second;
+    end
   end
 
-  assign ram_wdata = sweep_data_q ? '0 : wq_wr_word;
+  always_comb begin
+    for (int b = 0; b < SfBanks; b++) begin
+      if (sweep_data_q) ram_wdata[b] = '0;
+      else if (bank_second_q[b]) ram_wdata[b] = wq_second_word;
+      else ram_wdata[b] = wq_wr_word;
+    end
+  end
 
   for (genvar b = 0; b < SfBanks; b++) begin : g_bank
     shn_ram_1p #(
@@ -344,7 +370,7 @@ module shn_sf_pipe
         .req_i  (ram_req[b]),
         .we_i   (ram_we[b]),
         .addr_i (ram_addr[b]),
-        .wdata_i(ram_wdata),
+        .wdata_i(ram_wdata[b]),
         .rdata_o(ram_rdata[b])
     );
   end
@@ -635,6 +661,12 @@ module shn_sf_pipe
     assign queued_match[i] = wq_set[i] == s0_set;
   end
 
+  // Flag a read of a set that drains now
+  logic drained_match;
+
+  assign drained_match = (wq_wr_valid && wq_wr_set == s0_set) ||
+      (wq_second_valid && wq_second_set == s0_set);
+
   // Flag two lookups of one set in S1 to S5
   always_comb begin
     set_twice = 1'b0;
@@ -647,6 +679,7 @@ module shn_sf_pipe
 
   `SHN_ASSERT(one_lookup_per_set_a, !set_twice)
   `SHN_ASSERT(no_queued_set_read_a, !s0_valid || !(|(wq_valid & queued_match)))
+  `SHN_ASSERT(no_drained_set_read_a, !s0_valid || !drained_match)
   `SHN_ASSERT(one_taker_a, !(replay_ok && alloc_spec_taken_o))
   `SHN_ASSERT(spec_only_ok_a, !alloc_spec_taken_o || alloc_q.op.err == ReqOk)
   `SHN_ASSERT(ar_push_ready_a, !ar_valid_o || ar_ready_i)

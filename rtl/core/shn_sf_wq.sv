@@ -14,7 +14,7 @@ module shn_sf_wq
     input  sf_set_t               push_word_i,
     // sets waiting, for the S0 hold
     output logic    [  Slots-1:0] entry_valid_o,
-    output logic    [   SetW-1:0] entry_set_o  [Slots],
+    output logic    [   SetW-1:0] entry_set_o      [Slots],
     // bank read by S0 this cycle
     input  logic                  rd_valid_i,
     input  logic    [  BankW-1:0] rd_bank_i,
@@ -22,6 +22,10 @@ module shn_sf_wq
     output logic                  wr_valid_o,
     output logic    [   SetW-1:0] wr_set_o,
     output sf_set_t               wr_word_o,
+    // second bank write, the oldest entry outside the head's bank
+    output logic                  wr_second_valid_o,
+    output logic    [   SetW-1:0] wr_second_set_o,
+    output sf_set_t               wr_second_word_o,
     // occupancy
     output logic                  full_o,
     output logic    [SfBanks-1:0] bank_held_o
@@ -38,6 +42,9 @@ module shn_sf_wq
   // either the oldest entry or, when S0 reads its bank, the oldest entry of
   // another bank. Both are chosen a cycle ahead, because each register file
   // address drives every macro of its file and must come from a register.
+  // When the head drains, the oldest entry of another bank drains with it
+  // unless S0 reads that bank. One drain a cycle only matches the push rate,
+  // so on random banks the queue fills and each S0 stall it causes is lost.
   // A slot drained now is not free until the next cycle, so the queue has
   // one slot more than its depth.
   logic    [ Slots-1:0] valid_q;
@@ -62,6 +69,7 @@ module shn_sf_wq
   logic                 head_valid;
   logic                 head_read;
   logic                 take_other;
+  logic                 other_read;
   logic    [  IdxW-1:0] drain_index;
   logic    [ Slots-1:0] drain;
   logic    [ Slots-1:0] fill;
@@ -69,21 +77,27 @@ module shn_sf_wq
   sf_set_t              head_word;
   sf_set_t              other_word;
 
-  assign entry_valid_o = valid_q;
-  assign entry_set_o   = set_q;
+  assign entry_valid_o     = valid_q;
+  assign entry_set_o       = set_q;
 
   // Pick the drain past a read of the head's bank
-  assign head_valid    = valid_q[head_q];
-  assign head_read     = rd_valid_i && set_q[head_q][BankW-1:0] == rd_bank_i;
-  assign take_other    = head_read && other_valid_q;
-  assign drain_index   = take_other ? other_q : head_q;
-  assign wr_set_o      = set_q[drain_index];
-  assign wr_valid_o    = head_valid && (!head_read || other_valid_q);
+  assign head_valid        = valid_q[head_q];
+  assign head_read         = rd_valid_i && set_q[head_q][BankW-1:0] == rd_bank_i;
+  assign take_other        = head_read && other_valid_q;
+  assign drain_index       = take_other ? other_q : head_q;
+  assign wr_set_o          = set_q[drain_index];
+  assign wr_valid_o        = head_valid && (!head_read || other_valid_q);
+
+  // Drain the other bank's oldest entry beside the head
+  assign other_read        = rd_valid_i && set_q[other_q][BankW-1:0] == rd_bank_i;
+  assign wr_second_valid_o = head_valid && !head_read && other_valid_q && !other_read;
+  assign wr_second_set_o   = set_q[other_q];
 
   always_comb begin
     drain = '0;
     fill  = '0;
     if (wr_valid_o) drain[drain_index] = 1'b1;
+    if (wr_second_valid_o) drain[other_q] = 1'b1;
     if (push_i) fill[fill_q] = 1'b1;
   end
 
@@ -204,6 +218,7 @@ module shn_sf_wq
   );
 
   assign wr_word_o = take_other_q ? other_word : head_word;
+  assign wr_second_word_o = other_word;
 
   // Check the drain order
   logic [Slots-1:0] drainable;
@@ -229,6 +244,10 @@ module shn_sf_wq
   `SHN_ASSERT(wq_drain_oldest_a, !wr_valid_o || !(|(drainable & older_q[drain_index])))
   `SHN_ASSERT(wq_drain_not_read_a, !wr_valid_o || drainable[drain_index])
   `SHN_ASSERT(wq_one_image_per_set_a, same_set == '0)
+  `SHN_ASSERT(wq_second_with_head_a, !wr_second_valid_o || (wr_valid_o && drain_index == head_q))
+  `SHN_ASSERT(wq_second_not_read_a, !wr_second_valid_o || drainable[other_q])
+  `SHN_ASSERT(wq_second_other_bank_a,
+              !wr_second_valid_o || set_q[other_q][BankW-1:0] != set_q[head_q][BankW-1:0])
   `SHN_ASSERT_KNOWN(wq_valid_known_a, valid_q)
 
 endmodule

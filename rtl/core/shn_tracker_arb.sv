@@ -34,10 +34,8 @@ module shn_tracker_arb #(
   end
 
   // requests not already in the pipeline
-  logic [NumReq-1:0] pending_q;
-  logic [NumReq-1:0] pending_d;
+  logic [NumReq-1:0] in_pipe;
   logic [NumReq-1:0] open_req;
-  logic [NumReq-1:0] captured;
 
   // first level, one register per group
   logic [NumGroups-1:0] group_valid_q;
@@ -58,7 +56,18 @@ module shn_tracker_arb #(
   logic [IdxW-1:0] out_idx_q;
   logic [InfoW-1:0] out_info_q;
 
-  assign open_req = req_i & ~pending_q;
+  // Decode the group and output registers rather than keep a pending flop
+  // per request, because a request is in the pipeline exactly while one of
+  // them holds it.
+  always_comb begin
+    in_pipe = '0;
+    for (int g = 0; g < NumGroups; g++) begin
+      if (group_valid_q[g]) in_pipe[group_idx[g]] = 1'b1;
+    end
+    if (out_valid_q) in_pipe[out_idx_q] = 1'b1;
+  end
+
+  assign open_req = req_i & ~in_pipe;
 
   // pick one request per group
   for (genvar g = 0; g < NumGroups; g++) begin : gen_group
@@ -83,20 +92,10 @@ module shn_tracker_arb #(
     assign group_info_d[g]  = info_i[g*GroupReq+int'(pick_idx)];
   end
 
-  // mark captured requests pending until sent
-  always_comb begin
-    captured = '0;
-    for (int g = 0; g < NumGroups; g++) begin
-      if (group_load[g]) captured[group_idx_d[g]] = 1'b1;
-    end
-  end
-
   always_comb begin
     sent_o = '0;
     if (out_valid_q && ready_i) sent_o[out_idx_q] = 1'b1;
   end
-
-  assign pending_d = (pending_q | captured) & ~sent_o;
 
   // pick one group when the output can move
   shn_tracker_rr #(
@@ -122,7 +121,6 @@ module shn_tracker_arb #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pending_q     <= '0;
       group_valid_q <= '0;
       group_local_q <= '0;
       group_info_q  <= '0;
@@ -130,7 +128,6 @@ module shn_tracker_arb #(
       out_idx_q     <= '0;
       out_info_q    <= '0;
     end else begin
-      pending_q <= pending_d;
       for (int g = 0; g < NumGroups; g++) begin
         if (group_load[g]) begin
           group_valid_q[g] <= 1'b1;
@@ -152,8 +149,27 @@ module shn_tracker_arb #(
   assign idx_o   = out_idx_q;
   assign info_o  = out_info_q;
 
+`ifndef SYNTHESIS
+  // Model the pending set and check the decode against it
+  logic [NumReq-1:0] captured;
+  logic [NumReq-1:0] pending_q;
+
+  always_comb begin
+    captured = '0;
+    for (int g = 0; g < NumGroups; g++) begin
+      if (group_load[g]) captured[group_idx_d[g]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) pending_q <= '0;
+    else pending_q <= (pending_q | captured) & ~sent_o;
+  end
+
   `SHN_ASSERT(capture_not_pending_a, (captured & pending_q) == '0)
   `SHN_ASSERT(sent_was_pending_a, (sent_o & ~pending_q) == '0)
+  `SHN_ASSERT(in_pipe_pending_a, in_pipe == pending_q)
+`endif
   `SHN_ASSERT_STABLE(out_stable_a, valid_o, ready_i, {idx_o, info_o})
 
 endmodule

@@ -59,6 +59,8 @@ module shn_tracker_table
     input  rd_done_t                       rd_done_i,
     input  logic                           wr_posted_valid_i,
     input  slot_t                          wr_posted_i,
+    input  logic                           rd_arrive_valid_i,
+    input  trk_t                           rd_arrive_trk_i,
     input  logic                           hdr_req_valid_i,
     input  trk_t                           hdr_req_trk_i,
     output r_hdr_t                         hdr_o,
@@ -536,33 +538,25 @@ module shn_tracker_table
     dat_o.slot = trk_slot(dat_trk);
   end
 
-  // Report a read grantable in the cycle after its memory data is offered
-  // straight to the requester, ahead of the arbiter, so that the CreditGrant
-  // round trip overlaps the CompAck round trip. Should the data go through
-  // the slot instead, the resend waits at ingress a few cycles longer.
-  logic bypass_grant_q;
-  trk_t bypass_grant_trk_q;
-  logic [NumTrk-1:0] arb_grantable_req;
+  // Report a read grantable in the cycle its memory data reaches the AXI
+  // master's R register, ahead of the arbiter, so that the CreditGrant round
+  // trip overlaps the CompAck round trip. The arrival comes from registers
+  // in the master, so only the tracker select lies in this path. Should the
+  // data go through the slot instead, the resend waits at ingress a few
+  // cycles longer.
+  logic bypass_grant;
   logic [NumTrk-1:0] arb_grantable_sent;
   logic arb_grantable_valid;
   trk_t arb_grantable_trk;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bypass_grant_q     <= 1'b0;
-      bypass_grant_trk_q <= '0;
-    end else begin
-      bypass_grant_q <= hdr_req_valid_i && bypass_ok[hdr_req_trk_i] &&
-                        bypass_grantable[hdr_req_trk_i];
-      if (hdr_req_valid_i) bypass_grant_trk_q <= hdr_req_trk_i;
-    end
-  end
+  assign bypass_grant = rd_arrive_valid_i && bypass_ok[rd_arrive_trk_i] &&
+                        bypass_grantable[rd_arrive_trk_i];
 
+  // The arbiter's requests need no mask, because a tracker asks it only
+  // once CompData is sent and is bypass-grantable only before.
   always_comb begin
-    arb_grantable_req = grantable_req;
-    if (bypass_grant_q) arb_grantable_req[bypass_grant_trk_q] = 1'b0;
     grantable_sent = arb_grantable_sent;
-    if (bypass_grant_q) grantable_sent[bypass_grant_trk_q] = 1'b1;
+    if (bypass_grant) grantable_sent[rd_arrive_trk_i] = 1'b1;
   end
 
   // grantable and release events, one tracker a cycle each
@@ -573,19 +567,19 @@ module shn_tracker_table
   ) u_grantable_arb (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .req_i   (arb_grantable_req),
+      .req_i   (grantable_req),
       .info_i  (no_info),
       .rd_en_o(unused_grantable_field_re),
       .rd_idx_o(unused_grantable_field_trk),
       .valid_o (arb_grantable_valid),
       .idx_o   (arb_grantable_trk),
       .info_o(unused_grantable_info),
-      .ready_i (!bypass_grant_q),
+      .ready_i (!bypass_grant),
       .sent_o  (arb_grantable_sent)
   );
 
-  assign trk_grantable_valid_o = bypass_grant_q || arb_grantable_valid;
-  assign trk_grantable_o = bypass_grant_q ? bypass_grant_trk_q : arb_grantable_trk;
+  assign trk_grantable_valid_o = bypass_grant || arb_grantable_valid;
+  assign trk_grantable_o = bypass_grant ? rd_arrive_trk_i : arb_grantable_trk;
 
   // Decide the release of a tracker that waits only for its CompAck in the
   // cycle the CompAck leaves the RSP buffer, ahead of the arbiter, because
@@ -832,9 +826,10 @@ module shn_tracker_table
                 ack_release_now[l] |-> !(arb_release_valid && arb_release_trk == compack_trk_i[l]))
   end
 
-  `SHN_ASSERT(bypass_grant_busy_a, bypass_grant_q |-> busy[bypass_grant_trk_q])
+  `SHN_ASSERT(bypass_grant_busy_a, bypass_grant |-> busy[rd_arrive_trk_i])
   `SHN_ASSERT(bypass_grant_alone_a,
-              bypass_grant_q |-> !(arb_grantable_valid && arb_grantable_trk == bypass_grant_trk_q))
+              bypass_grant |-> !(arb_grantable_valid && arb_grantable_trk == rd_arrive_trk_i))
   `SHN_ASSERT(hdr_busy_a, hdr_req_valid_i |-> busy[hdr_req_trk_i])
+  `SHN_ASSERT(bypass_grant_apart_a, !bypass_grant || !grantable_req[rd_arrive_trk_i])
 
 endmodule

@@ -29,77 +29,63 @@ module shn_fifo #(
   logic [  PtrW-1:0] wr_ptr_q;
   logic [  PtrW-1:0] rd_ptr_q;
   logic [CountW-1:0] count_q;
+  logic              wr_advance;
+  logic              rd_advance;
+  logic              head_valid;
 
   // advance a pointer with wrap
   function automatic logic [PtrW-1:0] next_ptr(input logic [PtrW-1:0] ptr);
     return (int'(ptr) == Depth - 1) ? '0 : ptr + 1'b1;
   endfunction
 
+  // Pointers and count
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q <= '0;
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      count_q  <= '0;
     end else begin
+      if (wr_advance) wr_ptr_q <= next_ptr(wr_ptr_q);
+      if (rd_advance) rd_ptr_q <= next_ptr(rd_ptr_q);
       if (push_i && !pop_i) count_q <= count_q + 1'b1;
       else if (!push_i && pop_i) count_q <= count_q - 1'b1;
     end
   end
 
+  assign empty_o = !head_valid;
+  assign full_o  = int'(count_q) == Depth;
+  assign count_o = count_q;
+
   if (!UseRam) begin : g_flop
     T mem_q[Depth];
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        wr_ptr_q <= '0;
-        rd_ptr_q <= '0;
-      end else begin
-        if (push_i) wr_ptr_q <= next_ptr(wr_ptr_q);
-        if (pop_i) rd_ptr_q <= next_ptr(rd_ptr_q);
-      end
-    end
+    assign wr_advance = push_i;
+    assign rd_advance = pop_i;
+    assign head_valid = count_q != '0;
 
     // store payload; data needs no reset
     always_ff @(posedge clk_i) begin
       if (push_i) mem_q[wr_ptr_q] <= data_i;
     end
 
-    assign data_o  = mem_q[rd_ptr_q];
-    assign empty_o = count_q == '0;
-  end else if (HeadReg) begin : g_ram
-    // The head is either the bypass register or the RAM read data, which
-    // holds until the next read. Entries behind the head wait in the RAM, so
-    // a RAM read never meets a write of the same word.
+    assign data_o = mem_q[rd_ptr_q];
+  end else begin : g_ram
+    // The head is held apart from the entries behind it, which wait in the
+    // RAM, so a RAM read never meets a write of the same word.
     logic ram_we;
     logic ram_re;
     logic [Width-1:0] ram_rdata;
     logic [CountW-1:0] ram_count_q;
-    logic bypass_q;
-    logic load_bypass;
-    logic next_head;
-    T bypass_data_q;
 
-    // A new head is due when the head leaves or an empty FIFO takes a push
-    assign next_head = (pop_i && count_q > CountW'(1)) || (count_q == '0 && push_i) ||
-                       (pop_i && count_q == CountW'(1) && push_i);
-    assign ram_re = next_head && ram_count_q != '0;
-    assign load_bypass = next_head && ram_count_q == '0;
-    assign ram_we = push_i && !load_bypass;
+    assign wr_advance = ram_we;
+    assign rd_advance = ram_re;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        wr_ptr_q    <= '0;
-        rd_ptr_q    <= '0;
         ram_count_q <= '0;
-        bypass_q    <= 1'b0;
       end else begin
-        if (ram_we) wr_ptr_q <= next_ptr(wr_ptr_q);
-        if (ram_re) rd_ptr_q <= next_ptr(rd_ptr_q);
         ram_count_q <= ram_count_q + CountW'(ram_we) - CountW'(ram_re);
-        if (next_head) bypass_q <= load_bypass;
       end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (load_bypass) bypass_data_q <= data_i;
     end
 
     shn_ram_1r1w #(
@@ -117,61 +103,61 @@ module shn_fifo #(
         .rdata_o(ram_rdata)
     );
 
-    assign data_o  = bypass_q ? bypass_data_q : T'(ram_rdata);
-    assign empty_o = count_q == '0;
+    if (HeadReg) begin : g_head_reg
+      // The head is either the bypass register or the RAM read data, which
+      // holds until the next read.
+      logic bypass_q;
+      logic load_bypass;
+      logic next_head;
+      T bypass_data_q;
 
-    `SHN_ASSERT(ram_behind_head_a, int'(ram_count_q) + int'(count_q != '0) == int'(count_q))
-    `SHN_ASSERT(ram_no_collision_a, !(ram_we && ram_re && wr_ptr_q == rd_ptr_q))
-  end else begin : g_ram_only
-    // Without the bypass register every entry passes through the RAM, and
-    // the head is the held read data. A push reaches the head two cycles
-    // later instead of one, and the FIFO reads empty until then.
-    logic ram_re;
-    logic [Width-1:0] ram_rdata;
-    logic [CountW-1:0] ram_count_q;
-    logic head_valid_q;
+      // A new head is due when the head leaves or an empty FIFO takes a push
+      assign next_head = (pop_i && count_q > CountW'(1)) || (count_q == '0 && push_i) ||
+                         (pop_i && count_q == CountW'(1) && push_i);
+      assign ram_re = next_head && ram_count_q != '0;
+      assign load_bypass = next_head && ram_count_q == '0;
+      assign ram_we = push_i && !load_bypass;
+      assign head_valid = count_q != '0;
 
-    assign ram_re = ram_count_q != '0 && (!head_valid_q || pop_i);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        wr_ptr_q     <= '0;
-        rd_ptr_q     <= '0;
-        ram_count_q  <= '0;
-        head_valid_q <= 1'b0;
-      end else begin
-        if (push_i) wr_ptr_q <= next_ptr(wr_ptr_q);
-        if (ram_re) rd_ptr_q <= next_ptr(rd_ptr_q);
-        ram_count_q <= ram_count_q + CountW'(push_i) - CountW'(ram_re);
-        if (ram_re) head_valid_q <= 1'b1;
-        else if (pop_i) head_valid_q <= 1'b0;
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          bypass_q <= 1'b0;
+        end else if (next_head) begin
+          bypass_q <= load_bypass;
+        end
       end
+
+      always_ff @(posedge clk_i) begin
+        if (load_bypass) bypass_data_q <= data_i;
+      end
+
+      assign data_o = bypass_q ? bypass_data_q : T'(ram_rdata);
+    end else begin : g_head_ram
+      // Without the bypass register every entry passes through the RAM, and
+      // the head is the held read data. A push reaches the head two cycles
+      // later instead of one, and the FIFO reads empty until then.
+      logic head_valid_q;
+
+      assign ram_re = ram_count_q != '0 && (!head_valid_q || pop_i);
+      assign ram_we = push_i;
+      assign head_valid = head_valid_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          head_valid_q <= 1'b0;
+        end else if (ram_re) begin
+          head_valid_q <= 1'b1;
+        end else if (pop_i) begin
+          head_valid_q <= 1'b0;
+        end
+      end
+
+      assign data_o = T'(ram_rdata);
     end
 
-    shn_ram_1r1w #(
-        .Width      (Width),
-        .Depth      (Depth),
-        .MaxFlopBits(MaxFlopBits)
-    ) u_ram (
-        .clk_i  (clk_i),
-        .we_i   (push_i),
-        .waddr_i(wr_ptr_q),
-        .wdata_i(data_i),
-        .wmask_i('1),
-        .re_i   (ram_re),
-        .raddr_i(rd_ptr_q),
-        .rdata_o(ram_rdata)
-    );
-
-    assign data_o  = T'(ram_rdata);
-    assign empty_o = !head_valid_q;
-
-    `SHN_ASSERT(ram_behind_head_a, int'(ram_count_q) + int'(head_valid_q) == int'(count_q))
-    `SHN_ASSERT(ram_no_collision_a, !(push_i && ram_re && wr_ptr_q == rd_ptr_q))
+    `SHN_ASSERT(ram_behind_head_a, int'(ram_count_q) + int'(head_valid) == int'(count_q))
+    `SHN_ASSERT(ram_no_collision_a, !(ram_we && ram_re && wr_ptr_q == rd_ptr_q))
   end
-
-  assign full_o  = int'(count_q) == Depth;
-  assign count_o = count_q;
 
   `SHN_ASSERT(no_overflow_a, !(push_i && full_o && !pop_i))
   `SHN_ASSERT(no_underflow_a, !(pop_i && empty_o))

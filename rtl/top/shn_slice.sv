@@ -124,6 +124,7 @@ module shn_slice
   logic evict_ins_valid;
   evict_t evict_ins_idx;
   line_t evict_ins_addr;
+  line_t [NumEvict-1:0] evict_addr;
   logic evict_wake_valid;
   evict_t evict_wake_idx;
   logic evict_release_valid;
@@ -160,6 +161,8 @@ module shn_slice
   rd_done_t rd_done;
   logic wr_posted_valid;
   slot_t wr_posted;
+  logic rd_arrive_valid;
+  trk_t rd_arrive_trk;
   logic hdr_req_valid;
   trk_t hdr_req_trk;
   r_hdr_t hdr;
@@ -275,6 +278,7 @@ module shn_slice
       .evict_ins_valid_i    (evict_ins_valid),
       .evict_ins_idx_i      (evict_ins_idx),
       .evict_ins_addr_i     (evict_ins_addr),
+      .evict_addr_i         (evict_addr),
       .evict_release_valid_i(evict_release_valid),
       .evict_release_idx_i  (evict_release_idx),
       .evict_wake_valid_o   (evict_wake_valid),
@@ -338,6 +342,7 @@ module shn_slice
       .ins_valid_o      (evict_ins_valid),
       .ins_idx_o        (evict_ins_idx),
       .ins_addr_o       (evict_ins_addr),
+      .addr_o           (evict_addr),
       .wake_valid_i     (evict_wake_valid),
       .wake_idx_i       (evict_wake_idx),
       .release_valid_o  (evict_release_valid),
@@ -406,6 +411,8 @@ module shn_slice
       .rd_done_i            (rd_done),
       .wr_posted_valid_i    (wr_posted_valid),
       .wr_posted_i          (wr_posted),
+      .rd_arrive_valid_i    (rd_arrive_valid),
+      .rd_arrive_trk_i      (rd_arrive_trk),
       .hdr_req_valid_i      (hdr_req_valid),
       .hdr_req_trk_i        (hdr_req_trk),
       .hdr_o                (hdr),
@@ -562,6 +569,8 @@ module shn_slice
       .rd_done_o          (rd_done),
       .wr_posted_valid_o  (wr_posted_valid),
       .wr_posted_o        (wr_posted),
+      .rd_arrive_valid_o  (rd_arrive_valid),
+      .rd_arrive_trk_o    (rd_arrive_trk),
       .hdr_req_valid_o    (hdr_req_valid),
       .hdr_req_trk_o      (hdr_req_trk),
       .hdr_i              (hdr),
