@@ -488,6 +488,10 @@ package shn_tb_pkg;
     bit offb_done[TbSlices];
     longint offb_done_at[TbSlices];
 
+    // the last agent brought back after its offboarding, and the cycle it was
+    int back_agent = -1;
+    longint back_since = 0;
+
     // coverage: request type by directory state found
     int cov_rows[9][4];
     int cov_fwd_missing = 0;
@@ -816,6 +820,14 @@ package shn_tb_pkg;
           t.exp_snp[offb_agent] == SnpInv) begin
         t.opt_snp[offb_agent] = SnpInv;
         t.exp_snp.delete(offb_agent);
+      end
+
+      // A request sent before that agent came back may be looked up on either side of its active
+      // writes, so a coarse group bit may or may not snoop it.
+      if (was_coarse && back_agent >= 0 && owner != back_agent && t.t_req < back_since &&
+          t.exp_snp.exists(back_agent) && t.exp_snp[back_agent] == SnpInv) begin
+        t.opt_snp[back_agent] = SnpInv;
+        t.exp_snp.delete(back_agent);
       end
       if (env.verbose)
         note($sformatf("ref: start %s found %s -> %s", t.name(), t.found.name(), d.show()));
@@ -2351,7 +2363,9 @@ package shn_tb_pkg;
         if (!c.poison && c.data != env.shadow_of(o.line))
           fail($sformatf(
                "agent %0d: CompData for %s of %s is stale", id, o.op.name(), hex_line(o.line)));
+        // drop the old copy with the fill, because the home now records the grant
         if (!stream && !drop_fills && !(c.poison && cfg_drop_poison())) cache[o.line] = c;
+        else cache.delete(o.line);
       end
       send_ack(txn, int'(f.hdr.dbid));
       finish(txn);
@@ -3254,6 +3268,9 @@ package shn_tb_pkg;
     // answers owed to requests sent from undefined nodes
     int stray_answers = 0;
 
+    // every REQ link held by the test
+    bit req_paused = 1'b0;
+
     function new();
       cfg = new();
       ref_model = new(this);
@@ -3515,7 +3532,8 @@ package shn_tb_pkg;
         req_valid[s] = 0;
         rsp_valid[s] = '0;
         dat_valid[s] = 0;
-        if (in_ready[s] && req_q[s].size() > 0 && req_q[s][0].due <= cycle && can_send(s, ChReq)) begin
+        if (in_ready[s] && !req_paused && req_q[s].size() > 0 && req_q[s][0].due <= cycle &&
+            can_send(s, ChReq)) begin
           req_valid[s] = 1;
           req_flit[s]  = req_q[s].pop_front().f;
           credits[s][ChReq]--;

@@ -798,6 +798,7 @@ initial begin
       if (!found) run_cover_tests(test_name, found);
       if (!found) run_lanes_tests(test_name, found);
       if (!found) run_closure_tests(test_name, found);
+      if (!found) run_stress_tests(test_name, found);
       if (!found) run_io_test(test_name);
     end
   endcase

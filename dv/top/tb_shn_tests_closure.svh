@@ -51,7 +51,14 @@ task automatic offboard_under_traffic(int agent, string what);
        env.ag[agent].outstanding(),
        env.ag[agent].cache.size()
        ));
+
+  // Hold every REQ link from before the first SHN_OFFBOARD write until the last, because a
+  // request that reaches a slice before its own write may be served either way, and the
+  // reference model does not follow that choice. The pause lets the REQ buffers empty first.
+  env.req_paused = 1;
+  wait_cycles(8);
   offboard_all(agent, what);
+  env.req_paused = 0;
   offboard_finish(agent, what);
 
   // wait for the agent's own writebacks and evictions before it returns
@@ -71,6 +78,8 @@ task automatic offboard_under_traffic(int agent, string what);
   // set the active bit in every slice before the agent sends again
   for (int s = 0; s < Slices; s++) apb_write(s, agent < 32 ? RegActiveLo : RegActiveHi, '1);
   env.active[agent] = 1;
+  env.ref_model.back_agent = agent;
+  env.ref_model.back_since = cycle;
   env.ref_model.offb_agent = -1;
   env.ag[agent].enabled = 1;
   note($sformatf("%s: agent %0d active again", what, agent));

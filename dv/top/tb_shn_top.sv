@@ -263,5 +263,6 @@ module tb_shn_top;
   `include "tb_shn_tests_cover.svh"
   `include "tb_shn_tests_lanes.svh"
   `include "tb_shn_tests_closure.svh"
+  `include "tb_shn_tests_stress.svh"
 
 endmodule

@@ -39,6 +39,8 @@ module tb_shn_axi_master;
   rd_done_t rd_done;
   logic wr_posted_valid;
   slot_t wr_posted;
+  logic rd_arrive_valid;
+  trk_t rd_arrive_trk;
   logic hdr_req_valid;
   trk_t hdr_req_trk;
   r_hdr_t hdr;
@@ -93,6 +95,8 @@ module tb_shn_axi_master;
       .rd_done_o          (rd_done),
       .wr_posted_valid_o  (wr_posted_valid),
       .wr_posted_o        (wr_posted),
+      .rd_arrive_valid_o  (rd_arrive_valid),
+      .rd_arrive_trk_o    (rd_arrive_trk),
       .hdr_req_valid_o    (hdr_req_valid),
       .hdr_req_trk_o      (hdr_req_trk),
       .hdr_i              (hdr),
@@ -231,6 +235,8 @@ module tb_shn_axi_master;
   longint evict_since;
   r_hdr_t hdr_next;
   bit r_taken;
+  bit arrive_due;
+  trk_t arrive_due_trk;
   bit b_taken;
   bit wr_taken;
   bit evict_taken;
@@ -648,6 +654,19 @@ module tb_shn_axi_master;
       end
     end
 
+    // Arrival in the cycle after the R handshake, once a beat
+    checks++;
+    if (rd_arrive_valid != arrive_due || (arrive_due && rd_arrive_trk != arrive_due_trk))
+      fail($sformatf(
+           "arrival %0d of tracker %0d, expected %0d of tracker %0d",
+           rd_arrive_valid,
+           rd_arrive_trk,
+           arrive_due,
+           arrive_due_trk
+           ));
+    arrive_due = r_valid && r_ready;
+    arrive_due_trk = trk_t'(r.id);
+
     // R
     r_taken  = r_valid && r_ready;
     b_taken  = b_valid && b_ready;
@@ -948,6 +967,8 @@ module tb_shn_axi_master;
     rd_q.delete();
     buf_rd_q.delete();
     r_taken = 1'b0;
+    arrive_due = 1'b0;
+    arrive_due_trk = '0;
     b_taken = 1'b0;
     wr_taken = 1'b0;
     evict_taken = 1'b0;
@@ -1037,6 +1058,8 @@ module tb_shn_axi_master;
     r = '0;
     write_base = 0;
     r_taken = 1'b0;
+    arrive_due = 1'b0;
+    arrive_due_trk = '0;
     b_taken = 1'b0;
     wr_taken = 1'b0;
     evict_taken = 1'b0;

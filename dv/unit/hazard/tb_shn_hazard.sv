@@ -40,6 +40,8 @@ module tb_shn_hazard;
   logic evict_ins_valid;
   evict_t evict_ins_idx;
   line_t evict_ins_addr;
+  line_t [NumEvict-1:0] evict_addr;
+  int stale_evict;
   logic evict_release_valid;
   evict_t evict_release_idx;
   logic evict_wake_valid;
@@ -72,6 +74,7 @@ module tb_shn_hazard;
       .evict_ins_valid_i    (evict_ins_valid),
       .evict_ins_idx_i      (evict_ins_idx),
       .evict_ins_addr_i     (evict_ins_addr),
+      .evict_addr_i         (evict_addr),
       .evict_release_valid_i(evict_release_valid),
       .evict_release_idx_i  (evict_release_idx),
       .evict_wake_valid_o   (evict_wake_valid),
@@ -539,6 +542,14 @@ module tb_shn_hazard;
     int pick;
 
     idle_inputs();
+
+    // Overwrite the line of an eviction entry freed last cycle with a line
+    // in use, because the eviction engine may reuse the entry at once
+    if (stale_evict >= 0) begin
+      evict_addr[stale_evict] = line_addr[$urandom_range(num_lines-1)];
+      stale_evict = -1;
+    end
+
     new_trk = -1;
     evict_id = -1;
     new_line = 0;
@@ -632,6 +643,7 @@ module tb_shn_hazard;
       line = entry_line[pick];
       evict_release_valid = 1'b1;
       evict_release_idx = evict_t'(pick - NumTrk);
+      stale_evict = pick - NumTrk;
       entry_release_at[pick] = -1;
       entry_free_cycle[pick] = cycle;
       entry_valid[pick] = 1'b0;
@@ -731,6 +743,7 @@ module tb_shn_hazard;
       evict_ins_valid = 1'b1;
       evict_ins_idx = evict_t'(evict_id - NumTrk);
       evict_ins_addr = line_addr[evict_line];
+      evict_addr[evict_ins_idx] = line_addr[evict_line];
       entry_valid[evict_id] = 1'b1;
       entry_line[evict_id] = evict_line;
       entry_granted[evict_id] = 1'b0;
@@ -908,6 +921,8 @@ module tb_shn_hazard;
     idle_inputs();
     model_reset();
     pick_lines();
+    foreach (evict_addr[e]) evict_addr[e] = line_addr[$urandom_range(num_lines-1)];
+    stale_evict = -1;
     $display("tb_shn_hazard: %s build, %0d trackers, %0d eviction entries", BuildName, NumTrk,
              NumEvict);
     repeat (4) @(posedge clk);

@@ -16,6 +16,7 @@ module tb_shn_sf_evict;
   logic                      ins_valid;
   evict_t                    ins_idx;
   line_t                     ins_addr;
+  line_t      [NumEvict-1:0] addr;
   logic                      wake_valid;
   evict_t                    wake_idx;
   logic                      release_valid;
@@ -47,6 +48,7 @@ module tb_shn_sf_evict;
       .ins_valid_o      (ins_valid),
       .ins_idx_o        (ins_idx),
       .ins_addr_o       (ins_addr),
+      .addr_o           (addr),
       .wake_valid_i     (wake_valid),
       .wake_idx_i       (wake_idx),
       .release_valid_o  (release_valid),
@@ -216,6 +218,11 @@ module tb_shn_sf_evict;
     // an entry is free exactly when the model holds fewer than NumEvict
     check_eq("free", 128'(free), 128'(count_valid() < NumEvict));
     foreach (ent[k]) check_eq($sformatf("valid[%0d]", k), 128'(valid[k]), 128'(ent[k].valid));
+
+    // every held entry shows its line to the hazard CAM
+    foreach (ent[k]) begin
+      if (ent[k].valid) check_eq($sformatf("addr[%0d]", k), 128'(addr[k]), 128'(ent[k].v.addr));
+    end
 
     // insert in the cycle after the victim was taken
     check_eq("ins_valid", 128'(ins_valid), 128'(pending_ins >= 0));

@@ -517,6 +517,12 @@ module tb_shn_sf_pipe;
     return 16'(c | (16'(p) << r));
   endfunction
 
+  // newest image of each set, from the S5 push or a backdoor write
+  sf_set_t newest[int];
+  int image_checks = 0;
+  int second_drain_at[int];
+  int taken_at[int];
+
   function automatic sf_set_t bd_read(int s);
     int row;
     row = s >> BankW;
@@ -531,6 +537,7 @@ module tb_shn_sf_pipe;
   task automatic bd_write(int s, sf_set_t word);
     int row;
     row = s >> BankW;
+    newest[s] = word;
     case (s % SfBanks)
       0: dut.g_bank[0].u_ram.mem[row] = word;
       1: dut.g_bank[1].u_ram.mem[row] = word;
@@ -668,6 +675,7 @@ module tb_shn_sf_pipe;
   } queued_t;
   queued_t queued[$];
   int drained_past_head = 0;
+  int drained_second = 0;
   int wq_stall_cycles = 0;
 
   // a set is held while a lookup of it is in S1 to S5 or its image waits
@@ -809,6 +817,21 @@ module tb_shn_sf_pipe;
     recent.push_back('{set: s, take: cycle, retried: 0});
     while (recent.size() > 0 && recent[0].take < cycle - 8) void'(recent.pop_front());
     take_log.push_back(cycle);
+    taken_at[s] = cycle;
+  endtask
+
+  // Check that every read leaves the bank with the newest image of its set
+  task automatic observe_images();
+    int s;
+    if (dut.s2_valid_q) begin
+      s = int'(dut.s2_set);
+      if (newest.exists(s)) begin
+        image_checks++;
+        if (dut.s2_word !== newest[s])
+          fail($sformatf("set %0d read at S2 is not the newest image written", s));
+      end
+    end
+    if (dut.wq_push) newest[int'(dut.s5_set_q)] = dut.wq_push_word;
   endtask
 
   task automatic observe_takes();
@@ -820,6 +843,8 @@ module tb_shn_sf_pipe;
     bit  want_stall;
     int  read_bank;
     int  drained;
+    int  head;
+    int  second;
     int  count;
     if (init_busy && (alloc_spec_taken || replay_ready)) fail("lookup taken during the sweep");
 
@@ -848,7 +873,8 @@ module tb_shn_sf_pipe;
       fail($sformatf("wq_stall %0b, expected %0b", dut.wq_stall, want_stall));
     if (want_stall) wq_stall_cycles++;
 
-    // the oldest queued image whose bank is not read this cycle is written
+    // the oldest queued image whose bank is not read this cycle is written,
+    // and with the head the oldest image of another bank unless it is read
     read_bank = -1;
     if (want_replay) read_bank = set_index(rq_op.req.addr) % SfBanks;
     else if (want_alloc) read_bank = set_index(aq_op.req.addr) % SfBanks;
@@ -861,13 +887,32 @@ module tb_shn_sf_pipe;
       if (drained < 0 && queued[i].enter <= cycle && queued[i].set % SfBanks != read_bank)
         drained = i;
     end
+    head = -1;
+    foreach (queued[i]) if (head < 0 && queued[i].enter <= cycle) head = i;
+    second = -1;
+    if (drained >= 0 && drained == head) begin
+      foreach (queued[i]) begin
+        if (second < 0 && queued[i].enter <= cycle &&
+            queued[i].set % SfBanks != queued[head].set % SfBanks)
+          second = i;
+      end
+      if (second >= 0 && queued[second].set % SfBanks == read_bank) second = -1;
+    end
     if (dut.wq_wr_valid !== (drained >= 0))
       fail($sformatf("write queue drain %0b, expected %0b", dut.wq_wr_valid, drained >= 0));
+    if (dut.wq_second_valid !== (second >= 0))
+      fail($sformatf("second drain %0b, expected %0b", dut.wq_second_valid, second >= 0));
+    if (second >= 0) begin
+      check_eq("second drained set", 128'(dut.wq_second_set), 128'(queued[second].set));
+      drained_second++;
+      second_drain_at[queued[second].set] = cycle;
+    end
     if (drained >= 0) begin
       check_eq("drained set", 128'(dut.wq_wr_set), 128'(queued[drained].set));
-      if (drained > 0) drained_past_head++;
-      queued.delete(drained);
+      if (drained > head) drained_past_head++;
     end
+    if (second >= 0) queued.delete(second);
+    if (drained >= 0) queued.delete(drained);
 
     if (want_maint) begin
       mop_t mo;
@@ -1259,6 +1304,7 @@ module tb_shn_sf_pipe;
     drive();
     @(negedge clk);
     if (rst_n) begin
+      observe_images();
       observe_takes();
       observe_wbb();
       observe_dec();
@@ -1303,6 +1349,7 @@ module tb_shn_sf_pipe;
     queued.delete();
     lines.delete();
     sets.delete();
+    newest.delete();
     pending_evt = 0;
     for (int t = 0; t < NumTrk; t++) begin
       trk_busy[t]   = 0;
@@ -1597,10 +1644,11 @@ module tb_shn_sf_pipe;
     rate  = real'(takes) / real'(span);
     check_eq("random-set lookups", 128'(takes), 128'(count));
     $display(
-        "[%0d] random sets: %0d lookups in %0d cycles (%0.3f a cycle), %0d drains past the head",
-        cycle, takes, span, rate, drained_past_head);
+        "[%0d] random sets: %0d lookups in %0d cycles (%0.3f a cycle), %0d drains past the head, %0d second drains",
+        cycle, takes, span, rate, drained_past_head, drained_second);
     if (rate < 0.85) fail($sformatf("random-set lookup rate %0.3f below 0.85", rate));
     if (drained_past_head == 0) fail("no write drained past the oldest entry");
+    if (drained_second == 0) fail("no second write drained beside the head");
     alloc_pct = 90;
     replay_pct = 90;
     evict_free_pct = 85;
@@ -1635,6 +1683,56 @@ module tb_shn_sf_pipe;
     evict_free_pct = 85;
     replay_pct = 90;
     $display("[%0d] same-set order: five sets written four times each, last owner kept", cycle);
+  endtask
+
+  // The image of a forwarding read leaves through the second drain port in
+  // the cycle before its repair pass reads the set. A bank 0 read holds the
+  // head for a cycle so that the line's write waits behind it.
+  task automatic second_drain_repair();
+    line_t l;
+    line_t order[$];
+    int s;
+    s = 61;
+    l = line_t'((longint'(960) << SetW) | s);
+
+    // make the first agent owner of the line
+    issue(ReqReadUnique, agent_pool[0], l);
+    drain();
+
+    // queue the head in bank 0, the line in bank 1 and fillers in bank 3
+    order.push_back(line_t'((longint'(961) << SetW) | 60));
+    order.push_back(l);
+    for (int i = 0; i < 4; i++)
+      order.push_back(line_t'((longint'(962) << SetW) | (63 + SfBanks * i)));
+    order.push_back(line_t'((longint'(963) << SetW) | 64));
+    order.push_back(line_t'((longint'(963) << SetW) | 62));
+    replay_pct = 100;
+    evict_free_pct = 100;
+    foreach (order[i]) begin
+      int t;
+      t = free_trk();
+      trk_busy[t] = 1;
+      replayq.push_back(
+          make_op(trk_t'(t), ReqReadShared, order[i] == l ? agent_pool[1] : agent_pool[2], order[i]
+          ));
+    end
+    repair(l);
+    drain();
+
+    // check the port and the cycle, then the state the repair left
+    if (!second_drain_at.exists(s)) fail("line's image never left through the second drain");
+    else
+      check_eq("repair read after the second drain", 128'(taken_at[s] - second_drain_at[s]),
+               128'(1));
+    check_eq("repaired state", 128'(lines[l].st), 128'(SfS));
+    issue(ReqReadUnique, agent_pool[3], l);
+    drain();
+    check_eq("owner after the repair", 128'(lines[l].owner), 128'(agent_pool[3]));
+    check_backdoor();
+    replay_pct = 90;
+    evict_free_pct = 85;
+    $display("[%0d] second drain: repair pass read its set the cycle after the second drain",
+             cycle);
   endtask
 
   // sixteen lines fill a set; a seventeenth waits while the eviction buffer
@@ -1784,6 +1882,7 @@ module tb_shn_sf_pipe;
     queue_full();
     random_sets();
     same_set_order();
+    second_drain_repair();
     full_set();
     maint_ops();
     coarse_sharers();
@@ -1809,6 +1908,10 @@ module tb_shn_sf_pipe;
     drain();
     check_backdoor();
     $display("[%0d] reset under traffic: filter empty after the sweep", cycle);
+
+    // every read was checked against the newest image of its set
+    $display("image check: %0d reads saw the newest image of their set", image_checks);
+    if (image_checks == 0) fail("no read checked against the newest image");
 
     // every row of the decision table was exercised
     for (int i = 0; i < RowCount; i++) begin

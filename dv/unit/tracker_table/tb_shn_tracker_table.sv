@@ -73,6 +73,8 @@ module tb_shn_tracker_table;
   rd_done_t rd_done;
   logic wr_posted_valid;
   slot_t wr_posted;
+  logic rd_arrive_valid;
+  trk_t rd_arrive_trk;
   logic hdr_req_valid;
   trk_t hdr_req_trk;
   r_hdr_t hdr;
@@ -149,6 +151,8 @@ module tb_shn_tracker_table;
       .rd_done_i            (rd_done),
       .wr_posted_valid_i    (wr_posted_valid),
       .wr_posted_i          (wr_posted),
+      .rd_arrive_valid_i    (rd_arrive_valid),
+      .rd_arrive_trk_i      (rd_arrive_trk),
       .hdr_req_valid_i      (hdr_req_valid),
       .hdr_req_trk_i        (hdr_req_trk),
       .hdr_o                (hdr),
@@ -214,6 +218,7 @@ module tb_shn_tracker_table;
     bit        rd_in;
     bit        rd_err;
     bit        bypass_offered;
+    bit        arrive_grant;
     bit        datareq_sent;
     bit        wdata_in;
     bit        wr_taken;
@@ -279,6 +284,7 @@ module tb_shn_tracker_table;
   int seen_retry;
   int seen_spec;
   int seen_bypass;
+  int seen_arrive_grant;
   int seen_rd_port;
   int seen_job_port;
   int seen_early_ack;
@@ -668,7 +674,9 @@ module tb_shn_tracker_table;
       end
     end
 
-    // memory data: ask for the header, then report the read done
+    // memory data: announce it and ask for the header, then report the read done
+    rd_arrive_valid = 1'b0;
+    rd_arrive_trk = '0;
     hdr_req_valid = 1'b0;
     hdr_req_trk = '0;
     rd_done_valid = 1'b0;
@@ -680,6 +688,8 @@ module tb_shn_tracker_table;
     end else if (!hdr_asked && pop_due(mem_q, e)) begin
       hdr_req_valid = 1'b1;
       hdr_req_trk   = e.trk;
+      rd_arrive_valid = 1'b1;
+      rd_arrive_trk = e.trk;
     end
 
     wr_posted_valid = 1'b0;
@@ -856,6 +866,8 @@ module tb_shn_tracker_table;
         fail($sformatf("CompData header of tracker %0d is %p", t, hdr.hdr));
       if (hdr.bypass_ok && model[t].dec.snp_wait && !model[t].done_in)
         fail($sformatf("bypass allowed for tracker %0d before its snoops are done", t));
+      if (model[t].arrive_grant && !hdr.bypass_ok)
+        fail($sformatf("tracker %0d reported grantable at its memory data without bypass_ok", t));
       bypass = hdr.bypass_ok && chance(bypass_pct);
       model[t].bypass_offered = hdr.bypass_ok;
       rd_done_next = 1'b1;
@@ -985,6 +997,9 @@ module tb_shn_tracker_table;
       checks++;
       if (!model[t].busy || !ack_owed(t) || model[t].grantable) begin
         fail($sformatf("tracker %0d reported grantable twice or with no CompAck owed", t));
+      end else if (rd_arrive_valid && rd_arrive_trk == t && !model[t].final_sent) begin
+        model[t].arrive_grant = 1'b1;
+        seen_arrive_grant++;
       end else if (!(model[t].final_sent && settled(t)) && !model[t].bypass_offered) begin
         fail($sformatf("tracker %0d reported grantable before its last data", t));
       end
@@ -1122,6 +1137,8 @@ module tb_shn_tracker_table;
     rd_done = '0;
     wr_posted_valid = 1'b0;
     wr_posted = '0;
+    rd_arrive_valid = 1'b0;
+    rd_arrive_trk = '0;
     hdr_req_valid = 1'b0;
     hdr_req_trk = '0;
     compack_valid = 1'b0;
@@ -1146,6 +1163,7 @@ module tb_shn_tracker_table;
     seen_retry = 0;
     seen_spec = 0;
     seen_bypass = 0;
+    seen_arrive_grant = 0;
     seen_rd_port = 0;
     seen_job_port = 0;
     seen_early_ack = 0;
@@ -1210,6 +1228,7 @@ module tb_shn_tracker_table;
     $display(
         "[cycle %0d] chained %0d, retries %0d, speculative %0d, bypassed %0d, RRESP errors %0d",
         cycle, seen_chained, seen_retry, seen_spec, seen_bypass, seen_rerr);
+    $display("[cycle %0d] grantable at memory data arrival %0d", cycle, seen_arrive_grant);
     $display("[cycle %0d] reads by port %0d, jobs by port %0d, early CompAck %0d, releases %0d",
              cycle, seen_rd_port, seen_job_port, seen_early_ack, seen_releases);
     $display("[cycle %0d] scenarios: forward with repair %0d, forward with data %0d, two jobs %0d",
@@ -1225,7 +1244,8 @@ module tb_shn_tracker_table;
     for (int s = 0; s < NumScenarios; s++)
     if (seen_scenario[s] == 0) fail("a scenario was never drawn");
     if (seen_chained == 0 || seen_retry == 0 || seen_spec == 0 || seen_bypass == 0
-        || seen_rd_port == 0 || seen_job_port == 0 || seen_early_ack == 0 || seen_rerr == 0
+        || seen_arrive_grant == 0 || seen_rd_port == 0 || seen_job_port == 0
+        || seen_early_ack == 0 || seen_rerr == 0
         || seen_repair == 0 || seen_second_job == 0 || seen_fwd_err == 0 || seen_two_acks == 0
         || seen_two_releases == 0 || seen_ack_release == 0 || seen_realloc == 0)
       fail("a case was never reached");
