@@ -45,6 +45,7 @@ module shn_comp_evict
   slot_t buf_clr_slot;
   logic wr_valid;
   wr_req_t wr;
+  line_t [NumEvict-1:0] addr;
   logic unused_outputs;
 
   shn_sf_evict u_evict (
@@ -57,6 +58,7 @@ module shn_comp_evict
       .ins_valid_o      (ins_valid),
       .ins_idx_o        (ins_idx),
       .ins_addr_o       (ins_addr),
+      .addr_o           (addr),
       .wake_valid_i     (wake_valid_i),
       .wake_idx_i       (wake_idx_i),
       .release_valid_o  (release_valid),
@@ -75,7 +77,7 @@ module shn_comp_evict
       .wr_posted_i      (wr_posted_i)
   );
 
-  assign unused_outputs = ^{free, valid, ins_valid, ins_idx, ins_addr, release_valid, release_idx,
+  assign unused_outputs = ^{free, valid, ins_valid, ins_idx, ins_addr, addr, release_valid, release_idx,
                             buf_clr_valid, buf_clr_slot, wr_valid, wr};
 
   // ------------------------------------------------------------------

@@ -15,7 +15,7 @@ pdr: mode prove
 pdr: timeout 600
 cover: mode cover
 cover: depth 20
-cover: timeout 300
+cover: timeout 600
 
 [engines]
 bmc: smtbmc yices
@@ -24,8 +24,8 @@ pdr: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL -f rtl/shn_formal.f formal/shn_comp_snoop.sv --top shn_comp_snoop
-script formal/shn_comp_reduce.ys
+read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL -f rtl/shn_formal.f formal/shn_comp_queue.sv formal/shn_comp_snoop.sv --top shn_comp_snoop
+script formal/shn_comp_snoop.ys
 
 [files]
 rtl

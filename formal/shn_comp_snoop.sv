@@ -444,92 +444,66 @@ module shn_comp_snoop
   // Strengthening invariants
   // ------------------------------------------------------------------
 
-  localparam int JobDepth = 8;
+  localparam int JobDepth = SnpJobDepth;
 
-  // Check a FIFO's count, RAM count and pointers, with one wrap at most
-  function automatic logic fifo_state_bad(input int count, input int ram_count, input int rd_ptr,
-                                          input int wr_ptr, input int depth);
-    int next_wr;
-    next_wr = rd_ptr + ram_count;
-    if (next_wr >= depth) next_wr -= depth;
-    return ram_count + int'(count != 0) != count || count > depth || rd_ptr >= depth ||
-        next_wr != wr_ptr;
-  endfunction
-
-  // Read the job and receive FIFOs slot by slot, head first. Each keeps its
-  // head in the bypass register or the held RAM read data, and the entries
-  // behind it in the RAM from the read pointer on.
-  snp_job_t job_slot[JobDepth];
-  dat_hdr_t dat_slot[DatInDepth];
+  // Follow the job FIFO at its ports with a reference queue. The FIFO is
+  // then taken to show the queue's head and count, which
+  // formal/shn_comp_fifo.sv proves for the same instance parameters, so the
+  // harness holds for every depth and storage form.
+  snp_job_t [JobDepth-1:0] job_slot;
+  logic [$clog2(JobDepth+1)-1:0] job_slot_count;
   logic [JobDepth-1:0] job_slot_valid;
-  logic [DatInDepth-1:0] dat_slot_valid;
-  logic [RspInLanes-1:0] lane_fifo_bad;
   logic [RspInLanes-1:0] lane_credit_bad;
+  logic job_view_bad;
+  logic fifo_use_bad;
+
+  shn_comp_queue #(
+      .T    (snp_job_t),
+      .Depth(JobDepth)
+  ) u_job_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (u_snoop.u_job_fifo.push_i),
+      .data_i (u_snoop.u_job_fifo.data_i),
+      .pop_i  (u_snoop.u_job_fifo.pop_i),
+      .slot_o (job_slot),
+      .count_o(job_slot_count)
+  );
 
   always_comb begin
-    for (int i = 0; i < JobDepth; i++) begin
-      int index;
-      index = int'(u_snoop.u_job_fifo.rd_ptr_q) + i - 1;
-      if (index >= JobDepth) index -= JobDepth;
-      job_slot_valid[i] = i < int'(u_snoop.u_job_fifo.count_q);
-      if (i == 0) begin
-        job_slot[i] = u_snoop.u_job_fifo.g_ram.bypass_q ? u_snoop.u_job_fifo.g_ram.bypass_data_q :
-            snp_job_t'(u_snoop.u_job_fifo.g_ram.u_ram.rdata_o);
-      end else begin
-        job_slot[i] = snp_job_t'(u_snoop.u_job_fifo.g_ram.u_ram.mem[index]);
-      end
-    end
-
-    for (int i = 0; i < DatInDepth; i++) begin
-      dat_flit_t flit;
-      int index;
-      index = int'(u_rsp_rx.u_dat_fifo.rd_ptr_q) + i - 1;
-      if (index >= DatInDepth) index -= DatInDepth;
-      dat_slot_valid[i] = i < int'(u_rsp_rx.u_dat_fifo.count_q);
-      if (i == 0) begin
-        flit = u_rsp_rx.u_dat_fifo.g_ram.bypass_q ? u_rsp_rx.u_dat_fifo.g_ram.bypass_data_q :
-            dat_flit_t'(u_rsp_rx.u_dat_fifo.g_ram.u_ram.rdata_o);
-      end else begin
-        flit = dat_flit_t'(u_rsp_rx.u_dat_fifo.g_ram.u_ram.mem[index]);
-      end
-      dat_slot[i] = flit.hdr;
-    end
+    for (int i = 0; i < JobDepth; i++) job_slot_valid[i] = i < int'(job_slot_count);
   end
 
-  // Stop on another lane count, because the copy count names both lane blocks
+  assign job_view_bad = u_snoop.u_job_fifo.count_o != job_slot_count ||
+      u_snoop.u_job_fifo.empty_o != (job_slot_count == '0) ||
+      (job_slot_count != '0 && u_snoop.u_job_fifo.data_o != job_slot[0]);
+
+  // Keep the job FIFO to the push and pop rules of the refinement proof
+  assign fifo_use_bad = int'(job_slot_count) > JobDepth ||
+      (u_snoop.u_job_fifo.push_i && u_snoop.u_job_fifo.full_o && !u_snoop.u_job_fifo.pop_i) ||
+      (u_snoop.u_job_fifo.pop_i && u_snoop.u_job_fifo.empty_o);
+
+  // Stop on another lane count, because the copy count names both lanes
   if (RspInLanes != 2) begin : g_lane_count
     $error("the snoop harness reads exactly two RSP lanes");
   end
 
+  // Read each link's input register as a buffer of one slot, because every
+  // flit leaves the register in the cycle after it arrives
+  dat_hdr_t dat_slot;
+  logic dat_slot_valid;
+
+  assign dat_slot = u_rsp_rx.dat_flit_q.hdr;
+  assign dat_slot_valid = u_rsp_rx.dat_valid_q;
+
   for (genvar lane = 0; lane < RspInLanes; lane++) begin : g_lane_state
-    rsp_flit_t slot[RspInDepth];
-    logic [RspInDepth-1:0] slot_valid;
+    rsp_flit_t slot;
+    logic slot_valid;
 
-    always_comb begin
-      for (int i = 0; i < RspInDepth; i++) begin
-        int index;
-        index = int'(u_rsp_rx.g_lane[lane].u_rsp_fifo.rd_ptr_q) + i - 1;
-        if (index >= RspInDepth) index -= RspInDepth;
-        slot_valid[i] = i < int'(u_rsp_rx.g_lane[lane].u_rsp_fifo.count_q);
-        if (i == 0) begin
-          slot[i] = u_rsp_rx.g_lane[lane].u_rsp_fifo.g_ram.bypass_q ?
-              u_rsp_rx.g_lane[lane].u_rsp_fifo.g_ram.bypass_data_q :
-              rsp_flit_t'(u_rsp_rx.g_lane[lane].u_rsp_fifo.g_ram.u_ram.rdata_o);
-        end else begin
-          slot[i] = rsp_flit_t'(u_rsp_rx.g_lane[lane].u_rsp_fifo.g_ram.u_ram.mem[index]);
-        end
-      end
-    end
+    assign slot = u_rsp_rx.rsp_flit_q[lane];
+    assign slot_valid = u_rsp_rx.rsp_valid_q[lane];
 
-    assign lane_fifo_bad[lane] = fifo_state_bad(
-        int'(u_rsp_rx.g_lane[lane].u_rsp_fifo.count_q),
-        int'(u_rsp_rx.g_lane[lane].u_rsp_fifo.g_ram.ram_count_q),
-        int'(u_rsp_rx.g_lane[lane].u_rsp_fifo.rd_ptr_q),
-        int'(u_rsp_rx.g_lane[lane].u_rsp_fifo.wr_ptr_q),
-        RspInDepth
-    );
-
-    // Tie each lane's buffer and credits to the agents' own credit counter
+    // Tie each lane's register and credits to the agents' own credit counter
     assign lane_credit_bad[lane] = int'(credit_q[PortDat+1+lane]) +
         int'(u_rsp_rx.rsp_count[lane]) + int'(u_rsp_rx.rsp_owed_q[lane]) +
         int'(u_rsp_rx.rsp_credit_q[lane]) != (u_rsp_rx.started_q ? RspInDepth : 0);
@@ -538,7 +512,7 @@ module shn_comp_snoop
   // Count the copies of each answer between the links and the snoop unit.
   // The counts are wide enough for every slot at once, because a narrower
   // count can wrap in the induction step and hide duplicate answers.
-  localparam int CopyW = $clog2(RspInLanes * RspInDepth + DatInDepth + SnpRspPorts + 1);
+  localparam int CopyW = $clog2(RspInLanes + 1 + SnpRspPorts + 1);
   localparam int JobCopyW = $clog2(JobDepth + 1);
 
   logic [CopyW-1:0] answer_copies[NumCaching][NumEntries];
@@ -553,73 +527,57 @@ module shn_comp_snoop
     end
     for (int e = 0; e < NumEntries; e++) job_copies[e] = '0;
 
-    for (int i = 0; i < RspInDepth; i++) begin
-      if (g_lane_state[0].slot_valid[i] && g_lane_state[0].slot[i].op == RspSnpResp) begin
-        if (!is_caching(
-                g_lane_state[0].slot[i].src
-            ) || !txn_known(
-                g_lane_state[0].slot[i].txn
-            )) begin
+    if (g_lane_state[0].slot_valid && g_lane_state[0].slot.op == RspSnpResp) begin
+      if (!is_caching(g_lane_state[0].slot.src) || !txn_known(g_lane_state[0].slot.txn)) begin
+        slot_bad = 1'b1;
+      end else begin
+        answer_copies[agent_t'(g_lane_state[0].slot.src)][entry_of(
+            htxn_t'(g_lane_state[0].slot.txn)
+        )] += 1;
+        if (g_lane_state[0].slot.fwd != answer_fwd_q[agent_t'(g_lane_state[0].slot.src)][entry_of(
+                htxn_t'(g_lane_state[0].slot.txn)
+            )] || answer_data_q[agent_t'(g_lane_state[0].slot.src)][entry_of(
+                htxn_t'(g_lane_state[0].slot.txn)
+            )] || answer_dirty_q[agent_t'(g_lane_state[0].slot.src)][entry_of(
+                htxn_t'(g_lane_state[0].slot.txn)
+            )]) begin
           slot_bad = 1'b1;
-        end else begin
-          answer_copies[agent_t'(g_lane_state[0].slot[i].src)][entry_of(
-              htxn_t'(g_lane_state[0].slot[i].txn)
-          )] += 1;
-          if (g_lane_state[0].slot[i].fwd != answer_fwd_q[agent_t'(g_lane_state[0].slot[i].src)]
-              [entry_of(
-                  htxn_t'(g_lane_state[0].slot[i].txn)
-              )] || answer_data_q[agent_t'(g_lane_state[0].slot[i].src)][entry_of(
-                  htxn_t'(g_lane_state[0].slot[i].txn)
-              )] || answer_dirty_q[agent_t'(g_lane_state[0].slot[i].src)][entry_of(
-                  htxn_t'(g_lane_state[0].slot[i].txn)
-              )]) begin
-            slot_bad = 1'b1;
-          end
         end
       end
     end
 
-    for (int i = 0; i < RspInDepth; i++) begin
-      if (g_lane_state[1].slot_valid[i] && g_lane_state[1].slot[i].op == RspSnpResp) begin
-        if (!is_caching(
-                g_lane_state[1].slot[i].src
-            ) || !txn_known(
-                g_lane_state[1].slot[i].txn
-            )) begin
+    if (g_lane_state[1].slot_valid && g_lane_state[1].slot.op == RspSnpResp) begin
+      if (!is_caching(g_lane_state[1].slot.src) || !txn_known(g_lane_state[1].slot.txn)) begin
+        slot_bad = 1'b1;
+      end else begin
+        answer_copies[agent_t'(g_lane_state[1].slot.src)][entry_of(
+            htxn_t'(g_lane_state[1].slot.txn)
+        )] += 1;
+        if (g_lane_state[1].slot.fwd != answer_fwd_q[agent_t'(g_lane_state[1].slot.src)][entry_of(
+                htxn_t'(g_lane_state[1].slot.txn)
+            )] || answer_data_q[agent_t'(g_lane_state[1].slot.src)][entry_of(
+                htxn_t'(g_lane_state[1].slot.txn)
+            )] || answer_dirty_q[agent_t'(g_lane_state[1].slot.src)][entry_of(
+                htxn_t'(g_lane_state[1].slot.txn)
+            )]) begin
           slot_bad = 1'b1;
-        end else begin
-          answer_copies[agent_t'(g_lane_state[1].slot[i].src)][entry_of(
-              htxn_t'(g_lane_state[1].slot[i].txn)
-          )] += 1;
-          if (g_lane_state[1].slot[i].fwd != answer_fwd_q[agent_t'(g_lane_state[1].slot[i].src)]
-              [entry_of(
-                  htxn_t'(g_lane_state[1].slot[i].txn)
-              )] || answer_data_q[agent_t'(g_lane_state[1].slot[i].src)][entry_of(
-                  htxn_t'(g_lane_state[1].slot[i].txn)
-              )] || answer_dirty_q[agent_t'(g_lane_state[1].slot[i].src)][entry_of(
-                  htxn_t'(g_lane_state[1].slot[i].txn)
-              )]) begin
-            slot_bad = 1'b1;
-          end
         end
       end
     end
 
-    for (int i = 0; i < DatInDepth; i++) begin
-      if (dat_slot_valid[i] && dat_slot[i].op == DatSnpRespData) begin
-        if (!is_caching(dat_slot[i].src) || !txn_known(dat_slot[i].txn)) begin
+    if (dat_slot_valid && dat_slot.op == DatSnpRespData) begin
+      if (!is_caching(dat_slot.src) || !txn_known(dat_slot.txn)) begin
+        slot_bad = 1'b1;
+      end else begin
+        answer_copies[agent_t'(dat_slot.src)][entry_of(htxn_t'(dat_slot.txn))] += 1;
+        if (dat_slot.dirty != answer_dirty_q[agent_t'(dat_slot.src)][entry_of(
+                htxn_t'(dat_slot.txn)
+            )] || !answer_data_q[agent_t'(dat_slot.src)][entry_of(
+                htxn_t'(dat_slot.txn)
+            )] || answer_fwd_q[agent_t'(dat_slot.src)][entry_of(
+                htxn_t'(dat_slot.txn)
+            )]) begin
           slot_bad = 1'b1;
-        end else begin
-          answer_copies[agent_t'(dat_slot[i].src)][entry_of(htxn_t'(dat_slot[i].txn))] += 1;
-          if (dat_slot[i].dirty != answer_dirty_q[agent_t'(dat_slot[i].src)][entry_of(
-                  htxn_t'(dat_slot[i].txn)
-              )] || !answer_data_q[agent_t'(dat_slot[i].src)][entry_of(
-                  htxn_t'(dat_slot[i].txn)
-              )] || answer_fwd_q[agent_t'(dat_slot[i].src)][entry_of(
-                  htxn_t'(dat_slot[i].txn)
-              )]) begin
-            slot_bad = 1'b1;
-          end
         end
       end
     end
@@ -655,7 +613,6 @@ module shn_comp_snoop
 
   logic snoop_inv_bad;
   logic rx_inv_bad;
-  logic fifo_bad;
   logic inv_bad;
   logic [NumEntries-1:0] entry_bad;
 
@@ -691,7 +648,7 @@ module shn_comp_snoop
   assign snoop_inv_bad = entry_bad != '0 || slot_bad ||
       int'(u_snoop.credit_q) + int'(snp_owed_q) + int'(snp_valid) != int'(snp_depth_q) ||
       int'(snp_depth_q) > MaxSnpCredits ||
-      (u_snoop.job_room_q && int'(u_snoop.u_job_fifo.count_q) >= JobDepth) ||
+      (u_snoop.job_room_q && int'(u_snoop.u_job_fifo.count_o) >= JobDepth) ||
       (u_snoop.head_empty && (u_snoop.own_sent_q || u_snoop.inv_sent_q != '0)) ||
       (u_snoop.head_valid && u_snoop.own_sent_q && !u_snoop.head.own_valid) ||
       (u_snoop.head_valid && (u_snoop.inv_sent_q & u_snoop.own_mask) != '0) ||
@@ -700,26 +657,12 @@ module shn_comp_snoop
   ) || !open_q[done_entry] || done.fwd != seen_fwd_q[done_entry] ||
       done.data != seen_data_q[done_entry] || done.dirty != seen_dirty_q[done_entry]));
 
-  // Tie the DAT buffer and credits to the agents' own credit counter
+  // Tie the DAT register and credits to the agents' own credit counter
   assign rx_inv_bad = lane_credit_bad != '0 ||
       int'(credit_q[PortDat]) + int'(u_rsp_rx.dat_count) + int'(u_rsp_rx.dat_owed_q) +
       int'(u_rsp_rx.dat_credit_q) != (u_rsp_rx.started_q ? DatInDepth : 0);
 
-  assign fifo_bad = lane_fifo_bad != '0 || fifo_state_bad(
-      int'(u_snoop.u_job_fifo.count_q),
-      int'(u_snoop.u_job_fifo.g_ram.ram_count_q),
-      int'(u_snoop.u_job_fifo.rd_ptr_q),
-      int'(u_snoop.u_job_fifo.wr_ptr_q),
-      JobDepth
-  ) || fifo_state_bad(
-      int'(u_rsp_rx.u_dat_fifo.count_q),
-      int'(u_rsp_rx.u_dat_fifo.g_ram.ram_count_q),
-      int'(u_rsp_rx.u_dat_fifo.rd_ptr_q),
-      int'(u_rsp_rx.u_dat_fifo.wr_ptr_q),
-      DatInDepth
-  );
-
-  assign inv_bad = snoop_inv_bad || rx_inv_bad || fifo_bad;
+  assign inv_bad = snoop_inv_bad || rx_inv_bad;
 
 `ifdef FORMAL
   // Start in reset for one cycle
@@ -735,10 +678,16 @@ module shn_comp_snoop
     end
   end
 
+  // Take the job FIFO as the reference queue at its ports
+  always_comb begin
+    if (!init_q) assume (!job_view_bad);
+  end
+
   always_comb begin
     if (!init_q) begin
       p_exact : assert (ok_exact);
       p_exact_inv : assert (!inv_bad);
+      p_exact_fifo : assert (!fifo_use_bad);
       c_exact_done : cover (done_valid && seen_fwd_q[done_entry] && seen_data_q[done_entry]);
       c_exact_ports : cover (snp_rsp_valid == '1);
     end
@@ -765,6 +714,14 @@ module shn_comp_snoop
   a_invariants :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !inv_bad)
   else $error("%m: a strengthening invariant does not hold");
+
+  a_fifo_use :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !fifo_use_bad)
+  else $error("%m: a FIFO was pushed while full or popped while empty");
+
+  a_fifo_view :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !job_view_bad)
+  else $error("%m: a FIFO differs from its reference queue");
 
   a_snoop_credit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !credit_bad)

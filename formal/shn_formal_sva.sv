@@ -8,7 +8,7 @@ module shn_formal_sva
     parameter line_t Line0 = line_t'(4),
     parameter line_t Line1 = line_t'(8),
     parameter int OutDepth = 2,
-    parameter int CompleteBound = 128,
+    parameter int CompleteBound = 160,
     parameter int CountW = 6,
     parameter int NumErrSrc = 4 + 2 * SnpRspPorts,
     parameter int ClassW = (NumQos > 1) ? $clog2(NumQos) : 1

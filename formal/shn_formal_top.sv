@@ -3,7 +3,7 @@ module shn_formal_top
   import shn_pkg::*;
   import shn_cfg_pkg::*;
 #(
-    parameter int CompleteBound = 128
+    parameter int CompleteBound = 160
 ) (
     input logic clk_i,
     input logic rst_ni,

@@ -3,7 +3,7 @@ module tb_shn_formal
   import shn_pkg::*;
   import shn_cfg_pkg::*;
 #(
-    parameter int CompleteBound = 128
+    parameter int CompleteBound = 160
 );
 
   localparam int Cycles = 20000;

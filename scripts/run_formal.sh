@@ -357,15 +357,22 @@ fi
 
 # Compositional proofs of single units and unit pairs, each in a harness
 # of its own with free inputs where a neighbour would drive them
-# Leave the snoop unit harness out by default. It reads the job queue in its
-# register-file form, and the formal configuration's queue of two entries
-# is built in flops, so the harness does not build there.
-COMP=${COMP-"evict"}
+COMP=${COMP-"fifo snoop evict line arbiter complete"}
 COMP_TASKS=${COMP_TASKS-"kind cover"}
 
 declare -A comp_title=(
+  [fifo]="FIFO against its reference queue"
   [snoop]="exact-once snoop responses, units"
   [evict]="one snoop job per eviction entry"
+  [line]="one active tracker per line, units"
+  [arbiter]="tracker arbiter service bound"
+  [complete]="tracker release within its bound"
+)
+
+# Formal sources that a harness reads besides its own file
+declare -A comp_files=(
+  [fifo]="formal/shn_comp_queue.sv formal/shn_comp_fifo_check.sv"
+  [snoop]="formal/shn_comp_queue.sv"
 )
 
 # Run one compositional task and write its outcome to a result file
@@ -437,7 +444,7 @@ if [ "${COMP_SIM:-${SIM:-1}}" = 1 ]; then
     echo "formal: building the $name unit harness in Verilator"
     if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       --x-assign unique --x-initial unique -j "$JOBS" -CFLAGS -O1 -Irtl/include \
-      -f rtl/shn_formal.f "formal/shn_comp_$name.sv" "formal/tb_shn_comp_$name.sv" \
+      -f rtl/shn_formal.f ${comp_files[$name]:-} "formal/shn_comp_$name.sv" "formal/tb_shn_comp_$name.sv" \
       --top-module "tb_shn_comp_$name" -Mdir "$dir" -o Vtb >"$dir.build.log" 2>&1; then
       line="passed on seeds $SEEDS"
       pass=1

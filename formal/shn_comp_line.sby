@@ -1,0 +1,23 @@
+[tasks]
+kind
+cover
+
+[options]
+kind: mode prove
+kind: depth 2
+kind: timeout 600
+cover: mode cover
+cover: depth 16
+cover: timeout 600
+
+[engines]
+kind: smtbmc yices
+cover: smtbmc yices
+
+[script]
+read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL -f rtl/shn_formal.f formal/shn_comp_line.sv --top shn_comp_line
+script formal/shn_comp_reduce.ys
+
+[files]
+rtl
+formal
