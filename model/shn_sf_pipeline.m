@@ -381,6 +381,9 @@ var
   readImg: Image;
   next5: WriteStage;
   drained: boolean;
+  headDrained: boolean;
+  headBank: Bank;
+  looked: boolean;
   freed: boolean;
   sameLineRelease: boolean;
   evWaiting: array [Trk] of boolean;
@@ -459,9 +462,12 @@ begin
 
   -- Drain the oldest write whose bank is not read this cycle
   drained := false;
+  headDrained := false;
   for i: 0..WqDepth-1 do
     if !drained & i < wqCount then
       if !(readValid & readBank = BankOf(wq[i].set)) then
+        headDrained := i = 0;
+        headBank := BankOf(wq[i].set);
         ram[wq[i].set] := wq[i].img;
         for j: 0..WqDepth-1 do
           if j >= i & j + 1 < wqCount then
@@ -472,6 +478,27 @@ begin
         undefine wq[wqCount];
         drained := true;
         cover "write drained past a read of another bank" readValid;
+      endif;
+    endif;
+  endfor;
+
+  -- Drain beside the head the oldest write of another bank, unless it is read
+  looked := false;
+  for i: 0..WqDepth-1 do
+    if headDrained & !looked & i < wqCount then
+      if BankOf(wq[i].set) != headBank then
+        looked := true;
+        if !(readValid & readBank = BankOf(wq[i].set)) then
+          ram[wq[i].set] := wq[i].img;
+          for j: 0..WqDepth-1 do
+            if j >= i & j + 1 < wqCount then
+              wq[j] := wq[j + 1];
+            endif;
+          endfor;
+          wqCount := wqCount - 1;
+          undefine wq[wqCount];
+          cover "second write drained beside the head" true; -- second
+        endif;
       endif;
     endif;
   endfor;

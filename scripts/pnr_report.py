@@ -102,6 +102,20 @@ def main():
         print(f"pnr_report: {corner} worst setup slack {setup:+.1f} ps, hold {hold:+.1f} ps")
     print(f"pnr_report: run time {total / 60:.1f} min in all, peak memory {peak:.0f} MB")
 
+    # Judge the layout against the release targets
+    faults = []
+    if drc != 0:
+        faults.append(f"{drc} route DRC errors")
+    for corner in CORNERS:
+        setup, hold = slack[corner]
+        if setup < 0:
+            faults.append(f"negative setup slack at {corner}")
+        if hold < 0:
+            faults.append(f"negative hold slack at {corner}")
+    if faults:
+        fail("FAIL " + ", ".join(faults))
+    print("pnr_report: PASS routed with no DRC error and no negative slack", flush=True)
+
 
 if __name__ == "__main__":
     main()

@@ -12,10 +12,17 @@ export TMPDIR=/tmp
 # Leave half the machine to other work
 export NUM_CORES=${NUM_CORES:-4}
 
-# Place the whole slice unless UNITS names the units to place one by one
-units=${UNITS:-shn_slice}
-
+failed=()
 for design in $designs; do
+  # Place the units of the design's list one by one, or else the whole slice
+  if [ -n "${UNITS:-}" ]; then
+    units=$UNITS
+  elif [ -f "$root/syn/$design/units.txt" ]; then
+    units=$(cat "$root/syn/$design/units.txt")
+  else
+    units=shn_slice
+  fi
+
   for unit in $units; do
     config=$root/syn/$design/config.mk
     work=$out_root/$design/$unit
@@ -42,6 +49,12 @@ for design in $designs; do
 
     # Report what the run reached, failing on anything it cannot read
     python3 "$root/scripts/pnr_report.py" "$work" || status=1
-    [ $status -eq 0 ] || exit $status
+    [ $status -eq 0 ] || failed+=("$design/$unit")
   done
 done
+
+if [ ${#failed[@]} -ne 0 ]; then
+  echo "pnr: FAIL ${failed[*]}"
+  exit 1
+fi
+echo "pnr: every layout passed"

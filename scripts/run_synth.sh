@@ -89,8 +89,9 @@ PY
 
   # Summarize cells, flops, macros and slack
   cells=$(awk '$NF == "cells" {print $1; exit}' "$out/stat.txt")
-  flops=$(grep -E '^ +[0-9]+ .*(DFF|DHL|DLL)' "$out/stat.txt" | awk '{s += $1} END {print s + 0}')
-  macros=$(grep -E '^ +[0-9]+ .*fake(ram|regfile)' "$out/stat.txt" | awk '{s += $1} END {print s + 0}')
+  # Count with awk alone, because a grep without a match ends the script
+  flops=$(awk '/^ +[0-9]+ .*(DFF|DHL|DLL)/ {s += $1} END {print s + 0}' "$out/stat.txt")
+  macros=$(awk '/^ +[0-9]+ .*fake(ram|regfile)/ {s += $1} END {print s + 0}' "$out/stat.txt")
   setup=$(awk '/^worst setup slack/ {print $NF}' "$out/sta.log")
   hold=$(awk '/^worst hold slack/ {print $NF}' "$out/sta.log")
   start=$(awk '/^Startpoint:/ {print $2; exit}' "$out/sta.log")

@@ -20,7 +20,7 @@ export VERILOG_DEFINES = -DSHN_ASAP7
 export SDC_FILE = $(SHN_ROOT)/syn/constraint.sdc
 
 # Synthesis
-export SYNTH_ARGS = -noabc
+export SYNTH_ARGS = -flatten
 export ADDER_MAP_FILE :=
 
 # Corners
@@ -37,10 +37,31 @@ export ADDITIONAL_LIBS = $(foreach m,$(SHN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
-# Floorplan. A small unit with many ports needs a lower utilization, so
-# that the die edge has room for its pins (CORE_UTILIZATION=20 for
-# shn_egress).
+# Unit parameters
+# Give the maintenance unit the slice's ten error sources, because its
+# default of six predates the second inbound RSP lane.
+ifeq ($(SHN_UNIT),shn_maint)
+export VERILOG_TOP_PARAMS = NumErrSrc 10
+endif
+
+# Unit floorplan
+# Give a small unit with many ports a lower utilization, so that the die
+# edge has room for its pins.
+ifeq ($(SHN_UNIT),shn_egress)
+export CORE_UTILIZATION ?= 20
+endif
 export CORE_UTILIZATION ?= 30
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
+
+# Hold repair
+# Raise the hold buffer limit of a unit placed alone, because every unit
+# input keeps the slice's minimum input delay and reaches its flops ahead
+# of the clock tree.
+export PRE_CTS_TCL = $(SHN_ROOT)/syn/slice_layout/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SHN_ROOT)/syn/slice_layout/hold_repair.tcl
+ifneq ($(SHN_UNIT),shn_slice)
+export SHN_HOLD_BUFFER_PERCENT ?= 100
+endif
+export SHN_HOLD_BUFFER_PERCENT ?= 20

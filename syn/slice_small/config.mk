@@ -20,7 +20,7 @@ export VERILOG_DEFINES = -DSHN_ASAP7
 export SDC_FILE = $(SHN_ROOT)/syn/constraint.sdc
 
 # Synthesis
-export SYNTH_ARGS = -noabc
+export SYNTH_ARGS = -flatten
 export ADDER_MAP_FILE :=
 
 # Corners
