@@ -187,9 +187,9 @@ reviewed in the same way. Its rows follow.
        needs. Sequential streams rotate the banks and hid it.
      - high
      - The oldest queued write whose bank S0 does not read drains in every
-       cycle. The same-set hold keeps one image per set in the queue, so
-       writes to one set drain in order. This alone does not reach the
-       large build's target on random sets (a known issue).
+       cycle, and beside it the oldest write of another bank that S0 does
+       not read. The same-set hold keeps one image per set in the queue,
+       so writes to one set drain in order.
      - unit test ``sf_pipe`` (small, large), ``perf_stream_random``,
        ``sf_pipeline`` and ``sf_pipeline_wq1`` in ``make model``
    * - DR-14
@@ -323,7 +323,7 @@ Variant                      Scope                                           Lea
 ``sf_pipeline``              2 trackers, 1 eviction entry, a write queue of  the full-queue stall
                              2, 5 lines in 3 one-way sets and 2 banks
 ``sf_pipeline_wq1``          as ``sf_pipeline`` with a write queue of 1      the drain order among queued
-                                                                             writes
+                                                                             writes, the second drain
 ============================ =============================================== ==============================
 
 Both pipeline variants leave out maintenance, the initialization sweep,

@@ -105,6 +105,12 @@ Port          Dir   Width  Meaning
 ``shn_top`` drives the slice reset from its synchronizer. When you place
 ``shn_slice`` alone in a testbench, release its reset on a clock edge.
 
+The REQ, RSP and DAT valid and flit inputs and every input of the AXI R
+channel go straight to flops in the slice, ahead of any check or decode,
+so you can budget each of them as a flop setup after its input delay.
+``r_ready_o`` comes from the slice's own state and never depends on
+``r_valid_i`` in the same cycle.
+
 Fabric links
 ------------
 

@@ -151,14 +151,15 @@ one allocated in that cycle.
 
 ``trk_grantable`` tells ingress that a tracker has sent its last data and
 waits only for CompAck, so ingress can grant it to a retried requester ahead
-of its release. A read whose memory data bypasses to DAT is reported in the
-cycle the data is offered to egress, ahead of the one-a-cycle arbiter, and
-ingress can grant a tracker in the cycle it is reported grantable. A
-tracker that waits only for CompAck has its release decided in the cycle
-the CompAck leaves the RSP buffer, on either lane, so it is shown in the
-next cycle and never waits for the arbiter.
+of its release. A read whose memory data can bypass to DAT is reported in
+the cycle its R beat is in the AXI master's input register (``rd_arrive``),
+ahead of the one-a-cycle arbiter, and ingress can grant a tracker in the
+cycle it is reported grantable. A tracker that waits only for CompAck has
+its release decided in the cycle the CompAck is in the RSP input register,
+on either lane, so it is shown in the next cycle and never waits for the
+arbiter.
 
-The release register keeps the RSP buffer head and the CompAck match out
+The release register keeps the RSP input register and the CompAck match out
 of the free-tracker state of ingress and the hazard unit's wake-up logic.
 The combinational release that it replaces failed setup at 600 MHz by
 733.8 ps after detailed placement (``make pnr``, small slice).
@@ -318,6 +319,11 @@ the previous cycle, and S4 cancels an allocation that needs a victim while
 it is low (``dec.retry`` with ``dec.evict_wait``). The tracker then holds its
 replay until it sees ``evict_free`` high.
 
+The hazard unit keeps no copy of the victim lines. Its CAM reads the line
+of every entry from the eviction engine (``evict_addr``), which holds it
+from the cycle after S4 until the entry frees. The hazard unit ignores the
+line of an entry that it does not hold.
+
 An entry goes through these steps, each taken by one entry a cycle:
 
 1. In the cycle after S4 the entry is inserted into the hazard unit under
@@ -371,11 +377,16 @@ stays within the same macro rows.
 Inbound responses
 ~~~~~~~~~~~~~~~~~
 
-``shn_rsp_rx`` has a receive buffer of ``RspInDepth`` entries for each of
-the two RSP lanes and one of ``DatInDepth`` entries for DAT, each with its
-own credit counter. The three heads leave in every cycle in which they are
-valid, so no head waits for another and each lane runs at one flit a cycle.
-Every head has its own snoop response port and its own error port, and
+``shn_rsp_rx`` registers every flit of the two RSP lanes and of DAT before
+it is classified, so the valid and flit inputs reach only flops. The three
+heads leave in every cycle in which they are valid, so no head waits for
+another and each lane runs at one flit a cycle. A head therefore never
+stays longer than one cycle, and the input register is the whole receive
+buffer of its link. The credits advertised (``RspInDepth`` per lane and
+``DatInDepth``) cover the credit loop of the link, not storage. A flit in
+the input register holds its credit until it leaves, and the credit then
+passes the owed count and the credit register to the port. Every
+head has its own snoop response port and its own error port, and
 responses that name the same home transaction in one cycle are resolved by
 the snoop unit.
 
@@ -384,7 +395,7 @@ requester of tracker ``t``, WriteData when ``wdata_exp[t]`` is set and its
 source is that requester, and a snoop response when the snoop unit's
 expectation bit for its home transaction is set. The requester of every
 tracker is kept in flops, written at allocation, because a CompAck is
-matched in the cycle it reaches the head of its buffer. Each lane has its
+matched in the cycle it is in the input register. Each lane has its
 own CompAck port (``compack_valid[l]``, ``compack_trk[l]``), valid in that
 cycle, so the match has the same depth as with one lane. When both lanes
 ack one tracker in one cycle, lane 0 is kept and lane 1 is dropped, because
@@ -412,11 +423,23 @@ Memory side
 ~~~~~~~~~~~
 
 ARID is the tracker index; every read is one 64-byte beat. Every write uses
-AWID 0, so B responses return in order. ``rd_done`` follows the R beat once
+AWID 0, so B responses return in order. The R beat is taken into an input
+register (ID, data and the error bit of RRESP) before anything decodes its
+ID, so the R inputs reach only flops. ``r_ready_o`` is high while that
+register is empty or its beat moves on in the same cycle, and it never
+depends on ``r_valid_i``. In the beat's first cycle in the register the
+master reports its tracker on ``rd_arrive``, from flops, and the tracker
+table reports the tracker grantable in that cycle when ``bypass_ok`` and
+the bypass grant condition hold. The beat moves on to the data stage once
+that stage is free and no forwarded line waits, and the master then asks
+for the tracker's CompData header (``hdr_req``, with ``hdr`` one cycle
+later). It bypasses only when ``hdr.bypass_ok`` is set and egress takes the
+flit in that cycle, so CompData leaves two cycles after the R handshake at
+the earliest. ``rd_done`` follows once
 the line is in the slot, or once it has been sent straight to the requester
-(``bypassed``). The master asks for the tracker's CompData header one cycle
-ahead (``hdr_req`` then ``hdr``) and bypasses only when ``hdr.bypass_ok`` is
-set and egress takes the flit in that cycle. ``wr_req`` copies a slot and its
+(``bypassed``). A line forwarded from the writeback buffer is not reported
+on ``rd_arrive``, and its tracker is reported grantable by the arbiter after
+CompData. ``wr_req`` copies a slot and its
 byte-valid mask into the writeback buffer as data and strobes;
 ``wr_posted`` follows, after which the tracker may complete.
 
@@ -554,7 +577,10 @@ three in the snoop unit, the filter pipeline, the AXI master and the tracker
 table. ``shn_maint`` adds, for each code, the number of sources that report
 it in a cycle to that code's counter, with an increment wide enough for
 every source at once. The log takes one event of the cycle, the lowest
-code, and among equal codes the lowest source.
+code, and among equal codes the lowest source. The events are registered
+in ``shn_maint`` before the count and the pick, because some sources drive
+them from a slice input in the same cycle. A counter and the log therefore
+change two cycles after the event.
 
 Pipelines and latency budget
 ----------------------------
@@ -598,11 +624,18 @@ check. The check has room for this because the macro output is valid about
 220 ps after the clock at the slow corner, so the registered request costs
 no cycle. The write data is not registered in the bank (``LateWdata``).
 The write queue reads it from its register file in the cycle of the
-request, so that it arrives in the next cycle, and the four banks share it.
+request, so that it arrives in the next cycle. Each bank takes the word of
+the queue port that wrote it.
 
 The write queue holds 4 sets. In every cycle the oldest queued write whose
 bank S0 does not read goes to its bank, so a read of one bank never blocks
-the writes of the other three. A full queue stalls reads of the banks it
+the writes of the other three. When that write is the oldest entry, the
+oldest entry of another bank goes to its bank in the same cycle, unless S0
+reads that bank. The second write is needed because every lookup pushes
+one write, so a queue that drains one write a cycle only keeps pace with
+the pipeline. On random sets such a queue fills whenever its writes wait
+on the read bank, and each full-queue stall costs a lookup cycle that a
+saturated stream never wins back. A full queue stalls reads of the banks it
 holds, so that it drains. A write passes the same request registers as a
 read, so it reaches the macros one cycle after it leaves the queue. A set
 whose image waits in the queue is therefore held at S0 like a set in
@@ -614,13 +647,23 @@ contains two images of one set, so writes to one set drain in the order of
 their lookups. The same-set hold and the full-queue stall are the only
 stalls of the pipeline, and the pipeline model contains exactly these.
 
-The drained write is either the oldest entry or, when S0 reads the oldest
-entry's bank, the oldest entry of another bank. Both candidates are chosen
-a cycle ahead and read from two copies of the register file, one at each
-address. Every register file address comes from a register, because each
-drives every macro of its file and must not depend on the S0 choice. The
-S0 choice only selects which of the two words goes to the bank in the next
-cycle.
+The first drained write is either the oldest entry or, when S0 reads the
+oldest entry's bank, the oldest entry of another bank. The second is always
+that oldest entry of another bank. Both candidates are chosen a cycle ahead
+and read from two copies of the register file, one at each address. Every
+register file address comes from a register, because each drives every
+macro of its file and must not depend on the S0 choice. The S0 choice only
+selects which of the two words goes to each bank in the next cycle.
+
+Every read must see the newest write of its set. S0 therefore never takes a
+set that is in S1 to S5 or that has an image in the queue, and an image that
+drains in the cycle of the read, through either port, still counts as
+queued. A set can be read from the cycle after its image drains, because
+the write reaches the macros in that cycle and the read one cycle later.
+The assertions ``one_lookup_per_set_a``, ``no_queued_set_read_a`` and
+``no_drained_set_read_a`` of ``shn_sf_pipe`` check this rule in every
+simulation, and the unit testbench compares each set word at S2 with the
+last image pushed for that set.
 
 The filter pipeline drives a performance probe named ``wq_stall``. It has
 no port, and you reach it at the hierarchical path ``u_sf_pipe.wq_stall``
@@ -684,40 +727,33 @@ Step                                            Cycles
 =============================================== ======
 allocation to the AR handshake                  6
 AR handshake to the R beat taken                81
-R beat to CompData on the DAT link (bypass)     1
+R beat to CompData on the DAT link (bypass)     2
 CompData to CompAck at the RSP port             9
-CompAck through the RSP buffer, release decided 1
+CompAck in the RSP input register, release      1
 release register shown, tracker allocated again 1
-total                                           99
+total                                           100
 =============================================== ======
 
 When every tracker is held, the next user of a tracker is a retried
-request. The tracker is grantable in the cycle after the R beat, its
-CreditGrant is on the RSP link one cycle later, and the resend reaches the
-REQ port 9 cycles after that. It is allocated in the next cycle, which is
-also the cycle in which the release register shows the tracker, so the
-grant round trip adds nothing to the hold. With one QoS class in use, 45 trackers of the small build and 125
-of the large build can be held at once. The small build therefore sustains
-45 lines in 99 cycles, just above its 45% target, and the large build does
-not run out of trackers on this traffic. Every further cycle from request
-to AR or from CompAck to release costs the small build about 0.45% of
-R-channel use.
-REQ port 9 cycles after that. It passes the REQ input register and is
-allocated two cycles after it reaches the port, which is one cycle after
-the release of the table above. The grant round trip therefore sets the
-hold at 100 cycles. With one QoS class in use, 45 trackers of the small
-build and 125 of the large build can be held at once. The small build
-therefore sustains 45 lines in 100 cycles, exactly its 45% target, and the
-large build does not run out of trackers on this traffic. Every further
-cycle on the resend path, from allocation to AR or from CompAck to release
-costs the small build about 0.45% of R-channel use.
+request. The tracker is grantable in the cycle after the R beat, when the
+beat is in the R input register. Its CreditGrant is on the RSP link one
+cycle later, and the resend reaches the REQ port 9 cycles after that. It
+passes the REQ input register and is allocated two cycles after it reaches
+the port, which is also the cycle in which the release register shows the
+tracker. Both round trips therefore end in the same cycle, and the hold is
+100 cycles. With one QoS class in use, 45 trackers of the small build and
+125 of the large build can be held at once. The small build therefore
+sustains 45 lines in 100 cycles, exactly its 45% target, and the large
+build does not run out of trackers on this traffic. Every further cycle
+from allocation to AR, from the R beat to the grant or to CompData, or
+from CompAck to release costs the small build about 0.45% of R-channel
+use.
 
 With a full filter, each line also needs the SnpResp of its victim on the
-inbound RSP link, which then carries two flits a line and limits R-channel
-use to 50%. The small build measures 45.0% with an empty filter and 45.0%
-with a full one, and the large build 100.0% and 50.0% (``make test``, top
-tests ``perf_stream`` and ``perf_stream_full``). The large build's 50.0% is
-this limit of the link and misses its 85% target.
+inbound RSP link, so the two RSP lanes carry two flits a line between
+them. The small build measures 45.0% with an empty filter and 45.0% with a
+full one, and the large build 100.0% with both (``make test``, top tests
+``perf_stream`` and ``perf_stream_full``).
 
 Departures from the architecture
 --------------------------------

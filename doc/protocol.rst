@@ -458,9 +458,9 @@ overtake the retried ones. The home keeps no copy of a retried request.
 
 A tracker becomes grantable once its transaction has sent its last data and
 waits only for CompAck, or when it is released without reaching that point.
-A read whose memory data goes straight to the requester becomes grantable
-in the cycle that data is offered, which is also the cycle it is sent
-unless the DAT link is busy.
+A read whose memory data can go straight to the requester becomes
+grantable in the cycle after its R beat, one cycle before the data is
+offered to the DAT link.
 A grantable tracker that is the reserved tracker of a class with a waiting
 retry goes to that class. A shared tracker goes to the highest class with a
 waiting retry (class 3 is the highest). A tracker that no class waits for

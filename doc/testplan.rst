@@ -382,6 +382,30 @@ Test                         What it shows
                              granted. Completions of the line per agent differ by at most
                              one, no request is retried twice, and the test fails if no
                              RetryAck or no CreditGrant was sent.
+``wq_set_order``             Random reads, stores, WriteBacks and Evicts by 8 agents (16 in
+                             the large build) over 24 lines in each of eight sets of slice 0,
+                             two sets in each bank, preloaded full and with a 10 to 40 cycle
+                             memory. The test fails unless WriteBacks and dirty evictions
+                             completed, two WriteBacks of one set and a read after a
+                             WriteBack of its set reached the REQ port within 8 cycles of
+                             each other, and ``wq_stall`` was high at least once.
+``evict_chain_full``         Three rounds in one set of slice 0 in which every agent answers
+                             snoops 600 cycles late. ``NumEvict`` + 8 new lines of the set
+                             are read, and then every agent that does not hold one of the
+                             first four victims still being evicted, and the I/O agent, asks
+                             for it. The test fails unless the eviction buffer filled and a
+                             same-line request was sent while its line's eviction was live
+                             and the buffer full.
+``inbound_full_rate``        Four agents stream read misses into slice 0 while the other
+                             agents invalidate and write back 24 shared lines and the I/O
+                             agent writes full and partial lines. For 2,000 cycles the
+                             memory reorders (20 to 120 cycles) and credits return at once,
+                             then for 2,000 cycles inbound credits reach the senders up to
+                             80 cycles late, outbound credits are held back in stretches and
+                             memory answers in 4 cycles. The test fails unless R carried 4
+                             beats back to back, DAT two, both RSP lanes, DAT and R carried
+                             a flit in one cycle, and late credits held back an RSP lane
+                             and DAT.
 ``case:<name>``              A case file of ``dv/tests/cases/``, described below.
 ============================ ================================================================
 
@@ -416,6 +440,34 @@ outside CI with ``Vtb +TEST=random_all +SEED=4 +WINDOWS=<n>``. No soak
 has run to its end yet. Two soak runs in the small build, of 30 and 20
 windows, were stopped after 31 s and 79 s of CPU time to free the machine
 for other runs, and neither had reported an error by then.
+
+Seeds beyond the list were run on commit 2d06a5f, one test per seed at its
+own length, with the testbench's cycle watchdog as the hang check. The
+results are in the table below.
+
+=========== ============================================= ====== ==============================
+Build       Tests                                         Seeds  Result
+=========== ============================================= ====== ==============================
+small       ``random_all``, ``random_evict``,             4-18   every run passed but
+            ``random_mix``, ``hammer_retry``,                    ``random_all`` seed 12
+            ``io_stream_order``
+large       ``random_all``, ``random_evict``,             3      passed
+            ``random_mix``, ``hammer_retry``,
+            ``io_stream_order``
+large       ``random_evict``, ``random_mix``,             4      passed
+            ``io_stream_order``
+=========== ============================================= ====== ==============================
+
+The failure of ``random_all`` seed 12 lay in the testbench. A ReadShared of
+the departing agent reached slice 1 a few cycles before that slice's
+``SHN_OFFBOARD`` write and was served. :doc:`interface` (Where requests
+meet) leaves that order free, but the reference model expected the error
+flag for every request that reached any slice after the first write began.
+``random_all`` now holds every REQ link while an offboarding is written,
+and seed 12 and the listed seeds 1 to 3 pass with it. Seeds 19 and 20 of
+the small build, seed 18 of its ``io_stream_order``, seeds 5 to 8 of the
+large build, and seed 4 of the large build's ``random_all`` and
+``hammer_retry`` were not run.
 
 Case files
 ----------
@@ -755,7 +807,8 @@ Unit               What its model checks
                    line as ordered by the posts, no AR to a line with a write
                    before its B, AW and W in post order with the posted strobes,
                    the compare result, bypass and slot writes, ``rd_done``,
-                   ``wr_posted`` and the error log.
+                   ``wr_posted``, the error log, and exactly one ``rd_arrive``
+                   of the right tracker in the cycle after each R handshake.
 ``tracker_table``  The tracker table with stand-ins for the hazard unit, the
                    filter pipeline, the snoop unit, the AXI master and the
                    response receiver, with random delays and back-pressure on
@@ -768,7 +821,9 @@ Unit               What its model checks
                    memory data and RRESP errors. Each replay, job, read, post,
                    DataReq, Comp and CompData against the decision, and every
                    release and grantable report against what the tracker
-                   still owes. CompAcks arrive on both lanes, a tracker that
+                   still owes, where a read may be reported grantable as its
+                   memory data arrives only if its header then allows the
+                   bypass. CompAcks arrive on both lanes, a tracker that
                    owes only its CompAck must be released in the next cycle,
                    and an idle tracker is allocated again in the cycle its
                    release is shown. Atomics and the I/O stream holds are not
@@ -867,16 +922,13 @@ killed for memory is retried once, alone.
 Results
 ~~~~~~~
 
-``make mutants`` in the CI run of commit 7a4eba1 ran all 57 rows of the
-table in 10.5 minutes on 8 cores, 8 mutants at a time, on a machine shared
-with the proofs and other builds. It killed 49 rows with their unit tests,
-took M18, M19, M21, M25, M39 and M56 as equivalent from
-``dv/mutants/equivalent.list`` (``make mutants-equiv`` proved all six again
-in the same run, in 59 minutes), and took M46 and M48 as the two waived
-survivors of ``dv/mutants/known_survivors.list``. No top-level testbench was
-built. The 12 unmutated unit testbenches took a median of 48 s to build and
-at most 271 s, with 5.72 GiB at most, and the 57 mutant builds a median of
-19 s and at most 83 s.
+``make mutants`` in the run of ``.ci/run`` on commit 79f2a74 ran all 64
+rows of the table in 8.9 minutes on 8 cores, 8 mutants at a time, on a
+machine shared with the proofs and a layout run. It killed 56 rows with
+their unit tests, took M18, M19, M21, M25, M39 and M56 as equivalent from
+``dv/mutants/equivalent.list``, and took M46 and M48 as the two waived
+survivors of ``dv/mutants/known_survivors.list``. No top-level testbench
+was built.
 
 ==== ====================== ========== ============================
 Row  Unit                   Verdict    Deciding test
@@ -938,6 +990,13 @@ M56  ``shn_ingress``        equivalent none, proved equivalent
 M57  ``shn_hazard``         killed     small unit hazard 1
 M58  ``shn_hazard``         killed     small unit hazard 1
 M59  ``shn_pkg``            killed     small unit sf_evict 1
+M60  ``shn_sf_wq``          killed     small unit sf_pipe 1
+M61  ``shn_sf_wq``          killed     small unit sf_pipe 1
+M62  ``shn_sf_wq``          killed     small unit sf_pipe 1
+M63  ``shn_sf_pipe``        killed     small unit sf_pipe 1
+M64  ``shn_sf_pipe``        killed     small unit sf_pipe 1
+M65  ``shn_sf_pipe``        killed     small unit sf_pipe 1
+M66  ``shn_sf_pipe``        killed     small unit sf_pipe 1
 ==== ====================== ========== ============================
 
 Rows M39 to M44 were drawn over the lines of ``shn_rsp_rx`` and
@@ -951,7 +1010,10 @@ loop one past the last slot of the write queue, so the extra iteration
 only writes out of range, as in M18, M19, M21 and M25. Their eqy proofs
 (``scripts/mutant_equiv.py``) did not finish, because the two copies of
 the set images split the write queue into 23,544 partitions, of which
-about 1,200 were proved in ten minutes.
+about 1,200 were proved in ten minutes. Rows M60 to M66 were drawn over
+the lines of the second write queue drain in ``shn_sf_wq`` and
+``shn_sf_pipe``, and the sf_pipe unit test kills every one of them with its
+second drain and newest-image checks.
 
 Survivors
 ~~~~~~~~~

@@ -59,8 +59,9 @@ filter cut to 1,024 sets, for placement).
   LRU over 16 ways, SECDED on every entry and on the LRU state, and an
   initialization sweep after reset. The banks register their request at
   every macro column, and the write queue keeps its set images in a
-  register file, drains the oldest write whose bank is not being read, and
-  holds a set at S0 until its write has drained.
+  register file, drains its oldest write and the oldest write of another
+  bank in one cycle, each only when S0 does not read that bank, and holds a
+  set at S0 until its write has drained.
 - Filter eviction engine: the LRU victim of a full set moves to an eviction
   buffer (32 entries large, 16 small), is back-invalidated in its line's
   chain, and its dirty data is written to memory.
@@ -138,76 +139,67 @@ each is given in `syn/README.rst`.
 | Request to forwarding snoop | at most 9 cycles | 9 | 9 | `make test` (`top lat_snp`) |
 | R-channel use, 8 agents streaming read misses, empty filter | 45% small, 85% large | 45.0% | 100.0% | `make test` (`top perf_stream`) |
 | R-channel use as above, every filter way valid at the start | 45% small, 85% large | 45.0% | 100.0% | `make test` (`top perf_stream_full`) |
-| R-channel use, 8 agents reading random sets, empty filter | 45% small, 85% large | **44.96%** | **48.6%** | `make test` (`top perf_stream_random`) |
-| R-channel use on random sets, every filter way valid at the start | 45% small, 85% large | **44.98%** | **48.1%** | `make test` (`top perf_stream_random_full`) |
+| R-channel use, 8 agents reading random sets, empty filter | 45% small, 85% large | **44.85%** | 99.8% | `make test` (`top perf_stream_random`) |
+| R-channel use on random sets, every filter way valid at the start | 45% small, 85% large | **44.97%** | 99.8% | `make test` (`top perf_stream_random_full`) |
 | Inbound RSP lanes in use, full-filter stream | none | | 2 flits in every cycle | `make test` (`top perf_stream_full`) |
 | One line hammered with ReadUnique for 20,000 cycles, completions per agent max minus min | at most 1, no request retried twice | 1 | 1 | `make test` (`top perf_hammer`) |
 | The same with the trackers exhausted by background reads | at most 1, no request retried twice | 1, with 3,404 RetryAck and CreditGrant | 1, with 5,245 RetryAck and CreditGrant | `make test` (`top hammer_retry`) |
 | Writes of one I/O stream in flight at once (150-cycle snoop answers) | at least 8 (test plan) | 13 | 13 | `make test` (`top io_stream_rate`) |
-| Worst setup slack at 600 MHz, before placement | 0 or more | +160.1 ps (commit 7a4eba1) | **-281.5 ps** (commit ab168f0) | `make synth` |
-| Cells, flops, RAM macros, one slice, flat | about 60,000 cells to route whole | **144,223**, 20,453, 132 (commit 7a4eba1) | **299,386**, 41,541, 225 (commit ab168f0) | `make synth` |
-| Gate-level run of the synthesized netlist from X | passes | passes (commit 7a4eba1) | | `scripts/run_gls.sh` |
-| Layout | every net routed, no DRC error, no negative slack at WC and BC | **not placed**, power grid passes with a 4 um halo | egress unit routed with no DRC error, **-69.8 ps** hold at its ports; other units not placed | `make pnr` |
-| Coverage of the design | 90% line and branch | 99.6% line, 97.9% branch, 95.2% toggle (95 top-level tests) | 99.6% line, 97.9% branch, 96.0% toggle (91 top-level tests) | `make coverage` (Verilator's statement blocks, commit 7a4eba1) |
+| Worst setup slack at 600 MHz, before placement | 0 or more | **-4.9 ps** (commit 79f2a74) | **-106.3 ps** (commit 2d06a5f) | `make synth` |
+| Cells, flops, RAM macros, one slice, flat | about 60,000 cells to route whole | **148,006**, 20,011, 116 (commit 79f2a74) | **316,528**, 41,870, 250 (commit 2d06a5f) | `make synth` |
+| Gate-level run of the synthesized netlist from X | passes | passes (commit 79f2a74) | | `scripts/run_gls.sh` |
+| Layout | every net routed, no DRC error, no negative slack at WC and BC | **not finished**, stopped in clock tree synthesis, -391.2 ps setup after detailed placement (commit 2d06a5f) | unit by unit: `shn_egress` routed, no DRC error, +278.8 ps setup and +16.9 ps hold at WC; `shn_maint` **not routed**, **-231.2 ps** setup on its error log; ten units **not placed** | `make pnr` (`UNITS`) |
+| Coverage of the design | 90% line and branch | 99.4% line, 98.1% branch, 95.2% toggle (98 top-level tests) | 99.4% line, 98.1% branch, 96.0% toggle (94 top-level tests) | `make coverage` (Verilator's statement blocks, commit 79f2a74) |
 | Cover points of the test plan | every bin hit, or excluded with its reason | 119 of 119 bins hit in both builds together, none excluded | | `make coverage` |
-| Mutants of the table | every one killed, proved equivalent or one of at most two waived | 57 rows: 49 killed, 6 proved equivalent (M18, M19, M21, M25, M39, M56), 2 waived (M46, M48), 10.6 minutes | | `make mutants`, `make mutants-equiv` |
+| Mutants of the table | every one killed, proved equivalent or one of at most two waived | 64 rows: 56 killed, 6 proved equivalent (M18, M19, M21, M25, M39, M56), 2 waived (M46, M48), 8.9 minutes | | `make mutants`, `make mutants-equiv` |
 | Protocol model, four cut-down variants | each within 5 minutes | 33,947 to 516,823 states, no error, 15 s to 266 s each | | `make model` |
-| Filter pipeline model, write queues of two and one | passes | 415,628 and 393,374 states, no error, 114 s and 123 s | | `make model` |
-| Formal, 2 agents, 2 colliding lines in a one-way filter, 4 trackers | proofs | link credits per lane proved by k-induction; one snoop job per eviction entry proved by k-induction on the eviction engine; tracker, grant, filter and conformance BMC to depths 22, 16, 18 and 16 from reset; snoop BMC 12 from five recorded states; atomic and offboarding ends BMC 10 from recorded states; completion undecided | | `make formal` |
+| Filter pipeline model, write queues of two and one | passes | 409,868 and 393,374 states, no error, 66 s and 65 s | | `make model` |
+| Formal, 2 agents, 2 colliding lines in a one-way filter, 4 trackers | proofs | link credits per lane proved by k-induction on the slice; exact-once snoop responses, one snoop job per eviction entry, the FIFO queue view and the tracker arbiter bound proved by k-induction in unit harnesses; one active tracker per line and tracker completion undecided in unit harnesses; tracker, grant, filter and conformance BMC to depths 22, 16, 18 and 16 from reset; snoop BMC 12 from five recorded states; atomic and offboarding ends BMC 10 from recorded states; completion on the slice undecided | | `make formal` |
 
 ## Known issues
 
-- `make pnr` does not pass, so this is not a release. The flow's
-  synthesis of the whole small slice gives about 144,000 cells, more than
-  twice the roughly 60,000 that route in one piece on these machines. Its
-  layout of commit ab168f0 stopped at the power grid (PDN-0179, a channel
-  between two macros) with a 2 um macro halo; with 4 um the power grid
-  step passes, but placement, clock tree and routing were not run on this
-  release (`make pnr`, described in Implementation flow, Layout). The last
-  placement of the whole small slice, of an older commit, gave -733.8 ps
-  of setup slack after detailed placement, on the CompAck release path that
-  the release register now cuts. Of the large layout build only the egress
-  unit was routed (no DRC error, +243.2 ps setup at WC, and -69.8 ps of hold
-  at WC at its own ports, which a unit placed alone sees with the slice's
-  50 ps minimum input delay), so the unit-by-unit sign-off of that build is
-  not met either. The hazard unit of an older commit passed global routing
-  only.
-- The large build missed 600 MHz by 281.5 ps before placement in the last
-  flat synthesis, of commit ab168f0 (`make synth`), from the REQ flit input
-  through a line compare. The REQ flit is now registered before any check,
-  and the ingress alone then ends every REQ input at a flop (+1,131.8 ps,
-  `SYNTH_TOP=shn_ingress make synth BUILD=large`), but a flat large
-  synthesis takes over two hours and none of this release has run. The
-  small build of commit 7a4eba1 meets 600 MHz before placement with
-  +160.1 ps (`make synth`).
-- The large build reaches 48.6% R-channel use on random sets and 48.1%
-  with a full filter on random sets, against its 85% target (`make test`,
-  `large top perf_stream_random` and `perf_stream_random_full`). Every
-  lookup pushes one set write, and the write queue drains one write a
-  cycle, so on random banks it fills whenever its writes wait on the bank
-  being read, and each S0 cycle it stalls is lost at one request a cycle.
-  The waiting lookups then fill every tracker, every read is retried once,
-  and the REQ and outbound RSP links carry first tries, resends, RetryAck
-  and CreditGrant, which holds the slice near 50%. A second drain of
-  another bank's oldest write in the same cycle reached 99.9% and 99.8%,
-  but with it the small build's `random_all` seed 3 broke single writer
-  or multiple readers on one line, so it was taken out again before
-  landing and the cause was not traced. Both tests are listed in
-  `dv/tests/known_failures.list`.
-- The small build reaches 44.96% R-channel use on random sets and 44.98%
+- `make pnr` does not pass, so this is not a release. The whole small
+  slice (144,180 cells in the flow's synthesis, now with ABC, against the
+  roughly 60,000 that route in one piece on these machines) does not finish
+  a layout within a working day. The run of commit 2d06a5f finished
+  detailed placement in about 3 hours 30 minutes and was stopped in clock
+  tree synthesis, with -391.2 ps of setup slack after detailed placement.
+  The worst path after resizing runs from the filter pipeline's writeback
+  buffer compare through the AXI master and back into the pipeline's error
+  flag (`make pnr`, Implementation flow, Layout). The
+  area cuts of this release took 4,672 cells off the hazard unit, the
+  eviction engine, the tracker table and ingress (each synthesized alone),
+  far from the cut needed. The large layout build is placed unit by unit:
+  only `shn_egress` is routed and passes (no DRC error, no negative slack
+  at WC and BC, commit 2d06a5f). `shn_maint` failed setup by 231.2 ps from
+  its error inputs to the error log. This release registers those inputs
+  first, but the unit was not placed again, and the other ten units were
+  not placed.
+- The large build misses 600 MHz by 106.3 ps before placement in the last
+  flat synthesis, of commit 2d06a5f (`make synth`, 316,528 cells). The
+  worst path runs from a register file of the ingress REQ buffer through
+  the buffered head's checks to a flop, and the REQ input path of the run
+  before (-281.5 ps, commit ab168f0) is gone. No flat large synthesis of
+  this release ran, because one takes over two hours, so the registered R,
+  RSP and DAT inputs, the second write queue drain and the new grant of a
+  read at its R beat (from the AXI master's R register through the tracker
+  select into the grant choice of ingress) are not timed in the large
+  build. The small build of this release (commit 79f2a74) misses 600 MHz
+  before placement by 4.9 ps (`make synth`), where commit 7a4eba1 had
+  +160.1 ps. Its flat netlist names no cell of the worst path, and the
+  hierarchy-keeping pass that would place the path in a unit was not run.
+- The small build reaches 44.85% R-channel use on random sets and 44.97%
   with a full filter on random sets, against its 45% target (`make test`,
   `small top perf_stream_random` and `perf_stream_random_full`). All its
   trackers are busy in these tests, so every read is retried once and the
   tracker hold includes the resend's grant round trip, to which the REQ
-  input register adds a cycle. The sequential streams reach exactly 45.0%,
-  with no margin. Both tests are listed in `dv/tests/known_failures.list`.
-- The AXI R input is not registered before its ID decode, which addresses
-  the read data register file and the header request in the same cycle,
-  against the specification's rule for inputs. A register there would add
-  a cycle to every read's tracker hold and take the small build below 45%.
-  The RSP and DAT inputs likewise drive the receive buffers' push logic and
-  register-file write enables in their own cycle. Neither path has been
-  timed after placement.
+  input register adds a cycle. The R input register adds a cycle to the
+  CompAck round trip, which now ends in the same cycle as the grant round
+  trip. The sequential streams reach exactly 45.0%, with no margin. On
+  random sets the write queue of slice 0 held back a lookup in 4 of the
+  10,000 measured cycles, and in 3 with a full filter, while the sequential
+  streams were never held back. Both tests are listed in
+  `dv/tests/known_failures.list`.
 - A line granted with an RRESP error holds the data that R returned, and
   the home ignores `err` on SnpRespData. When such a line is later recalled
   from its owner by an Atomic or a WritePartial, R's data is taken as the
@@ -220,32 +212,52 @@ each is given in `syn/README.rst`.
   owner. The eviction then sends SnpCleanInv to the owner, which answers
   SnpResp I. This costs one snoop and logs nothing. The reference model
   applies the active-agent mask when a transaction starts rather than at
-  its lookup, so a seed that reactivates an agent between the two could
-  fail on the testbench.
-- Of the five properties only link credit conservation (per RSP lane) is
-  proved unbounded on the whole slice, by k-induction (`make formal`).
-  One snoop job per eviction entry is proved unbounded on the eviction
-  engine by k-induction in a unit harness. Exact-once snoop responses were
-  proved by k-induction on the snoop unit with the two-lane response
-  receiver in a unit harness, but that harness reads the snoop job queue
-  in its register-file form and does not build since the formal
-  configuration's queue became two flop entries, so `make formal` leaves
-  it out and the property is not proved on this release. That proof also
-  assumed a rule of the filter pipeline and the tracker table (no job for
-  a transaction whose earlier job is open) that is proved nowhere. One active
-  tracker per line, retry and grant credits, filter agreement and
-  conformance pass BMC from reset on the smaller formal configuration to
-  depths 22, 16, 18 and 16. Two complete transactions on one line from
-  reset, the second forwarded, need a depth of about 41, which BMC does
-  not reach (the cost of a step grows two to three times past depth 16),
-  so the requirement's fallback depth is missed. Completion within 128
-  cycles passes BMC to depth 20 and is undecided, listed in
-  `formal/known_failures.list`. The snoop property is checked by BMC to
-  depth 12 from five start states recorded in Verilator runs, and every
-  property through the end of an Atomic and of an offboarding to depth 10
-  from recorded states; these are bounded checks from named states, not
-  proofs. One active tracker per line and filter agreement have no
-  compositional harness yet.
+  its lookup. For a request sent before an agent's return it therefore
+  takes a coarse group's SnpInv to the returning agent as optional, because
+  that lookup can fall on either side of the active writes (large
+  `random_all` seed 1 reaches this window on this release).
+- Of the five properties, link credit conservation (per RSP lane) is
+  proved unbounded on the whole slice by k-induction, and exact-once snoop
+  responses by k-induction on the snoop unit with the response receiver in
+  a unit harness (`make formal`). Unit harnesses also prove one snoop job
+  per eviction entry, the FIFO behind the snoop harness's queue view and
+  the service bound of the tracker arbiters. Those unit proofs rest on
+  assumptions at the unit inputs, and the formal guide's table of
+  compositional proofs lists which of them no neighbour's proof discharges.
+  One active tracker per line has a unit harness (ingress, hazard unit and
+  tracker table), but its induction step fails at depth 2 on an invariant
+  of the hazard unit's wake, which Verilator seeds 23 and 37 of the same
+  harness also break. So either that invariant is too strong, or the
+  hazard unit sends a wake late to a tracker whose replay is acted on in the
+  cycle its wait ends. This is not decided, and no top-level test has
+  failed on it. The line harness's testbench also stalls on seeds 8, 21
+  and 58 with a WritePartial that never sends Comp, not traced. Completion
+  within a bound has a tracker-table harness with age counters and stated
+  environment bounds, whose induction step fails at depth 5. Filter
+  agreement has no unit harness. On the slice, one active tracker per line,
+  retry and grant credits, filter agreement and conformance pass BMC from
+  reset on the formal configuration to depths 22, 16, 18 and 16, and
+  completion within 160 cycles passes BMC to depth 20 and is undecided.
+  The bound was 128 cycles until the R beat was registered, which took the
+  oldest tracker of one Verilator run of the harness to 129 cycles, and
+  it is stated, not derived.
+  Two complete transactions on one line from reset, the second forwarded,
+  need a depth of about 41, which BMC does not reach, so the requirement's
+  fallback depth is missed for the properties not proved unbounded. The
+  snoop property is also checked by BMC to depth 12 from five start states
+  recorded in Verilator runs, and every property through the end of an
+  Atomic and of an offboarding to depth 10 from recorded states. These are
+  bounded checks from named states, not proofs. The undecided tasks are
+  listed in `formal/known_failures.list`.
+- `inbound_full_rate` requires at least one cycle in which both RSP lanes,
+  DAT and R each carry a flit. The small build reaches that in only 1 to 3
+  cycles of a run (33 in the large build), so a change of stimulus timing
+  could fail the test with no fault in the design.
+- One part of the tracker arbiter harness's invariant compares the
+  arbiter's in-pipeline vector with the group and output registers it is
+  decoded from, so that part cannot fail. It is kept as a strengthening
+  term of the k-induction, and the service bound, the stall bound and the
+  check that no request sits in both registers can fail.
 - Write queue mutants M46 and M48 survive their unit test and are waived in
   `dv/mutants/known_survivors.list`, the two waivers the requirements
   allow. Each extends a loop one past the last slot, whose extra iteration
@@ -261,17 +273,16 @@ each is given in `syn/README.rst`.
 - The cover point bins of an owner recorded in O requesting its line need
   an agent that breaks agent rule 5, which `owner_rerequest` does on
   purpose.
-- `.ci/run` takes over an hour against the aim of half an hour. On a
-  clean clone of commit 7a4eba1, on 8 cores shared with a synthesis run
-  and two debug builds, `make lint` took 1.5 minutes, `make elab` 43 s,
-  `make mutants` 10.6 minutes and `make coverage` of both builds 47.8
-  minutes, while `make formal` (63 minutes) and `make mutants-equiv` (59
-  minutes) ran beside them. The coverage runs of the large build's long
-  tests and the proofs set the time.
-- The hazard unit still keeps its own copy of the eviction entries' line
-  addresses, which the eviction engine also holds (about 1,500 cells in
-  the small build). `shn_fifo` still repeats its pointer and count logic in
-  its two storage branches.
+- `.ci/run` takes about an hour against the aim of half an hour. On a
+  clean clone of commit 79f2a74, on 8 cores shared with a layout run and a
+  synthesis run, it took 56 minutes: `make lint` 1.1 minutes, `make elab`
+  42 s, `make mutants` 8.9 minutes and `make coverage` of both builds 36.7
+  minutes, while `make formal` (54 minutes) and `make mutants-equiv` ran
+  beside them. The proofs and the coverage runs of the large build's long
+  tests set the time. That run failed only because the FIFO queue view
+  proof ran past its limit of 300 s; with the limit now at 1,200 s it was
+  proved in 54 s in a run of its own, and `make test` in that run gave
+  225 passed, 0 failed.
 - The RAM wrappers' assertions are not disabled during reset, so a unit
   testbench that holds reset low from time 0 without a clock edge sees
   `raddr_in_range_a` fire on random initial values. The testbenches drive
@@ -304,4 +315,4 @@ each is given in `syn/README.rst`.
 - The top-level testbench reads the filter through hierarchical paths, so it
   cannot run on the flat synthesized netlist. The gate-level check
   (`scripts/run_gls.sh`) runs its own ReadShared miss and forwarding read
-  instead, and passes on the small netlist of commit 7a4eba1.
+  instead, and passes on the small netlist of commit 79f2a74.
