@@ -742,17 +742,22 @@ module shn_comp_complete
   localparam int HoldMax = HoldBudget * HoldCost;
   localparam int RemainMax = PlaceMax + WorkMax + HoldMax;
 
-  int place_left[NumTrk];
-  int job_left[NumTrk];
-  int memory_left[NumTrk];
-  int write_left[NumTrk];
-  int answer_left[NumTrk];
-  int close_left[NumTrk];
-  int hold_left[NumTrk];
-  int remain[NumTrk];
+  // Sum the remaining time in 11 bits, which hold twice RemainMax. A term
+  // that wraps needs a timer past its bound, which the timer check rejects.
+  localparam int CycleW = 11;
+  typedef logic [CycleW-1:0] cycles_t;
 
-  function automatic int service(input int port, input int t, input int bound);
-    return port_req[port][t] ? bound - int'(port_wait_q[port][t]) : bound;
+  cycles_t [NumTrk-1:0] place_left;
+  cycles_t [NumTrk-1:0] job_left;
+  cycles_t [NumTrk-1:0] memory_left;
+  cycles_t [NumTrk-1:0] write_left;
+  cycles_t [NumTrk-1:0] answer_left;
+  cycles_t [NumTrk-1:0] close_left;
+  cycles_t [NumTrk-1:0] hold_left;
+  cycles_t [NumTrk-1:0] remain;
+
+  function automatic cycles_t service(input int port, input int t, input int bound);
+    return port_req[port][t] ? cycles_t'(bound) - cycles_t'(port_wait_q[port][t]) : cycles_t'(bound);
   endfunction
 
   always_comb begin
@@ -879,7 +884,7 @@ module shn_comp_complete
   // Tie the remaining time to the age
   always_comb begin
     for (int t = 0; t < NumTrk; t++) begin
-      rank_bad[t] = (busy[t] && int'(age_q[t]) + remain[t] > RemainMax) ||
+      rank_bad[t] = (busy[t] && cycles_t'(age_q[t]) + remain[t] > cycles_t'(RemainMax)) ||
           (!busy[t] && age_q[t] != '0);
     end
   end
@@ -966,7 +971,7 @@ module shn_comp_complete
 
   // Keep the progress bits of each tracker in the order it sets them
   logic [NumTrk-1:0] order_bad;
-  logic [NumTrk-1:0][36:0] order_rule;
+  logic [NumTrk-1:0][38:0] order_rule;
 
   always_comb begin
     for (int t = 0; t < NumTrk; t++) begin
@@ -1015,6 +1020,8 @@ module shn_comp_complete
       order_rule[t][35] = v.busy && atomic[t] && v.datareq_sent && !(v.opnd_held && v.lookup_done);
       order_rule[t][36] = v.busy && v.wb_post &&
           !(v.op inside {ReqWriteBack, ReqWriteFull, ReqWritePartial, ReqAtomic});
+      order_rule[t][37] = v.busy && v.rd_err && !v.rd_in;
+      order_rule[t][38] = v.busy && v.exec_sent && v.rd_err && !v.alu_done;
       order_bad[t] = |order_rule[t];
     end
   end
