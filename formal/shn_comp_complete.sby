@@ -5,8 +5,8 @@ cover
 
 [options]
 kind: mode prove
-kind: depth 5
-kind: timeout 420
+kind: depth 4
+kind: timeout 1800
 bmc: mode bmc
 bmc: depth 30
 bmc: timeout 600
@@ -15,7 +15,7 @@ cover: depth 30
 cover: timeout 600
 
 [engines]
-kind: smtbmc yices
+kind: smtbmc bitwuzla
 bmc: abc bmc3
 cover: smtbmc yices
 
