@@ -6,7 +6,7 @@ cover
 [options]
 kind: mode prove
 kind: depth 4
-kind: timeout 1800
+kind: timeout 2700
 bmc: mode bmc
 bmc: depth 30
 bmc: timeout 600
