@@ -1,0 +1,28 @@
+[tasks]
+kind
+bmc
+cover
+
+[options]
+kind: mode prove
+kind: depth 8
+kind: timeout 600
+bmc: mode bmc
+bmc: depth 24
+bmc: timeout 900
+cover: mode cover
+cover: depth 24
+cover: timeout 600
+
+[engines]
+kind: smtbmc yices
+bmc: smtbmc yices
+cover: smtbmc yices
+
+[script]
+read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL -f rtl/shn_formal.f formal/shn_comp_agree.sv --top shn_comp_agree
+script formal/shn_comp_reduce.ys
+
+[files]
+rtl
+formal
