@@ -16,7 +16,7 @@ cover: timeout 600
 
 [engines]
 kind: smtbmc yices
-bmc: smtbmc yices
+bmc: abc bmc3
 cover: smtbmc yices
 
 [script]

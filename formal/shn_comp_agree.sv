@@ -6,8 +6,8 @@ module shn_comp_agree
     input logic clk_i,
     input logic rst_ni,
 
-    // the two lines, taken during reset
-    input line_t [1:0] line_pick_i,
+    // the second line in another set, taken during reset
+    input logic line_split_i,
 
     // agent choices
     input logic    issue_go_i,
@@ -55,16 +55,22 @@ module shn_comp_agree
   // Lines and helpers
   // ------------------------------------------------------------------
 
-  // Keep the two lines apart by their tag when the picks are equal
+  // Place the second line in the first line's set, or in the next set and
+  // bank. Constant lines keep BMC within reach, and the units compare every
+  // line field alike.
+  localparam line_t Line0 = line_t'('h4);
+  localparam line_t LineSameSet = line_t'('h8);
+  localparam line_t LineNextSet = line_t'('h5);
+
   line_t [NumLines-1:0] line_q;
+  logic                 split_q;
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      line_q[0] <= line_pick_i[0];
-      line_q[1] <= (line_pick_i[1] == line_pick_i[0]) ? line_pick_i[0] ^ line_t'(1 << SetW) :
-          line_pick_i[1];
-    end
+    if (!rst_ni) split_q <= line_split_i;
   end
+
+  assign line_q[0] = Line0;
+  assign line_q[1] = split_q ? LineNextSet : LineSameSet;
 
   function automatic logic owned(input cstate_e state);
     return state == CsE || state == CsM || state == CsO;
@@ -467,6 +473,19 @@ module shn_comp_agree
     end
   end
 
+  // Release a looked-up tracker that owes no lookup
+  logic [NumTrk-1:0] freed;
+  logic [NumTrk-1:0] busy_d;
+
+  always_comb begin
+    for (int t = 0; t < NumTrk; t++) begin
+      freed[t] = release_i[t] && busy_q[t] && looked_q[t] && !repair_q[t] && !inflight_q[t] &&
+          !(dec_valid && dec.trk == trk_t'(t));
+    end
+  end
+
+  assign busy_d = busy_q & ~freed;
+
   // Advance the agents, the trackers and the eviction entries
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -512,10 +531,9 @@ module shn_comp_agree
       end
       if (acted && looked_q[dec.trk]) repair_q[dec.trk] <= 1'b0;
 
-      // release a looked-up tracker that owes no lookup
+      // free the released trackers
       for (int t = 0; t < NumTrk; t++) begin
-        if (release_i[t] && busy_q[t] && looked_q[t] && !repair_q[t] && !inflight_q[t] &&
-            !(dec_valid && dec.trk == trk_t'(t))) begin
+        if (freed[t]) begin
           busy_q[t]   <= 1'b0;
           looked_q[t] <= 1'b0;
         end
@@ -593,7 +611,7 @@ module shn_comp_agree
   logic record_bad;
 
   always_comb begin
-    record_bad = line_q[0] == line_q[1];
+    record_bad = 1'b0;
     for (int t = 0; t < NumTrk; t++) begin
       if ((inflight_q[t] || looked_q[t] || fresh_q[t]) && !busy_q[t]) record_bad = 1'b1;
       if (repair_q[t] && !looked_q[t]) record_bad = 1'b1;
@@ -632,17 +650,27 @@ module shn_comp_agree
     end
   end
 
-  // Show a second transaction on a line that a first one left recorded
-  logic [NumLines-1:0] decided_q;
-  logic                again_q;
+  // Show a second transaction on a line that a first one left recorded,
+  // and two released transactions on one line
+  logic [NumLines-1:0]      decided_q;
+  logic                     again_q;
+  logic [NumLines-1:0][1:0] ended_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       decided_q <= '0;
       again_q   <= 1'b0;
-    end else if (first_pass) begin
-      decided_q[dec_line] <= 1'b1;
-      if (decided_q[dec_line] && dec.state != SfI) again_q <= 1'b1;
+      ended_q   <= '0;
+    end else begin
+      if (first_pass) begin
+        decided_q[dec_line] <= 1'b1;
+        if (decided_q[dec_line] && dec.state != SfI) again_q <= 1'b1;
+      end
+      for (int t = 0; t < NumTrk; t++) begin
+        if (busy_q[t] && !busy_d[t] && ended_q[trk_line_q[t]] != 2'd2) begin
+          ended_q[trk_line_q[t]] <= ended_q[trk_line_q[t]] + 2'd1;
+        end
+      end
     end
   end
 
@@ -651,6 +679,7 @@ module shn_comp_agree
       p_agree : assert (!agree_bad);
       p_agree_record : assert (!record_bad);
       c_agree_again : cover (again_q);
+      c_agree_twice : cover (ended_q[0] == 2'd2 || ended_q[1] == 2'd2);
       c_agree_victim : cover (evict_job_take && evict_job.own_valid);
     end
   end

@@ -9,7 +9,7 @@ module tb_shn_comp_agree
 
   logic clk;
   logic rst_n;
-  line_t [1:0] line_pick;
+  logic line_split;
   logic issue_go;
   node_t issue_src;
   logic issue_line;
@@ -44,7 +44,7 @@ module tb_shn_comp_agree
   shn_comp_agree u_harness (
       .clk_i            (clk),
       .rst_ni           (rst_n),
-      .line_pick_i      (line_pick),
+      .line_split_i     (line_split),
       .issue_go_i       (issue_go),
       .issue_src_i      (issue_src),
       .issue_line_i     (issue_line),
@@ -79,13 +79,6 @@ module tb_shn_comp_agree
 
   initial clk = 1'b0;
   always #5 clk = !clk;
-
-  // Pick two lines of one set, so that they evict each other
-  task automatic pick_lines();
-    line_pick[0] = line_t'({$urandom, $urandom});
-    line_pick[1] = line_t'({$urandom, $urandom});
-    line_pick[1][SetW-1:0] = line_pick[0][SetW-1:0];
-  endtask
 
   // Pick a free value for every choice. The harness gates each one by the
   // agent and neighbour rules, and the hazard ports stay mostly quiet so
@@ -124,6 +117,7 @@ module tb_shn_comp_agree
   endtask
 
   int lookups;
+  int held;
   int victims;
   int invalidations;
   int seed;
@@ -131,10 +125,13 @@ module tb_shn_comp_agree
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       lookups <= 0;
+      held <= 0;
       victims <= 0;
       invalidations <= 0;
     end else begin
       lookups <= lookups + int'(u_harness.first_pass);
+      held <= held + int'(u_harness.first_pass && u_harness.cache_q[0][u_harness.dec_line] != CsI ||
+                          u_harness.first_pass && u_harness.cache_q[1][u_harness.dec_line] != CsI);
       victims <= victims + int'(u_harness.victim_valid);
       invalidations <= invalidations + int'(u_harness.evict_job_take);
     end
@@ -144,7 +141,7 @@ module tb_shn_comp_agree
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     rst_n = 1'b0;
-    pick_lines();
+    line_split = 1'b0;
     randomize_choices();
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -154,15 +151,15 @@ module tb_shn_comp_agree
       @(negedge clk);
       randomize_choices();
       if (cycle % Report == 0) begin
-        $display("cycle %0d: %0d lookups acted on, %0d victims, %0d back-invalidations", cycle,
-                 lookups, victims, invalidations);
+        $display("cycle %0d: %0d lookups acted on, %0d on a held line, %0d victims, %0d back-invalidations",
+                 cycle, lookups, held, victims, invalidations);
       end
     end
 
     // Require traffic, so the checks above had work to do
-    $display("done: %0d lookups acted on, %0d victims, %0d back-invalidations", lookups, victims,
-             invalidations);
-    if (lookups < 100 || victims < 100 || invalidations < 100) begin
+    $display("done: %0d lookups acted on, %0d on a held line, %0d victims, %0d back-invalidations",
+             lookups, held, victims, invalidations);
+    if (lookups < 100 || held < 100 || victims < 100 || invalidations < 100) begin
       $display("TEST FAILED: too little traffic");
       $fatal(1);
     end
