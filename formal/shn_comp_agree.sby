@@ -5,7 +5,7 @@ cover
 
 [options]
 kind: mode prove
-kind: depth 8
+kind: depth 4
 kind: timeout 600
 bmc: mode bmc
 bmc: depth 24

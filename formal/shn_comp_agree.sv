@@ -20,16 +20,16 @@ module shn_comp_agree
     input logic    silent_store_i,
 
     // tracker table and hazard unit choices
-    input logic                     alloc_go_i,
-    input trk_t                     alloc_trk_i,
-    input node_t                    alloc_src_i,
-    input logic                     alloc_line_i,
-    input req_flit_t                alloc_req_i,
-    input logic                     replay_go_i,
-    input trk_t                     replay_trk_i,
-    input logic        [NumTrk-1:0] chained_i,
-    input logic        [NumTrk-1:0] waiting_i,
-    input logic        [NumTrk-1:0] release_i,
+    input logic                   alloc_go_i,
+    input trk_t                   alloc_trk_i,
+    input node_t                  alloc_src_i,
+    input logic                   alloc_line_i,
+    input req_flit_t              alloc_req_i,
+    input logic                   replay_go_i,
+    input trk_t                   replay_trk_i,
+    input logic      [NumTrk-1:0] chained_i,
+    input logic      [NumTrk-1:0] waiting_i,
+    input logic      [NumTrk-1:0] release_i,
 
     // choices of the other pipeline neighbours
     input logic       ar_ready_i,
@@ -102,13 +102,13 @@ module shn_comp_agree
   function automatic logic legal(input node_t src, input cstate_e state, input req_op_e op);
     if (!is_caching(src)) return op == ReqReadOnce || op == ReqWriteFull || op == ReqWritePartial;
     unique case (op)
-      ReqReadShared:                  return state == CsI;
-      ReqReadUnique:                  return state == CsI || state == CsS;
-      ReqCleanUnique:                 return state == CsS;
-      ReqWriteBack:                   return state == CsM || state == CsO;
-      ReqEvict:                       return state == CsE || state == CsS;
-      ReqWriteFull, ReqWritePartial:  return state == CsI;
-      default:                        return 1'b0;
+      ReqReadShared:                 return state == CsI;
+      ReqReadUnique:                 return state == CsI || state == CsS;
+      ReqCleanUnique:                return state == CsS;
+      ReqWriteBack:                  return state == CsM || state == CsO;
+      ReqEvict:                      return state == CsE || state == CsS;
+      ReqWriteFull, ReqWritePartial: return state == CsI;
+      default:                       return 1'b0;
     endcase
   endfunction
 
@@ -268,7 +268,7 @@ module shn_comp_agree
   logic    [  NumEvict-1:0]               writing_q;
 
   // Mark each source and line with a request that is queued or allocated
-  logic [NumSources-1:0][NumLines-1:0] outstanding;
+  logic    [NumSources-1:0][NumLines-1:0] outstanding;
 
   always_comb begin
     outstanding = pending_q;
@@ -366,14 +366,14 @@ module shn_comp_agree
   assign posted_slot  = evict_slot(posted_idx_i);
 
   // Decode the decision and the back-invalidation
-  logic    acted;
-  logic    first_pass;
-  alloc_t  dec_req;
-  logic    dec_line;
-  logic    evict_job_take;
-  logic    evict_job_line;
-  logic    evict_job_known;
-  evict_t  evict_job_idx;
+  logic   acted;
+  logic   first_pass;
+  alloc_t dec_req;
+  logic   dec_line;
+  logic   evict_job_take;
+  logic   evict_job_line;
+  logic   evict_job_known;
+  evict_t evict_job_idx;
 
   assign acted = dec_valid && !dec.retry;
   assign first_pass = acted && !looked_q[dec.trk];
@@ -405,7 +405,8 @@ module shn_comp_agree
     // drop a clean line, or write an E line
     if (silent_go_i && !outstanding[silent_agent_i][silent_line_i]) begin
       held = cache_d[silent_agent_i][silent_line_i];
-      if (!silent_store_i && (held == CsS || held == CsE)) cache_d[silent_agent_i][silent_line_i] = CsI;
+      if (!silent_store_i && (held == CsS || held == CsE))
+        cache_d[silent_agent_i][silent_line_i] = CsI;
       if (silent_store_i && held == CsE) cache_d[silent_agent_i][silent_line_i] = CsM;
     end
 
@@ -424,12 +425,12 @@ module shn_comp_agree
 
     // carry out the decided transaction at once
     if (first_pass) begin
-      caching        = is_caching(dec_req.req.src);
-      requester      = agent_t'(dec_req.req.src);
+      caching = is_caching(dec_req.req.src);
+      requester = agent_t'(dec_req.req.src);
       requester_mask = caching ? agent_mask_t'(1) << requester : '0;
       owner_mask     = (dec.job.own_valid || dec.job.has_owner) ? agent_mask_t'(1) << dec.job.owner :
           '0;
-      sharer_mask    = dec.job.shr_valid ? shr_mask(dec.job.sharers) & ~requester_mask & ~owner_mask :
+      sharer_mask = dec.job.shr_valid ? shr_mask(dec.job.sharers) & ~requester_mask & ~owner_mask :
           '0;
 
       // send the first job, then the second one to the owner alone
@@ -458,7 +459,8 @@ module shn_comp_agree
       // answer the requester, from the owner or from memory
       unique case (dec_req.req.op)
         ReqReadShared, ReqReadUnique, ReqCleanUnique: begin
-          if (caching) cache_d[requester][dec_line] = (dec.fwd && forwarded) ? forward_to : dec.grant;
+          if (caching)
+            cache_d[requester][dec_line] = (dec.fwd && forwarded) ? forward_to : dec.grant;
         end
         ReqWriteBack, ReqEvict: begin
           if (caching) cache_d[requester][dec_line] = CsI;
@@ -513,12 +515,12 @@ module shn_comp_agree
       end
       if (alloc_valid) begin
         pending_q[alloc_src_i][alloc_line_i] <= 1'b0;
-        busy_q[alloc_trk_i]     <= 1'b1;
-        fresh_q[alloc_trk_i]    <= 1'b1;
-        looked_q[alloc_trk_i]   <= 1'b0;
-        repair_q[alloc_trk_i]   <= 1'b0;
-        trk_line_q[alloc_trk_i] <= alloc_line_i;
-        trk_req_q[alloc_trk_i]  <= alloc;
+        busy_q[alloc_trk_i]                  <= 1'b1;
+        fresh_q[alloc_trk_i]                 <= 1'b1;
+        looked_q[alloc_trk_i]                <= 1'b0;
+        repair_q[alloc_trk_i]                <= 1'b0;
+        trk_line_q[alloc_trk_i]              <= alloc_line_i;
+        trk_req_q[alloc_trk_i]               <= alloc;
       end
 
       // follow each lookup from its start to its decision
@@ -544,7 +546,7 @@ module shn_comp_agree
       if (evict_release_valid) woken_q[evict_release_idx] <= 1'b0;
       if (evict_job_take) open_q[evict_job_idx] <= 1'b1;
       if (done_valid) open_q[done_idx_i] <= 1'b0;
-      if (wr_valid && wr_ready_i) writing_q[evict_t'(int'(wr.slot) - NumTrk)] <= 1'b1;
+      if (wr_valid && wr_ready_i) writing_q[evict_t'(int'(wr.slot)-NumTrk)] <= 1'b1;
       if (posted_valid) writing_q[posted_idx_i] <= 1'b0;
     end
   end
@@ -560,8 +562,7 @@ module shn_comp_agree
     lookup_bad = 1'b0;
     if (first_pass && !line_looked[dec_line] && !line_evicting[dec_line]) begin
       for (int a = 0; a < NumCaching; a++) begin
-        if (cache_q[a][dec_line] != CsI &&
-            !holder_in(a, dec.state, dec.job.owner, dec.job.sharers))
+        if (cache_q[a][dec_line] != CsI && !holder_in(a, dec.state, dec.job.owner, dec.job.sharers))
           lookup_bad = 1'b1;
         if (owned(cache_q[a][dec_line]) && !owner_in(a, dec.state, dec.job.owner))
           lookup_bad = 1'b1;
@@ -575,14 +576,15 @@ module shn_comp_agree
   logic victim_known;
 
   assign victim_known = victim.addr == line_q[0] || victim.addr == line_q[1];
-  assign victim_line = victim.addr == line_q[1];
+  assign victim_line  = victim.addr == line_q[1];
 
   always_comb begin
     victim_bad = 1'b0;
     if (victim_valid && victim_known && !line_looked[victim_line] && !line_evicting[victim_line]) begin
       for (int a = 0; a < NumCaching; a++) begin
-        if (cache_q[a][victim_line] != CsI &&
-            !holder_in(a, victim.state, victim.owner, victim.sharers))
+        if (cache_q[a][victim_line] != CsI && !holder_in(
+                a, victim.state, victim.owner, victim.sharers
+            ))
           victim_bad = 1'b1;
         if (owned(cache_q[a][victim_line]) && !owner_in(a, victim.state, victim.owner))
           victim_bad = 1'b1;
@@ -590,6 +592,12 @@ module shn_comp_agree
     end
     if (victim_valid && !victim_known) victim_bad = 1'b1;
   end
+
+  // Decide only a lookup in flight, and act on none that the hazard ports cancel
+  logic cancel_bad;
+
+  assign cancel_bad = dec_valid && !inflight_q[dec.trk] ||
+      first_pass && (line_looked[dec_line] || line_evicting[dec_line]);
 
   // At most one agent holds a line in E or M, and at most one owns it
   logic swmr_bad;
@@ -622,8 +630,7 @@ module shn_comp_agree
         if (busy_q[t] && busy_q[u] && trk_line_q[t] == trk_line_q[u] &&
             trk_req_q[t].req.src == trk_req_q[u].req.src)
           record_bad = 1'b1;
-        if (busy_q[t] && busy_q[u] && looked_q[t] && looked_q[u] &&
-            trk_line_q[t] == trk_line_q[u])
+        if (busy_q[t] && busy_q[u] && looked_q[t] && looked_q[u] && trk_line_q[t] == trk_line_q[u])
           record_bad = 1'b1;
       end
     end
@@ -634,7 +641,7 @@ module shn_comp_agree
 
   logic agree_bad;
 
-  assign agree_bad = lookup_bad || victim_bad || swmr_bad;
+  assign agree_bad = lookup_bad || victim_bad || cancel_bad || swmr_bad;
 
 `ifdef FORMAL
   // Start in reset for one cycle
@@ -693,6 +700,10 @@ module shn_comp_agree
   a_agree_victim :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !victim_bad)
   else $error("%m: a victim left the filter without a holder or the owner");
+
+  a_agree_cancel :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !cancel_bad)
+  else $error("%m: a decision came without a lookup in flight or acted on a cancelled lookup");
 
   a_agree_swmr :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !swmr_bad)

@@ -151,8 +151,9 @@ module tb_shn_comp_agree
       @(negedge clk);
       randomize_choices();
       if (cycle % Report == 0) begin
-        $display("cycle %0d: %0d lookups acted on, %0d on a held line, %0d victims, %0d back-invalidations",
-                 cycle, lookups, held, victims, invalidations);
+        $display(
+            "cycle %0d: %0d lookups acted on, %0d on a held line, %0d victims, %0d back-invalidations",
+            cycle, lookups, held, victims, invalidations);
       end
     end
 

@@ -357,7 +357,7 @@ fi
 
 # Compositional proofs of single units and unit pairs, each in a harness
 # of its own with free inputs where a neighbour would drive them
-COMP=${COMP-"fifo snoop evict line arbiter complete"}
+COMP=${COMP-"fifo snoop evict line arbiter complete agree"}
 COMP_TASKS=${COMP_TASKS-"kind cover"}
 
 declare -A comp_title=(
@@ -367,6 +367,7 @@ declare -A comp_title=(
   [line]="one active tracker per line, units"
   [arbiter]="tracker arbiter service bound"
   [complete]="tracker release within its bound"
+  [agree]="filter agrees with the agents"
 )
 
 # Formal sources that a harness reads besides its own file
