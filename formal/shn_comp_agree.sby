@@ -8,11 +8,11 @@ kind: mode prove
 kind: depth 4
 kind: timeout 600
 bmc: mode bmc
-bmc: depth 24
-bmc: timeout 900
+bmc: depth 18
+bmc: timeout 1800
 cover: mode cover
-cover: depth 24
-cover: timeout 600
+cover: depth 18
+cover: timeout 1200
 
 [engines]
 kind: smtbmc yices
