@@ -154,7 +154,7 @@ each is given in `syn/README.rst`.
 | Mutants of the table | every one killed, proved equivalent or one of at most two waived | 64 rows: 56 killed, 6 proved equivalent (M18, M19, M21, M25, M39, M56), 2 waived (M46, M48), 8.9 minutes | | `make mutants`, `make mutants-equiv` |
 | Protocol model, four cut-down variants | each within 5 minutes | 33,947 to 516,823 states, no error, 15 s to 266 s each | | `make model` |
 | Filter pipeline model, write queues of two and one | passes | 409,868 and 393,374 states, no error, 66 s and 65 s | | `make model` |
-| Formal, 2 agents, 2 colliding lines in a one-way filter, 4 trackers | proofs | link credits per lane proved by k-induction on the slice; exact-once snoop responses, one snoop job per eviction entry, the FIFO queue view and the tracker arbiter bound proved by k-induction in unit harnesses; one active tracker per line and tracker completion undecided in unit harnesses; tracker, grant, filter and conformance BMC to depths 22, 16, 18 and 16 from reset; snoop BMC 12 from five recorded states; atomic and offboarding ends BMC 10 from recorded states; completion on the slice undecided | | `make formal` |
+| Formal, 2 agents, 2 colliding lines in a one-way filter, 4 trackers | proofs | link credits per lane proved by k-induction on the slice; exact-once snoop responses, one snoop job per eviction entry, the FIFO queue view and the tracker arbiter bound proved by k-induction in unit harnesses; one active tracker per line, tracker completion and filter agreement undecided in unit harnesses, filter agreement BMC to depth 18 in its unit harness; tracker, grant, filter and conformance BMC to depths 22, 16, 18 and 16 from reset; snoop BMC 12 from five recorded states; atomic and offboarding ends BMC 10 from recorded states; completion on the slice undecided | | `make formal` |
 
 ## Known issues
 
@@ -234,7 +234,11 @@ each is given in `syn/README.rst`.
   and 58 with a WritePartial that never sends Comp, not traced. Completion
   within a bound has a tracker-table harness with age counters and stated
   environment bounds, whose induction step fails at depth 5. Filter
-  agreement has no unit harness. On the slice, one active tracker per line,
+  agreement in the unit harness of the filter pipeline and the eviction
+  engine passes BMC to depth 18 from reset, which covers two complete
+  transactions on one line, and its induction step fails at depth 4 for
+  want of invariants on the pipeline stages, the write queue and the banks.
+  On the slice, one active tracker per line,
   retry and grant credits, filter agreement and conformance pass BMC from
   reset on the formal configuration to depths 22, 16, 18 and 16, and
   completion within 160 cycles passes BMC to depth 20 and is undecided.
