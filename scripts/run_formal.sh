@@ -7,14 +7,14 @@ export TMPDIR=/tmp
 
 OUT=${OUT:-build}/formal
 JOBS=${JOBS:-3}
-PROPS=${PROPS:-"ext ends conform snoop filter credit grant tracker complete"}
+PROPS=${PROPS:-"conform ext complete grant tracker filter credit ends snoop"}
 TASKS=${TASKS:-"bmc kind cover"}
 SEEDS=${SEEDS:-"1 2 3"}
 KNOWN=${KNOWN:-formal/known_failures.list}
 SEEDLIST=${SEEDLIST:-formal/seeds.list}
 mkdir -p "$OUT"
 OUT=$(cd "$OUT" && pwd)
-rm -f "$OUT"/*.result "$OUT"/*.pass
+rm -f "$OUT"/*.result "$OUT"/*.pass "$OUT"/*.ok "$OUT"/*.end "$OUT"/*.why
 
 declare -A title=(
   [tracker]="one active tracker per line"
@@ -107,33 +107,50 @@ run_task() {
   echo "formal: $prop $task${seed:+ $seed}: $line (${elapsed} s)"
 }
 
+
+# End a preparation job, which the jobs that need it wait for
+prepared() {
+  local name=$1 why=${2:-}
+  if [ -z "$why" ]; then
+    touch "$OUT/$name.ok"
+  else
+    echo "$why" >"$OUT/$name.why"
+    echo "formal: $why"
+  fi
+  touch "$OUT/$name.end"
+}
+
 # Read and flatten the harness once with the checks of every property
 defines=""
 for prop in $PROPS; do [ "$prop" = ext ] || [ "$prop" = ends ] || defines="$defines -D SHN_FP_${prop^^}"; done
-if [ -n "$defines" ]; then
+flatten_harness() {
   echo "formal: reading and flattening the harness"
-  if ! nice yosys -q -l "$OUT/flat.log" -p "read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL \
+  if nice yosys -q -l "$OUT/flat.log" -p "read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL \
     $defines -f rtl/shn_formal.f $sources --top shn_formal_top; script formal/shn_formal_flat.ys; \
     write_rtlil $OUT/shn_formal_flat.il" >/dev/null 2>&1; then
-    echo "formal: the harness did not read, see $OUT/flat.log"
-    exit 1
+    prepared flat
+  else
+    prepared flat "the harness did not read, see $OUT/flat.log"
   fi
-fi
+}
 
 # Read and flatten the extended harness, which adds atomics and APB
 # accesses, with the checks of every property
-if [[ " $PROPS " == *" ext "* || " $PROPS " == *" ends "* ]]; then
+ext_defines="-D SHN_FORMAL_EXT"
+for prop in tracker credit grant snoop filter complete conform apb; do
+  ext_defines="$ext_defines -D SHN_FP_${prop^^}"
+done
+flatten_ext_harness() {
   echo "formal: reading and flattening the extended harness"
-  ext_defines="-D SHN_FORMAL_EXT"
-  for prop in tracker credit grant snoop filter complete conform apb; do
-    ext_defines="$ext_defines -D SHN_FP_${prop^^}"
-  done
-  if ! nice yosys -q -l "$OUT/ext_flat.log" -p "read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL \
+  if nice yosys -q -l "$OUT/ext_flat.log" -p "read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL \
     $ext_defines -f rtl/shn_formal.f $sources --top shn_formal_top; script formal/shn_formal_flat.ys; \
     write_rtlil $OUT/shn_formal_ext_flat.il" >/dev/null 2>&1; then
-    echo "formal: the extended harness did not read, see $OUT/ext_flat.log"
-    exit 1
+    prepared ext_flat
+  else
+    prepared ext_flat "the extended harness did not read, see $OUT/ext_flat.log"
   fi
+}
+if [[ " $PROPS " == *" ext "* || " $PROPS " == *" ends "* ]]; then
   sed -e '/^\[script\]/,$d' formal/shn_ext.sby >"$OUT/shn_ext.sby"
   cat >>"$OUT/shn_ext.sby" <<EOF
 [script]
@@ -180,23 +197,19 @@ seed_name() {
 
 # Build the harness in Verilator, the default one for the start states of
 # the snoop tasks and the extended one for the concurrent assertions
-declare -A sim_built=()
 build_harness() {
   local name=$1 defines=${2:-}
-  [ -n "${sim_built[$name]:-}" ] && return "${sim_built[$name]}"
   echo "formal: building the $name harness in Verilator"
   # shellcheck disable=SC2086
-  if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    --x-assign unique --x-initial unique -j "$JOBS" -CFLAGS -O1 -Irtl/include $defines \
+  if nice verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    --x-assign unique --x-initial unique -j 2 -CFLAGS -O1 -Irtl/include $defines \
     -f rtl/shn_formal.f $sources formal/shn_formal_sva.sv formal/tb_shn_formal.sv \
     --top-module tb_shn_formal -Mdir "$OUT/$name" -o Vtb >"$OUT/$name.build.log" 2>&1; then
-    sim_built[$name]=0
+    prepared "$name"
   else
-    sim_built[$name]=1
+    prepared "$name" "the $name harness did not build, see $OUT/$name.build.log"
   fi
-  return "${sim_built[$name]}"
 }
-
 # Give each property a copy of its sby file that starts from the flat
 # design and drops the checks of the other properties
 for prop in $PROPS; do
@@ -263,73 +276,23 @@ $OUT/seed_${prop}_$seed.il
 EOF
 }
 
-# Run the tasks of one property from one start state, one after another
-run_seed() {
-  local prop=$1 seed=$2 task
+# Prepare the start state of one property, which its tasks then wait for
+prepare_start() {
+  local prop=$1 seed=$2
   echo "formal: preparing $prop from $(seed_name "$prop" "$seed")"
   if ! prepare_seed "$prop" "$seed"; then
-    for task in $(selected_tasks "$prop"); do
-      printf '%-36s %-6s %s\n' "${title[$prop]}" "$task" "failed, the replay of $seed did not finish" \
-        >"$OUT/${prop}_${task}_$seed.result"
-    done
-    echo "formal: $prop $seed: the replay failed, see $OUT/seed_${prop}_$seed.log and $OUT/seed_${prop}_$seed.ys.log"
+    prepared "seed_${prop}_$seed" "the replay of $seed did not finish, see $OUT/seed_${prop}_$seed.log and $OUT/seed_${prop}_$seed.ys.log"
     return
   fi
   grep "^record:" "$OUT/seed_${prop}_$seed.log" | sed "s/^record:/formal: $seed:/"
-  for task in $(selected_tasks "$prop"); do
-    echo "formal: starting $prop $task from $seed"
-    run_task "$prop" "$task" "$seed"
-  done
+  prepared "seed_${prop}_$seed"
 }
 
-# Build the harness first when a selected property starts from recorded
-# states
-for prop in $PROPS; do
-  [ -n "$(selected_tasks "$prop")" ] && [ -n "$(prop_seeds "$prop")" ] || continue
-  harness=sim
-  [ "$prop" = ends ] && harness=sim_ext
-  if ! build_harness "$harness" "$([ "$prop" = ends ] && echo -DSHN_FORMAL_EXT)"; then
-    echo "formal: the harness did not build, see $OUT/$harness.build.log"
-    exit 1
-  fi
-done
-
-# Start every selected task, from reset or in one job for each start state,
-# at most JOBS jobs at a time
-for prop in $PROPS; do
-  [ -n "$(selected_tasks "$prop")" ] || continue
-  for seed in $(prop_seeds "$prop"); do
-    while [ "$(jobs -rp | wc -l)" -ge "$JOBS" ]; do wait -n; done
-    run_seed "$prop" "$seed" &
-  done
-  [ -n "$(prop_seeds "$prop")" ] && continue
-  for task in $(selected_tasks "$prop"); do
-    while [ "$(jobs -rp | wc -l)" -ge "$JOBS" ]; do wait -n; done
-    echo "formal: starting $prop $task"
-    run_task "$prop" "$task" &
-  done
-done
-wait
-
-# A check from a start state whose cover task reaches nothing within the
-# depth is undecided
-for prop in snoop ends; do
-  for seed in $(prop_seeds "$prop"); do
-    if [ -f "$OUT/${prop}_bmc_$seed.pass" ] && [ -f "$OUT/${prop}_cover_$seed.result" ] &&
-      ! [ -f "$OUT/${prop}_cover_$seed.pass" ]; then
-      sed -i 's/ passed BMC to depth \([0-9]*\)/ undecided, passed BMC to depth \1, which its cover does not reach/' \
-        "$OUT/${prop}_bmc_$seed.result"
-      rm -f "$OUT/${prop}_bmc_$seed.pass"
-    fi
-  done
-done
-
 # Run the concurrent forms in Verilator
-if [ "${SIM:-1}" = 1 ]; then
+run_sva() {
+  local start sim_line="failed to build, see $OUT/sim_ext.build.log" sim_pass=0 seed elapsed
   start=$(date +%s)
-  sim_line="failed to build"
-  sim_pass=0
-  if build_harness sim_ext -DSHN_FORMAL_EXT; then
+  if [ -f "$OUT/sim_ext.ok" ]; then
     sim_line="passed on seeds $SEEDS"
     sim_pass=1
     for seed in $SEEDS; do
@@ -353,7 +316,8 @@ if [ "${SIM:-1}" = 1 ]; then
   printf '%-36s %-6s %s (%s s)\n' "concurrent SVA in Verilator" "sim" "$sim_line" "$elapsed" \
     >"$OUT/sva_sim.result"
   [ "$sim_pass" = 1 ] && touch "$OUT/sva_sim.pass"
-fi
+  echo "formal: concurrent SVA in Verilator: $sim_line (${elapsed} s)"
+}
 
 # Compositional proofs of single units and unit pairs, each in a harness
 # of its own with free inputs where a neighbour would drive them
@@ -424,45 +388,184 @@ run_comp_task() {
   echo "formal: comp-$name $task: $line (${elapsed} s)"
 }
 
+# Run the concurrent forms of one compositional harness in Verilator
+run_comp_sim() {
+  local name=$1 start dir=$OUT/comp-${1}_sim line pass=0 seed elapsed
+  start=$(date +%s)
+  line="failed to build, see $dir.build.log"
+  echo "formal: building the $name unit harness in Verilator"
+  # shellcheck disable=SC2086
+  if nice verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    --x-assign unique --x-initial unique -j 2 -CFLAGS -O1 -Irtl/include \
+    -f rtl/shn_formal.f ${comp_files[$name]:-} "formal/shn_comp_$name.sv" "formal/tb_shn_comp_$name.sv" \
+    --top-module "tb_shn_comp_$name" -Mdir "$dir" -o Vtb >"$dir.build.log" 2>&1; then
+    line="passed on seeds $SEEDS"
+    pass=1
+    for seed in $SEEDS; do
+      echo "formal: $name unit harness, seed $seed"
+      if ! "$dir/Vtb" +seed="$seed" >"$dir.$seed.log" 2>&1 || ! grep -qx "TEST PASSED" "$dir.$seed.log"; then
+        line="failed on seed $seed, see $dir.$seed.log"
+        pass=0
+        break
+      fi
+      grep "^done:" "$dir.$seed.log"
+    done
+  fi
+  elapsed=$(($(date +%s) - start))
+  printf '%-36s %-6s %s (%s s)\n' "${comp_title[$name]}" "sim" "$line" "$elapsed" >"$dir.result"
+  [ "$pass" = 1 ] && touch "$dir.pass"
+  echo "formal: comp-$name sim: $line (${elapsed} s)"
+}
+
+# Write the result of a task whose preparation failed
+not_run() {
+  local label=$1 task=$2 name=$3 why=$4
+  printf '%-36s %-6s %s\n' "$label" "$task" "failed, not run because $why" >"$OUT/$name.result"
+  echo "formal: $name not run because $why"
+}
+
+# Queue every job in the order it should start, each with the preparation
+# jobs it needs. A need ending in ? waits for that job to end and not for it
+# to succeed.
+queue_needs=()
+queue_jobs=()
+queue_names=()
+enqueue() {
+  queue_needs+=("$1")
+  queue_names+=("$2")
+  queue_jobs+=("$3")
+}
+
+# Start the preparation jobs first, since everything else waits for them
+main_tasks=0
+seed_harness=0
+ext_used=0
+for prop in $PROPS; do
+  [ -n "$(selected_tasks "$prop")" ] || continue
+  case $prop in
+    ext) ext_used=1 ;;
+    ends) [ -n "$(prop_seeds ends)" ] && ext_used=1 ;;
+    *)
+      main_tasks=1
+      [ -n "$(prop_seeds "$prop")" ] && seed_harness=1
+      ;;
+  esac
+done
+[ "$main_tasks" = 1 ] && enqueue "" flat "flatten_harness"
+[ "$ext_used" = 1 ] && enqueue "" ext_flat "flatten_ext_harness"
+[ "$seed_harness" = 1 ] && enqueue "" sim "build_harness sim"
+if [[ " $PROPS " == *" ends "* && -n "$(selected_tasks ends)" && -n "$(prop_seeds ends)" ]] ||
+  [ "${SIM:-1}" = 1 ]; then
+  enqueue "" sim_ext "build_harness sim_ext -DSHN_FORMAL_EXT"
+fi
+
+# Queue the slice tasks, longest first as PROPS lists them, with one
+# preparation job for each start state
+for prop in $PROPS; do
+  flat=flat
+  harness=sim
+  if [ "$prop" = ext ] || [ "$prop" = ends ]; then
+    flat=ext_flat
+    harness=sim_ext
+  fi
+  seeds=$(prop_seeds "$prop")
+  for task in $(selected_tasks "$prop"); do
+    [ -z "$seeds" ] && enqueue "$flat" "${prop}_$task" "run_task $prop $task"
+  done
+  for seed in $seeds; do
+    [ -n "$(selected_tasks "$prop")" ] || continue
+    enqueue "$flat $harness" "seed_${prop}_$seed" "prepare_start $prop $seed"
+    for task in $(selected_tasks "$prop"); do
+      enqueue "seed_${prop}_$seed" "${prop}_${task}_$seed" "run_task $prop $task $seed"
+    done
+  done
+done
+
+# Queue the compositional tasks and the Verilator runs, which are short
 for name in $COMP; do
   for task in $COMP_TASKS; do
     grep -qx "$task" <(sed -n '/^\[tasks\]/,/^$/p' "formal/shn_comp_$name.sby") || continue
-    while [ "$(jobs -rp | wc -l)" -ge "$JOBS" ]; do wait -n; done
-    echo "formal: starting comp-$name $task"
-    run_comp_task "$name" "$task" &
+    enqueue "" "comp-${name}_$task" "run_comp_task $name $task"
   done
+done
+[ "${SIM:-1}" = 1 ] && enqueue "sim_ext?" sva_sim "run_sva"
+if [ "${COMP_SIM:-${SIM:-1}}" = 1 ]; then
+  for name in $COMP; do
+    enqueue "" "comp-${name}_sim" "run_comp_sim $name"
+  done
+fi
+
+# Tell whether the needs of a queued job are met: 0 ready, 1 waiting and
+# 2 failed, with the reason in need_why
+need_why=""
+needs_met() {
+  local need base
+  for need in $1; do
+    base=${need%\?}
+    [ -f "$OUT/$base.end" ] || return 1
+    if [ "$need" = "$base" ] && [ ! -f "$OUT/$base.ok" ]; then
+      need_why=$(cat "$OUT/$base.why" 2>/dev/null || echo "$base failed")
+      return 2
+    fi
+  done
+  return 0
+}
+
+# Run the queue, at most JOBS jobs at a time, always starting the first
+# queued job whose needs are met
+echo "formal: ${#queue_jobs[@]} jobs, $JOBS at a time"
+while [ "${#queue_jobs[@]}" -gt 0 ]; do
+  while [ "$(jobs -rp | wc -l)" -ge "$JOBS" ]; do wait -n; done
+  picked=""
+  for i in "${!queue_jobs[@]}"; do
+    needs_met "${queue_needs[$i]}"
+    case $? in
+      0)
+        picked=$i
+        break
+        ;;
+      2)
+        # Drop a job whose preparation failed, with a failing result
+        name=${queue_names[$i]}
+        part=${name#comp-}
+        label=${title[${name%%_*}]:-${comp_title[${part%%_*}]:-$name}}
+        task=${name#*_}
+        not_run "$label" "${task%%_*}" "$name" "$need_why"
+        echo "$need_why" >"$OUT/$name.why"
+        touch "$OUT/$name.end"
+        unset "queue_jobs[$i]" "queue_needs[$i]" "queue_names[$i]"
+        ;;
+    esac
+  done
+  if [ -n "$picked" ]; then
+    echo "formal: starting ${queue_names[$picked]}"
+    eval "${queue_jobs[$picked]}" &
+    unset "queue_jobs[$picked]" "queue_needs[$picked]" "queue_names[$picked]"
+  elif [ "${#queue_jobs[@]}" -gt 0 ]; then
+    if [ "$(jobs -rp | wc -l)" -eq 0 ]; then
+      echo "formal: no queued job can start: ${queue_names[*]}"
+      for i in "${!queue_jobs[@]}"; do
+        not_run "${queue_names[$i]}" queued "${queue_names[$i]}" "its preparation never ran"
+      done
+      break
+    fi
+    wait -n
+  fi
 done
 wait
 
-# Run the concurrent forms of each compositional harness in Verilator
-if [ "${COMP_SIM:-${SIM:-1}}" = 1 ]; then
-  for name in $COMP; do
-    start=$(date +%s)
-    dir=$OUT/comp-${name}_sim
-    line="failed to build, see $dir.build.log"
-    pass=0
-    echo "formal: building the $name unit harness in Verilator"
-    if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      --x-assign unique --x-initial unique -j "$JOBS" -CFLAGS -O1 -Irtl/include \
-      -f rtl/shn_formal.f ${comp_files[$name]:-} "formal/shn_comp_$name.sv" "formal/tb_shn_comp_$name.sv" \
-      --top-module "tb_shn_comp_$name" -Mdir "$dir" -o Vtb >"$dir.build.log" 2>&1; then
-      line="passed on seeds $SEEDS"
-      pass=1
-      for seed in $SEEDS; do
-        echo "formal: $name unit harness, seed $seed"
-        if ! "$dir/Vtb" +seed="$seed" >"$dir.$seed.log" 2>&1 || ! grep -qx "TEST PASSED" "$dir.$seed.log"; then
-          line="failed on seed $seed, see $dir.$seed.log"
-          pass=0
-          break
-        fi
-        grep "^done:" "$dir.$seed.log"
-      done
+# A check from a start state whose cover task reaches nothing within the
+# depth is undecided
+for prop in snoop ends; do
+  for seed in $(prop_seeds "$prop"); do
+    if [ -f "$OUT/${prop}_bmc_$seed.pass" ] && [ -f "$OUT/${prop}_cover_$seed.result" ] &&
+      ! [ -f "$OUT/${prop}_cover_$seed.pass" ]; then
+      sed -i 's/ passed BMC to depth \([0-9]*\)/ undecided, passed BMC to depth \1, which its cover does not reach/' \
+        "$OUT/${prop}_bmc_$seed.result"
+      rm -f "$OUT/${prop}_bmc_$seed.pass"
     fi
-    elapsed=$(($(date +%s) - start))
-    printf '%-36s %-6s %s (%s s)\n' "${comp_title[$name]}" "sim" "$line" "$elapsed" >"$dir.result"
-    [ "$pass" = 1 ] && touch "$dir.pass"
   done
-fi
+done
 
 # Summarize; anything but a pass fails the run unless it is a listed
 # known failure
