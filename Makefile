@@ -20,7 +20,7 @@ RTL_DEPS := $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/*.f)
 
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test unit top clean model formal synth pnr mutants mutants-all mutants-equiv coverage
+.PHONY: all lint elab test test-build unit top clean model formal synth pnr mutants mutants-all mutants-equiv coverage
 
 all: lint elab test
 
@@ -78,6 +78,10 @@ top-build:
 
 test:
 	@bash scripts/run_tests.sh $(TESTS)
+
+# Build the testbenches that make test with the same options needs, and run nothing
+test-build:
+	@BUILD_ONLY=1 bash scripts/run_tests.sh $(TESTS)
 
 # Every mutant of the table, unit rows on their unit tests and top-level rows
 # on their own tests and then the smoke list. MUTANT_UNITS picks units by

@@ -562,6 +562,7 @@ def run(args):
     SETTINGS["vjobs"] = args.vjobs or max(1, cores // jobs)
 
     # Take every copy from one snapshot, so that edits during the run do not leak in
+    shutil.rmtree(os.path.join(out, "unmutated"), ignore_errors=True)
     copy_tree(os.path.join(out, "source"))
     if shutil.which("ccache"):
         subprocess.run(["ccache", "--zero-stats"], env=compile_env(out), capture_output=True)
@@ -607,6 +608,13 @@ def run(args):
     passed = sum(outcome == "pass" for outcome, _ in baseline.tests.values())
     print(f"mutants: unmutated design, {len(baseline.binaries)} testbenches, "
           f"{passed} of {len(baseline.tests)} tests passed")
+
+    # Keep the unmutated binaries, which make test can run its unit tests on
+    keep = os.path.join(out, "unmutated")
+    for binary, outcome in baseline.binaries.items():
+        if outcome == "built":
+            os.makedirs(os.path.join(keep, os.path.dirname(binary)), exist_ok=True)
+            shutil.copy2(os.path.join(baseline.work, "build", binary), os.path.join(keep, binary))
     shutil.rmtree(baseline.work, ignore_errors=True)
     for line in build_summary(out):
         print(f"mutants: {line}")

@@ -14,8 +14,29 @@ export OUT=$out out
 
 is_known() { [ -f "$known" ] && grep -qxF "$1" <(sed 's/[[:space:]]*#.*//; s/[[:space:]]*$//' "$known"); }
 
+# With REUSE_MUTANTS=1, run a unit test on the unmutated binary of make mutants when the sources
+# that make mutants copied match these. Those binaries are built with --output-groups 0 -fno-dfg.
+reuse_mutants=0
+if [ "${REUSE_MUTANTS:-0}" = 1 ]; then
+  snapshot="$out/mutants/source"
+  if [ -d "$out/mutants/unmutated" ] && diff -rq rtl "$snapshot/rtl" > /dev/null 2>&1 \
+     && diff -rq dv "$snapshot/dv" > /dev/null 2>&1 && cmp -s Makefile "$snapshot/Makefile"; then
+    reuse_mutants=1
+    echo "test: running unit tests on the unmutated binaries of make mutants where there is one"
+  else
+    echo "test: no unmutated binaries of make mutants that match the sources"
+  fi
+fi
+export reuse_mutants
+
 binary() {
-  if [ "$2" = unit ]; then echo "$out/unit_$3_$1/Vtb"; else echo "$out/top_$1/Vtb"; fi
+  if [ "$2" = unit ] && [ "$reuse_mutants" = 1 ] && [ -x "$out/mutants/unmutated/unit_$3_$1/Vtb" ]; then
+    echo "$out/mutants/unmutated/unit_$3_$1/Vtb"
+  elif [ "$2" = unit ]; then
+    echo "$out/unit_$3_$1/Vtb"
+  else
+    echo "$out/top_$1/Vtb"
+  fi
 }
 
 # With REUSE_COVERAGE=1, take the verdict of a top-level test from the coverage run when the
@@ -32,7 +53,10 @@ fi
 export reuse_builds
 reused() {
   local verdict="$out/cov_$1/results/$3_$4"
-  [ "$2" = top ] && [[ " $reuse_builds " == *" $1 "* ]] && [ -f "$verdict" ] && [ "$verdict" -nt "$out/cov_$1/Vtb" ]
+  [ "$2" = top ] && [[ " $reuse_builds " == *" $1 "* ]] || return 1
+  # Building only, before the coverage run has given its verdicts
+  [ "${BUILD_ONLY:-0}" = 1 ] && return 0
+  [ -f "$verdict" ] && [ "$verdict" -nt "$out/cov_$1/Vtb" ]
 }
 
 # Read the list
@@ -46,7 +70,8 @@ fi
 # Build each binary once, a few at a time, sharing the cores among them
 mapfile -t builds < <(for t in "${tests[@]}"; do
   set -- $t
-  reused "$@" || echo "$1 $(binary "$1" "$2" "$3")"
+  target=$(binary "$1" "$2" "$3")
+  reused "$@" || [[ $target == "$out/mutants/"* ]] || echo "$1 $target"
 done | sort -u)
 bjobs=$(( ${#builds[@]} < 4 ? ${#builds[@]} : 4 ))
 [ "$bjobs" -gt "$cores" ] && bjobs=$cores
@@ -67,6 +92,18 @@ export -f build_one
 export VJOBS=$vjobs
 if [ "${#builds[@]}" -gt 0 ]; then
   printf '%s\n' "${builds[@]}" | xargs -P "$bjobs" -L 1 bash -c 'build_one "$@"' _
+fi
+
+# Stop here when only the testbenches were asked for
+if [ "${BUILD_ONLY:-0}" = 1 ]; then
+  missing=0
+  for b in "${builds[@]+"${builds[@]}"}"; do
+    set -- $b
+    [ -x "$2" ] || missing=$((missing + 1))
+  done
+  echo "test: $(( ${#builds[@]} - missing )) of ${#builds[@]} testbenches built"
+  [ "$missing" -eq 0 ]
+  exit
 fi
 
 # Run each test with its own log and result file
