@@ -8,32 +8,38 @@ builds=${COVERAGE_BUILDS:-small large}
 start=$(date +%s)
 status=0
 
-# Build the instrumented testbenches, two at a time
+# Build the instrumented testbenches at once, sharing the cores, and mark
+# each one's end so that its tests can start and other steps can wait for it
+cores=$(nproc)
+nbuilds=$(echo $builds | wc -w)
+vjobs=${VJOBS:-$(( cores / nbuilds > 0 ? cores / nbuilds : 1 ))}
 build_one() {
-  local build=$1 dir="$OUT/cov_$1"
-  mkdir -p "$dir"
-  if make --no-print-directory BUILD="$build" OUT="$OUT" VJOBS="${VJOBS:-0}" \
+  local build=$1 dir="$OUT/cov_$1" start=$SECONDS
+  if make --no-print-directory BUILD="$build" OUT="$OUT" VJOBS="$vjobs" \
        "$dir/Vtb" > "$dir/build.log" 2>&1; then
-    echo "coverage: built the $build top with line and toggle coverage"
+    echo "coverage: built the $build top with line and toggle coverage ($(( SECONDS - start )) s)"
+    touch "$dir/build.ok"
   else
     tail -20 "$dir/build.log"
     echo "coverage: build of the $build top failed"
   fi
+  touch "$dir/build.end"
 }
-export -f build_one
-export OUT=$out
-echo "coverage: building the instrumented top of $builds"
-printf '%s\n' $builds | xargs -P 2 -L 1 bash -c 'build_one "$@"' _
+export OUT=$out vjobs
 for build in $builds; do
-  [ -x "$out/cov_$build/Vtb" ] || { echo "coverage: no $build binary"; exit 1; }
   mkdir -p "$out/cov_$build/data" "$out/cov_$build/logs" "$out/cov_$build/results"
-  rm -f "$out/cov_$build"/data/*.dat "$out/cov_$build"/logs/*.log "$out/cov_$build"/results/*
+  rm -f "$out/cov_$build"/data/*.dat "$out/cov_$build"/logs/*.log "$out/cov_$build"/results/* \
+    "$out/cov_$build"/build.ok "$out/cov_$build"/build.end
+done
+echo "coverage: building the instrumented top of $builds, $vjobs compile jobs each"
+for build in $builds; do
+  build_one "$build" &
 done
 
-# Run every top-level test of the builds, the large build's first because they run longer. Each verdict uses the rule of
+# Run every top-level test of the builds. Each verdict uses the rule of
 # scripts/run_tests.sh, so that make test can take it over (REUSE_COVERAGE=1).
 run_one() {
-  local build=$1 name=$2 seed=$3 dir="$OUT/cov_$1" log result
+  local build=$1 name=$2 seed=$3 dir="$OUT/cov_$1" log result start=$SECONDS
   log="$dir/logs/${name}_${seed}.log"
   if timeout "${TEST_TIMEOUT:-1800}" "$dir/Vtb" +TEST="$name" +SEED="$seed" \
        +verilator+seed+"$seed" +verilator+rand+reset+2 \
@@ -45,14 +51,65 @@ run_one() {
     result=FAIL
   fi
   echo "$result" > "$dir/results/${name}_${seed}"
-  echo "coverage: $result $build $name $seed"
+  echo "coverage: $result $build $name $seed ($(( SECONDS - start )) s)"
 }
-export -f run_one
-mapfile -t tests < <(for build in $builds; do
-  sed 's/#.*//' "$list" | awk -v b="$build" 'NF == 4 && $1 == b && $2 == "top" {print $1, $3, $4}'
-done | sort -s -k1,1)
-echo "coverage: running ${#tests[@]} tests, $jobs at a time"
-printf '%s\n' "${tests[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
+
+# Order the tests: those of dv/coverage/long_tests.list first, in its order,
+# then the large build's, then the rest
+mapfile -t tests < <(
+  {
+    sed 's/#.*//' dv/coverage/long_tests.list | awk 'NF == 4 && $2 == "top" {print 0, $1, $3, $4}'
+    for build in $builds; do
+      sed 's/#.*//' "$list" | awk -v b="$build" 'NF == 4 && $1 == b && $2 == "top" {print (b == "large" ? 1 : 2), $1, $3, $4}'
+    done
+  } | sort -s -n -k1,1 |
+    awk -v builds=" $builds " 'index(builds, " " $2 " ") && !seen[$2 " " $3 " " $4]++ {print $2, $3, $4}' |
+    while read -r build name seed; do
+      grep -qE "^[[:space:]]*$build[[:space:]]+top[[:space:]]+$name[[:space:]]+$seed([[:space:]]|#|$)" "$list" &&
+        echo "$build $name $seed"
+    done
+)
+echo "coverage: running ${#tests[@]} tests, $jobs at a time, each once its build is done"
+
+# Start each test once its build has ended, leaving the compile jobs of a
+# build still running their cores
+pending=("${tests[@]}")
+while [ "${#pending[@]}" -gt 0 ]; do
+  running_builds=0
+  for build in $builds; do
+    [ -f "$out/cov_$build/build.end" ] || running_builds=$((running_builds + 1))
+  done
+  slots=$(( jobs - running_builds * vjobs ))
+  [ "$slots" -lt 1 ] && slots=1
+  if [ "$(jobs -rp | wc -l)" -ge $(( slots + running_builds )) ]; then
+    wait -n
+    continue
+  fi
+  picked=""
+  for i in "${!pending[@]}"; do
+    read -r build name seed <<< "${pending[$i]}"
+    if [ -f "$out/cov_$build/build.end" ]; then
+      picked=$i
+      break
+    fi
+  done
+  if [ -z "$picked" ]; then
+    if [ "$(jobs -rp | wc -l)" -eq 0 ]; then
+      echo "coverage: a build ended without a result"
+      exit 1
+    fi
+    wait -n
+    continue
+  fi
+  if [ ! -f "$out/cov_$build/build.ok" ]; then
+    echo "coverage: no $build binary"
+    wait
+    exit 1
+  fi
+  run_one $build $name $seed &
+  unset "pending[$picked]"
+done
+wait
 
 # Merge and report by module, each build on its own and both together
 runs=()
