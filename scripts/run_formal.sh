@@ -113,6 +113,7 @@ prepared() {
   local name=$1 why=${2:-}
   if [ -z "$why" ]; then
     touch "$OUT/$name.ok"
+    echo "formal: $name ready"
   else
     echo "$why" >"$OUT/$name.why"
     echo "formal: $why"
