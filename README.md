@@ -113,14 +113,30 @@ The specification is in `doc/` (start at `doc/index.rst`).
 | `make synth` | synthesis and timing of the full-size builds, with a table by unit; `SYNTH_TOP` synthesizes one unit alone (outside CI) |
 | `make pnr` | the OpenROAD flow, whole slice or unit by unit (outside CI) |
 
-CI runs `.ci/run`, which calls `make lint`, `make elab`, `make mutants`,
-`make coverage` and `make test REUSE_COVERAGE=1`, with `make formal` and
-`make mutants-equiv` running beside them, and then waits for the proofs;
-the test command is `make test`. `make test` builds each testbench once and
-runs the tests in parallel on every core (`JOBS=N` sets the count). In CI
-each top-level test runs once, on the coverage binary of its build, and
-`make test` builds and runs only the unit tests and takes the top-level
-verdicts over. The run takes over an hour on 8 cores (see Known issues).
+CI runs `.ci/run`, and the test command is `make test`. `make test` builds
+each testbench once and runs the tests in parallel on every core (`JOBS=N`
+sets the count). `.ci/run` starts `make coverage` first, because the two
+instrumented builds and the large build's longest tests take the longest.
+Both instrumented tops are compiled at once, each with half of the cores, and
+the tests of a build start as soon as its binary is ready, those listed in
+`dv/coverage/long_tests.list` first. `make lint` and `make elab` run beside
+the builds. `make formal` then starts with a slot for every core but two, and
+`make mutants-equiv` runs beside it. Once the instrumented builds are done,
+`make mutants` runs and `make test-build` compiles the unit testbenches that
+`make mutants` did not build unmutated. Every step except the coverage tests
+runs at lower priority (`nice`). `make test REUSE_COVERAGE=1
+REUSE_MUTANTS=1` comes last. It takes each top-level verdict from the
+coverage run, so every top-level test runs once, and it runs the small build's
+unit tests on the unmutated binaries of `make mutants`, which are compiled
+with `--output-groups 0 -fno-dfg`. Nothing is kept from one run to the next.
+
+`make formal` keeps one queue of jobs and starts the first job whose
+preparation is done, so a proof never waits for a shorter one. The queue
+holds the reads of both harnesses and the Verilator harness builds first,
+then the slice tasks longest first in the order of `PROPS`, each start
+state's preparation followed by its tasks, then the unit proofs and the
+Verilator runs. A task whose preparation failed is reported as failed.
+
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
 eqy, ccache, rumur (Debian package) and the OpenROAD flow with the ASAP7
 platform.
