@@ -322,7 +322,7 @@ run_sva() {
 
 # Compositional proofs of single units and unit pairs, each in a harness
 # of its own with free inputs where a neighbour would drive them
-COMP=${COMP-"fifo snoop evict line arbiter complete"}
+COMP=${COMP-"complete line fifo snoop arbiter evict"}
 COMP_TASKS=${COMP_TASKS-"kind cover"}
 
 declare -A comp_title=(
