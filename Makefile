@@ -26,22 +26,25 @@ all: lint elab test
 
 # ---------------------------------------------------------------- lint
 lint:
-	@for b in $(LINT_BUILDS); do \
-	  echo "lint: verilator $$b"; \
-	  $(VERILATOR) --lint-only -Wall rtl/shn_lint.vlt -f rtl/shn_$$b.f --top-module shn_top || exit 1; \
-	  echo "lint: slang $$b"; \
-	  slang -q -f rtl/shn_$$b.f --top shn_top || exit 1; \
-	done
+	@$(MAKE) --no-print-directory -j $(words $(LINT_BUILDS)) -O $(addprefix lint-,$(LINT_BUILDS))
 	@echo "lint: clean on $(LINT_BUILDS)"
+
+# one build, all of them at once through make lint
+lint-%:
+	@echo "lint: verilator $*"
+	@$(VERILATOR) --lint-only -Wall rtl/shn_lint.vlt -f rtl/shn_$*.f --top-module shn_top
+	@echo "lint: slang $*"
+	@slang -q -f rtl/shn_$*.f --top shn_top
 
 # ---------------------------------------------------------------- elab
 elab:
-	@for b in $(TEST_BUILDS); do \
-	  echo "elab: yosys $$b"; \
-	  mkdir -p $(OUT)/elab; \
-	  BUILD=$$b yosys -q -l $(OUT)/elab/$$b.log -c syn/elab.tcl || exit 1; \
-	done
+	@$(MAKE) --no-print-directory -j $(words $(TEST_BUILDS)) -O $(addprefix elab-,$(TEST_BUILDS))
 	@echo "elab: no latch, loop, undriven or multiply driven net"
+
+elab-%:
+	@echo "elab: yosys $*"
+	@mkdir -p $(OUT)/elab
+	@BUILD=$* yosys -q -l $(OUT)/elab/$*.log -c syn/elab.tcl
 
 # ---------------------------------------------------------------- simulation
 # unit testbench: dv/unit/<unit>/tb_shn_<unit>.sv, built per build
