@@ -45,6 +45,8 @@ run_task() {
   nice sby -f -d "$dir" "$OUT/shn_$prop${seed:+_$seed}.sby" "$task" >"$dir.log" 2>&1
   elapsed=$(($(date +%s) - start))
   status=$(awk '{print $1}' "$dir/status" 2>/dev/null || echo ERROR)
+  # A limit reached before the model is built leaves a traceback and no status
+  [ "$status" = ERROR ] && grep -q "terminate(timeout=True)" "$dir.log" && status=TIMEOUT
   # An abc engine can find a failure whose trace then fails to convert
   grep -q "Status returned by engine: FAIL" "$dir.log" && status=FAIL
   depth=$(task_opt "$prop" "$task" depth)
@@ -348,6 +350,8 @@ run_comp_task() {
   nice sby -f -d "$dir" "$sby" "$task" >"$dir.log" 2>&1
   elapsed=$(($(date +%s) - start))
   status=$(awk '{print $1}' "$dir/status" 2>/dev/null || echo ERROR)
+  # A limit reached before the model is built leaves a traceback and no status
+  [ "$status" = ERROR ] && grep -q "terminate(timeout=True)" "$dir.log" && status=TIMEOUT
   grep -q "Status returned by engine: FAIL" "$dir.log" && status=FAIL
   depth=$(sed -n "s/^$task: depth \([0-9]*\)/\1/p" "$sby")
   limit=$(sed -n "s/^$task: timeout \([0-9]*\)/\1/p" "$sby")

@@ -103,7 +103,8 @@ The specification is in `doc/` (start at `doc/index.rst`).
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the large, small, layout and formal builds |
 | `make elab` | Yosys elaboration of both product builds; fails on a latch, loop, undriven or multiply driven net |
-| `make test` | every unit and top-level test in `dv/tests/tests.list`, ending with an `N passed, N failed` line; with `REUSE_COVERAGE=1` it takes a top-level test's verdict from the last `make coverage` run when that run's binary is up to date |
+| `make test` | every unit and top-level test in `dv/tests/tests.list`, ending with an `N passed, N failed` line; with `REUSE_COVERAGE=1` it takes a top-level test's verdict from the last `make coverage` run when that run's binary is up to date, and with `REUSE_MUTANTS=1` it runs a unit test on the unmutated binary of the last `make mutants` when that run copied the same sources |
+| `make test-build` | the testbenches that `make test` with the same options needs, without running a test |
 | `make formal` | the SymbiYosys proofs and their concurrent forms in Verilator; fails on any failed or undecided task not listed in `formal/known_failures.list` |
 | `make mutants` | every row of `dv/mutants/mutants.tsv`, each on a copy: its unit test, then its top-level tests and `dv/mutants/smoke.list` if the row names them; fails on a survivor that is not proved equivalent, and on any build error, time-out or test that fails unmutated |
 | `make mutants-all` | `make mutants` with no unit filter (`MUTANT_UNITS` picks units) |
