@@ -7,6 +7,7 @@ export TMPDIR=/tmp
 
 OUT=${OUT:-build}/formal
 JOBS=${JOBS:-3}
+NICE=${NICE:-10}
 PROPS=${PROPS:-"conform ext complete grant tracker filter credit ends snoop"}
 TASKS=${TASKS:-"bmc kind cover"}
 SEEDS=${SEEDS:-"1 2 3"}
@@ -42,7 +43,7 @@ run_task() {
   local from="" pass=0
   [ -n "$seed" ] && from=" from $(seed_name "$prop" "$seed")"
   start=$(date +%s)
-  nice sby -f -d "$dir" "$OUT/shn_$prop${seed:+_$seed}.sby" "$task" >"$dir.log" 2>&1
+  nice -n "$NICE" sby -f -d "$dir" "$OUT/shn_$prop${seed:+_$seed}.sby" "$task" >"$dir.log" 2>&1
   elapsed=$(($(date +%s) - start))
   status=$(awk '{print $1}' "$dir/status" 2>/dev/null || echo ERROR)
   # A limit reached before the model is built leaves a traceback and no status
@@ -128,7 +129,7 @@ defines=""
 for prop in $PROPS; do [ "$prop" = ext ] || [ "$prop" = ends ] || defines="$defines -D SHN_FP_${prop^^}"; done
 flatten_harness() {
   echo "formal: reading and flattening the harness"
-  if nice yosys -q -l "$OUT/flat.log" -p "read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL \
+  if nice -n "$NICE" yosys -q -l "$OUT/flat.log" -p "read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL \
     $defines -f rtl/shn_formal.f $sources --top shn_formal_top; script formal/shn_formal_flat.ys; \
     write_rtlil $OUT/shn_formal_flat.il" >/dev/null 2>&1; then
     prepared flat
@@ -145,7 +146,7 @@ for prop in tracker credit grant snoop filter complete conform apb; do
 done
 flatten_ext_harness() {
   echo "formal: reading and flattening the extended harness"
-  if nice yosys -q -l "$OUT/ext_flat.log" -p "read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL \
+  if nice -n "$NICE" yosys -q -l "$OUT/ext_flat.log" -p "read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL \
     $ext_defines -f rtl/shn_formal.f $sources --top shn_formal_top; script formal/shn_formal_flat.ys; \
     write_rtlil $OUT/shn_formal_ext_flat.il" >/dev/null 2>&1; then
     prepared ext_flat
@@ -204,7 +205,7 @@ build_harness() {
   local name=$1 defines=${2:-}
   echo "formal: building the $name harness in Verilator"
   # shellcheck disable=SC2086
-  if nice verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  if nice -n "$NICE" verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique -j 2 -CFLAGS -O1 -Irtl/include $defines \
     -f rtl/shn_formal.f $sources formal/shn_formal_sva.sv formal/tb_shn_formal.sv \
     --top-module tb_shn_formal -Mdir "$OUT/$name" -o Vtb >"$OUT/$name.build.log" 2>&1; then
@@ -265,7 +266,7 @@ prepare_seed() {
     >"$OUT/seed_${prop}_$seed.log" 2>&1
   python3 scripts/formal_seed.py "$OUT/seed_${prop}_$seed.rec" "$OUT/seed_${prop}_$seed.yw" --cycles "$edge" \
     >>"$OUT/seed_${prop}_$seed.log" 2>&1 || return 1
-  nice yosys -q -l "$OUT/seed_${prop}_$seed.ys.log" -p "read_rtlil $OUT/$flat; \
+  nice -n "$NICE" yosys -q -l "$OUT/seed_${prop}_$seed.ys.log" -p "read_rtlil $OUT/$flat; \
     chformal -lower; $keep; \
     sim -r $OUT/seed_${prop}_$seed.yw -w -assert; script formal/$reduce; \
     write_rtlil $OUT/seed_${prop}_$seed.il" >/dev/null 2>&1 || return 1
@@ -347,7 +348,7 @@ run_comp_task() {
   local name=$1 task=$2 dir=$OUT/comp-${1}_$2 sby=formal/shn_comp_$1.sby start elapsed status depth limit line
   local pass=0
   start=$(date +%s)
-  nice sby -f -d "$dir" "$sby" "$task" >"$dir.log" 2>&1
+  nice -n "$NICE" sby -f -d "$dir" "$sby" "$task" >"$dir.log" 2>&1
   elapsed=$(($(date +%s) - start))
   status=$(awk '{print $1}' "$dir/status" 2>/dev/null || echo ERROR)
   # A limit reached before the model is built leaves a traceback and no status
@@ -400,7 +401,7 @@ run_comp_sim() {
   line="failed to build, see $dir.build.log"
   echo "formal: building the $name unit harness in Verilator"
   # shellcheck disable=SC2086
-  if nice verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  if nice -n "$NICE" verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique -j 2 -CFLAGS -O1 -Irtl/include \
     -f rtl/shn_formal.f ${comp_files[$name]:-} "formal/shn_comp_$name.sv" "formal/tb_shn_comp_$name.sv" \
     --top-module "tb_shn_comp_$name" -Mdir "$dir" -o Vtb >"$dir.build.log" 2>&1; then

@@ -124,8 +124,8 @@ the tests of a build start as soon as its binary is ready, those listed in
 the builds. `make formal` then starts with a slot for every core but two, and
 `make mutants-equiv` runs beside it. Once the instrumented builds are done,
 `make mutants` runs and `make test-build` compiles the unit testbenches that
-`make mutants` did not build unmutated. Every step except the coverage tests
-runs at lower priority (`nice`). `make test REUSE_COVERAGE=1
+`make mutants` did not build unmutated. The proofs run at the priority of
+the simulations (`NICE=0`), because their limits are wall-clock times. `make test REUSE_COVERAGE=1
 REUSE_MUTANTS=1` comes last. It takes each top-level verdict from the
 coverage run, so every top-level test runs once, and it runs the small build's
 unit tests on the unmutated binaries of `make mutants`, which are compiled
