@@ -1280,25 +1280,31 @@ there.
 CI time
 -------
 
-In the earlier ``.ci/run`` of 33.2 minutes the steps ran in this order:
-``make lint`` and ``make elab`` (1.3 minutes), then ``make mutants`` (3.6
-minutes) and ``make coverage`` (11.4 minutes) while ``make formal`` and
-``make mutants-equiv`` ran beside them. ``make test`` started only once
-both proofs had ended, about 23 minutes into the run, and took about 10
-minutes. It rebuilt the plain small top-level testbench and ran the
-small top-level tests again that ``make coverage`` had run a few minutes
-before. Three things therefore cost time without adding a check: the wait
-for the proofs before ``make test``, the second build of the small top, and
-the second run of every small top-level test.
+``.ci/run`` starts ``make coverage`` first and lets every other step run
+beside it, because its serial path is the longest: the instrumented build
+of the large top and then the large build's longest tests. Both instrumented
+builds are compiled at once, and each build's tests start as soon as its
+binary is ready, those of ``dv/coverage/long_tests.list`` first, so that no
+long test starts near the end. ``make lint`` and ``make elab`` run while the
+instrumented tops compile. ``make formal`` and ``make mutants-equiv`` start
+once lint and elaboration pass. ``make mutants`` waits for the instrumented
+builds, so that the mutant builds do not compete with them for memory, and
+``make test-build`` then compiles the large build's unit testbenches while
+the top-level tests still run. The final ``make test`` only runs the unit
+tests and takes over the top-level verdicts.
 
-``.ci/run`` now runs ``make test REUSE_COVERAGE=1`` right after ``make
-coverage`` and waits for the proofs afterwards, and ``make coverage`` runs
-the top-level tests of both builds on instrumented binaries, whose verdicts
-``make test`` takes over. Every check of the earlier run is still made,
-each top-level test runs once, and the large build's tests now also count
-for coverage. The proofs start 1.3 minutes into the run and took 22
-minutes, so the run cannot end before about 23.3 minutes. The serial path
-is lint, elaboration, mutants, coverage of both builds and the unit tests.
+No testbench is compiled twice. Each top-level test runs once, on the
+instrumented binary of its build. The small build's unit tests run on the
+unmutated binaries that ``make mutants`` builds for its own rows, and only
+the large build's unit testbenches are compiled for ``make test``.
+
+``make formal`` holds one queue with no wait between its parts. The reads
+of both harnesses and the two Verilator harness builds start first, the
+unit proofs fill the free slots while they run, and every slice task then
+starts as soon as its harness or start state is ready, longest first. The
+proof limits are wall-clock times, so in CI the proofs run at the same
+priority as the simulations (``NICE=0``). Below that priority a proof that
+takes a minute on a quiet machine can reach its limit.
 
 The present ``.ci/run`` has not been timed as a whole. The figures below
 were measured one by one on the 8-core machine while other builds, a layout
