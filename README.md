@@ -118,18 +118,19 @@ CI runs `.ci/run`, and the test command is `make test`. `make test` builds
 each testbench once and runs the tests in parallel on every core (`JOBS=N`
 sets the count). `.ci/run` starts `make coverage` first, because the two
 instrumented builds and the large build's longest tests take the longest.
-Both instrumented tops are compiled at once, each with half of the cores, and
-the tests of a build start as soon as its binary is ready, those listed in
-`dv/coverage/long_tests.list` first. `make lint` and `make elab` run beside
-the builds. `make formal` then starts with a slot for every core but two, and
-`make mutants-equiv` runs beside it. Once the instrumented builds are done,
-`make mutants` runs and `make test-build` compiles the unit testbenches that
-`make mutants` did not build unmutated. The proofs run at the priority of
-the simulations (`NICE=0`), because their limits are wall-clock times. `make test REUSE_COVERAGE=1
-REUSE_MUTANTS=1` comes last. It takes each top-level verdict from the
-coverage run, so every top-level test runs once, and it runs the small build's
-unit tests on the unmutated binaries of `make mutants`, which are compiled
-with `--output-groups 0 -fno-dfg`. Nothing is kept from one run to the next.
+Both instrumented tops are compiled at once, each with half of the cores,
+and the tests of a build start as soon as its binary is ready, those listed
+in `dv/coverage/long_tests.list` first. `make lint` and `make elab` run
+beside the builds. `make formal` then starts with a slot for every core but
+two, and `make mutants-equiv` runs beside it. Once the instrumented builds
+are done, `make mutants` runs and `make test-build` compiles the unit
+testbenches that `make mutants` did not build unmutated. The proofs run at
+the priority of the simulations (`NICE=0`), because their limits are
+wall-clock times. `make test REUSE_COVERAGE=1 REUSE_MUTANTS=1` comes last.
+It takes each top-level verdict from the coverage run, so every top-level
+test runs once, and it runs the small build's unit tests on the unmutated
+binaries of `make mutants`, which are compiled with `--output-groups 0
+-fno-dfg`. Nothing is kept from one run to the next.
 
 `make formal` keeps one queue of jobs and starts the first job whose
 preparation is done, so a proof never waits for a shorter one. The queue
