@@ -1306,7 +1306,8 @@ proof limits are wall-clock times, so in CI the proofs run at the same
 priority as the simulations (``NICE=0``). Below that priority a proof that
 takes a minute on a quiet machine can reach its limit.
 
-The present ``.ci/run`` has not been timed as a whole. The figures below
+No run of the present ``.ci/run`` has completed yet. Surabaya-HN, Known
+issues, gives the last complete run and the stopped one. The figures below
 were measured one by one on the 8-core machine while other builds, a layout
 and a synthesis kept its load average between 27 and 40, so wall times
 are several times those of an idle machine. Verilator ran with two jobs

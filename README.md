@@ -291,16 +291,24 @@ each is given in `syn/README.rst`.
 - The cover point bins of an owner recorded in O requesting its line need
   an agent that breaks agent rule 5, which `owner_rerequest` does on
   purpose.
-- `.ci/run` takes about an hour against the aim of half an hour. On a
-  clean clone of commit 79f2a74, on 8 cores shared with a layout run and a
-  synthesis run, it took 56 minutes: `make lint` 1.1 minutes, `make elab`
-  42 s, `make mutants` 8.9 minutes and `make coverage` of both builds 36.7
-  minutes, while `make formal` (54 minutes) and `make mutants-equiv` ran
-  beside them. The proofs and the coverage runs of the large build's long
-  tests set the time. That run failed only because the FIFO queue view
-  proof ran past its limit of 300 s; with the limit now at 1,200 s it was
-  proved in 54 s in a run of its own, and `make test` in that run gave
-  225 passed, 0 failed.
+- `.ci/run` has not yet met the aim of half an hour, and the present
+  schedule has not completed a run. The last complete run, on a clean clone
+  of commit 79f2a74 with the earlier schedule, took 56 minutes on 8 cores
+  shared with a layout run and a synthesis run. In it `make lint` took 1.1
+  minutes, `make elab` 42 s, `make mutants` 8.9 minutes and `make coverage`
+  of both builds 36.7 minutes, while `make formal` (54 minutes) and `make
+  mutants-equiv` ran beside them. It failed only because the FIFO queue view
+  proof ran past its limit of 300 s, and `make test` gave 225 passed, 0
+  failed. A run of the present schedule on a clean clone of commit bcf19ad
+  was stopped after 64 minutes, because the machine's memory ran out while
+  other builds shared it. The load average rose from 17 at its start to
+  between 35 and 65. `make lint` and `make elab` took 5 minutes 29 s
+  together at a load of 28, and the two instrumented builds had not finished
+  when the run was stopped. In that run the proofs still ran at `nice` level
+  10, and the FIFO queue view proof and the snoop units' induction proof,
+  which take about a minute on a quiet machine, reached their limits of
+  1,200 s and 900 s. The proofs now run at the priority of the simulations
+  in CI, which no complete run has measured yet.
 - The RAM wrappers' assertions are not disabled during reset, so a unit
   testbench that holds reset low from time 0 without a clock edge sees
   `raddr_in_range_a` fire on random initial values. The testbenches drive
