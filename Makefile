@@ -20,28 +20,31 @@ RTL_DEPS := $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/*.f)
 
 export TMPDIR := /tmp
 
-.PHONY: all lint elab test unit top clean model formal synth pnr mutants mutants-all mutants-equiv coverage
+.PHONY: all lint elab test test-build unit top clean model formal synth pnr mutants mutants-all mutants-equiv coverage
 
 all: lint elab test
 
 # ---------------------------------------------------------------- lint
 lint:
-	@for b in $(LINT_BUILDS); do \
-	  echo "lint: verilator $$b"; \
-	  $(VERILATOR) --lint-only -Wall rtl/shn_lint.vlt -f rtl/shn_$$b.f --top-module shn_top || exit 1; \
-	  echo "lint: slang $$b"; \
-	  slang -q -f rtl/shn_$$b.f --top shn_top || exit 1; \
-	done
+	@$(MAKE) --no-print-directory -j $(words $(LINT_BUILDS)) -O $(addprefix lint-,$(LINT_BUILDS))
 	@echo "lint: clean on $(LINT_BUILDS)"
+
+# one build, all of them at once through make lint
+lint-%:
+	@echo "lint: verilator $*"
+	@$(VERILATOR) --lint-only -Wall rtl/shn_lint.vlt -f rtl/shn_$*.f --top-module shn_top
+	@echo "lint: slang $*"
+	@slang -q -f rtl/shn_$*.f --top shn_top
 
 # ---------------------------------------------------------------- elab
 elab:
-	@for b in $(TEST_BUILDS); do \
-	  echo "elab: yosys $$b"; \
-	  mkdir -p $(OUT)/elab; \
-	  BUILD=$$b yosys -q -l $(OUT)/elab/$$b.log -c syn/elab.tcl || exit 1; \
-	done
+	@$(MAKE) --no-print-directory -j $(words $(TEST_BUILDS)) -O $(addprefix elab-,$(TEST_BUILDS))
 	@echo "elab: no latch, loop, undriven or multiply driven net"
+
+elab-%:
+	@echo "elab: yosys $*"
+	@mkdir -p $(OUT)/elab
+	@BUILD=$* yosys -q -l $(OUT)/elab/$*.log -c syn/elab.tcl
 
 # ---------------------------------------------------------------- simulation
 # unit testbench: dv/unit/<unit>/tb_shn_<unit>.sv, built per build
@@ -78,6 +81,10 @@ top-build:
 
 test:
 	@bash scripts/run_tests.sh $(TESTS)
+
+# Build the testbenches that make test with the same options needs, and run nothing
+test-build:
+	@BUILD_ONLY=1 bash scripts/run_tests.sh $(TESTS)
 
 # Every mutant of the table, unit rows on their unit tests and top-level rows
 # on their own tests and then the smoke list. MUTANT_UNITS picks units by

@@ -103,7 +103,8 @@ The specification is in `doc/` (start at `doc/index.rst`).
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the large, small, layout and formal builds |
 | `make elab` | Yosys elaboration of both product builds; fails on a latch, loop, undriven or multiply driven net |
-| `make test` | every unit and top-level test in `dv/tests/tests.list`, ending with an `N passed, N failed` line; with `REUSE_COVERAGE=1` it takes a top-level test's verdict from the last `make coverage` run when that run's binary is up to date |
+| `make test` | every unit and top-level test in `dv/tests/tests.list`, ending with an `N passed, N failed` line; with `REUSE_COVERAGE=1` it takes a top-level test's verdict from the last `make coverage` run when that run's binary is up to date, and with `REUSE_MUTANTS=1` it runs a unit test on the unmutated binary of the last `make mutants` when that run copied the same sources |
+| `make test-build` | the testbenches that `make test` with the same options needs, without running a test |
 | `make formal` | the SymbiYosys proofs and their concurrent forms in Verilator; fails on any failed or undecided task not listed in `formal/known_failures.list` |
 | `make mutants` | every row of `dv/mutants/mutants.tsv`, each on a copy: its unit test, then its top-level tests and `dv/mutants/smoke.list` if the row names them; fails on a survivor that is not proved equivalent, and on any build error, time-out or test that fails unmutated |
 | `make mutants-all` | `make mutants` with no unit filter (`MUTANT_UNITS` picks units) |
@@ -113,14 +114,31 @@ The specification is in `doc/` (start at `doc/index.rst`).
 | `make synth` | synthesis and timing of the full-size builds, with a table by unit; `SYNTH_TOP` synthesizes one unit alone (outside CI) |
 | `make pnr` | the OpenROAD flow, whole slice or unit by unit (outside CI) |
 
-CI runs `.ci/run`, which calls `make lint`, `make elab`, `make mutants`,
-`make coverage` and `make test REUSE_COVERAGE=1`, with `make formal` and
-`make mutants-equiv` running beside them, and then waits for the proofs;
-the test command is `make test`. `make test` builds each testbench once and
-runs the tests in parallel on every core (`JOBS=N` sets the count). In CI
-each top-level test runs once, on the coverage binary of its build, and
-`make test` builds and runs only the unit tests and takes the top-level
-verdicts over. The run takes over an hour on 8 cores (see Known issues).
+CI runs `.ci/run`, and the test command is `make test`. `make test` builds
+each testbench once and runs the tests in parallel on every core (`JOBS=N`
+sets the count). `.ci/run` starts `make coverage` first, because the two
+instrumented builds and the large build's longest tests take the longest.
+Both instrumented tops are compiled at once, each with half of the cores,
+and the tests of a build start as soon as its binary is ready, those listed
+in `dv/coverage/long_tests.list` first. `make lint` and `make elab` run
+beside the builds. `make formal` then starts with a slot for every core but
+two, and `make mutants-equiv` runs beside it. Once the instrumented builds
+are done, `make mutants` runs and `make test-build` compiles the unit
+testbenches that `make mutants` did not build unmutated. The proofs run at
+the priority of the simulations (`NICE=0`), because their limits are
+wall-clock times. `make test REUSE_COVERAGE=1 REUSE_MUTANTS=1` comes last.
+It takes each top-level verdict from the coverage run, so every top-level
+test runs once, and it runs the small build's unit tests on the unmutated
+binaries of `make mutants`, which are compiled with `--output-groups 0
+-fno-dfg`. Nothing is kept from one run to the next.
+
+`make formal` keeps one queue of jobs and starts the first job whose
+preparation is done, so a proof never waits for a shorter one. The queue
+holds the reads of both harnesses and the Verilator harness builds first,
+then the slice tasks longest first in the order of `PROPS`, each start
+state's preparation followed by its tasks, then the unit proofs and the
+Verilator runs. A task whose preparation failed is reported as failed.
+
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
 eqy, ccache, rumur (Debian package) and the OpenROAD flow with the ASAP7
 platform.
@@ -277,16 +295,24 @@ each is given in `syn/README.rst`.
 - The cover point bins of an owner recorded in O requesting its line need
   an agent that breaks agent rule 5, which `owner_rerequest` does on
   purpose.
-- `.ci/run` takes about an hour against the aim of half an hour. On a
-  clean clone of commit 79f2a74, on 8 cores shared with a layout run and a
-  synthesis run, it took 56 minutes: `make lint` 1.1 minutes, `make elab`
-  42 s, `make mutants` 8.9 minutes and `make coverage` of both builds 36.7
-  minutes, while `make formal` (54 minutes) and `make mutants-equiv` ran
-  beside them. The proofs and the coverage runs of the large build's long
-  tests set the time. That run failed only because the FIFO queue view
-  proof ran past its limit of 300 s; with the limit now at 1,200 s it was
-  proved in 54 s in a run of its own, and `make test` in that run gave
-  225 passed, 0 failed.
+- `.ci/run` has not yet met the aim of half an hour, and the present
+  schedule has not completed a run. The last complete run, on a clean clone
+  of commit 79f2a74 with the earlier schedule, took 56 minutes on 8 cores
+  shared with a layout run and a synthesis run. In it `make lint` took 1.1
+  minutes, `make elab` 42 s, `make mutants` 8.9 minutes and `make coverage`
+  of both builds 36.7 minutes, while `make formal` (54 minutes) and `make
+  mutants-equiv` ran beside them. It failed only because the FIFO queue view
+  proof ran past its limit of 300 s, and `make test` gave 225 passed, 0
+  failed. A run of the present schedule on a clean clone of commit bcf19ad
+  was stopped after 64 minutes, because the machine's memory ran out while
+  other builds shared it. The load average rose from 17 at its start to
+  between 35 and 65. `make lint` and `make elab` took 5 minutes 29 s
+  together at a load of 28, and the two instrumented builds had not finished
+  when the run was stopped. In that run the proofs still ran at `nice` level
+  10, and the FIFO queue view proof and the snoop units' induction proof,
+  which take about a minute on a quiet machine, reached their limits of
+  1,200 s and 900 s. The proofs now run at the priority of the simulations
+  in CI, which no complete run has measured yet.
 - The RAM wrappers' assertions are not disabled during reset, so a unit
   testbench that holds reset low from time 0 without a clock edge sees
   `raddr_in_range_a` fire on random initial values. The testbenches drive
