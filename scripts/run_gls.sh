@@ -2,7 +2,7 @@
 # Macro tiling check and gate-level simulation of the small build
 set -euo pipefail
 
-usage="usage: run_gls.sh [small-build netlist], default \$OUT/synth/small/shn_top.v"
+usage="usage: run_gls.sh [small-build netlist of shn_top or shn_slice], default \$OUT/synth/small/shn_top.v"
 [ $# -le 1 ] || { echo "$usage"; exit 2; }
 
 # Resolve the netlist before leaving the caller's folder
@@ -18,8 +18,13 @@ if [ ! -s "$netlist" ]; then
   echo "gls: FAIL no netlist at $netlist (make synth BUILD=small writes one)"
   exit 1
 fi
-if ! grep -q "^module shn_top *(" "$netlist"; then
-  echo "gls: FAIL $netlist has no module shn_top"
+# Wrap a slice netlist, such as the layout flow's, in the top of one slice
+if grep -q "^module shn_top *(" "$netlist"; then
+  shell=()
+elif grep -q "^module shn_slice *(" "$netlist"; then
+  shell=(syn/sim/shn_gls_top.v)
+else
+  echo "gls: FAIL $netlist has no module shn_top or shn_slice"
   exit 1
 fi
 : "${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow}"
@@ -31,7 +36,7 @@ if [ ${#cell_models[@]} -eq 0 ] || [ ! -f "$cells/empty.v" ]; then
   echo "gls: FAIL no ASAP7 RVT cell models in $cells"
   exit 1
 fi
-echo "gls: netlist $netlist"
+echo "gls: netlist $netlist${shell:+, with the top of syn/sim/shn_gls_top.v}"
 
 # Check the macro tiling against a reference array
 echo "gls: building the macro tiling testbench"
@@ -49,7 +54,7 @@ grep -qx "TEST PASSED" "$out/tiling.log"
 echo "gls: compiling the netlist with the ASAP7 cell models"
 iverilog -g2012 -o "$out/netlist.vvp" -s tb_shn_gls \
   "${cell_models[@]}" "$cells"/empty.v syn/sim/asap7_macro_models.v \
-  "$netlist" syn/sim/tb_shn_gls.sv >"$out/netlist.build.log" 2>&1 ||
+  "$netlist" ${shell[@]+"${shell[@]}"} syn/sim/tb_shn_gls.sv >"$out/netlist.build.log" 2>&1 ||
   { tail -20 "$out/netlist.build.log"; exit 1; }
 
 # Stop on a port width mismatch, which Icarus only warns about, because the
