@@ -4,7 +4,7 @@ set -euo pipefail
 
 cd "$(dirname "$0")/.."
 root=$(pwd)
-designs=${*:-slice_small slice_layout}
+designs=${*:-${DESIGNS:-slice_small slice_layout}}
 out_root=$(realpath -m "${OUT:-build}/pnr")
 export TMPDIR=/tmp
 : "${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow}"
@@ -14,13 +14,15 @@ export NUM_CORES=${NUM_CORES:-4}
 
 failed=()
 for design in $designs; do
-  # Place the units of the design's list one by one, or else the whole slice
-  if [ -n "${UNITS:-}" ]; then
-    units=$UNITS
-  elif [ -f "$root/syn/$design/units.txt" ]; then
-    units=$(cat "$root/syn/$design/units.txt")
-  else
+  # Place the units of the design's list one by one, or else the whole slice.
+  # UNITS picks units of a listed design only, so that a design placed whole
+  # never runs with a unit as its top.
+  if [ ! -f "$root/syn/$design/units.txt" ]; then
     units=shn_slice
+  elif [ -n "${UNITS:-}" ]; then
+    units=$UNITS
+  else
+    units=$(cat "$root/syn/$design/units.txt")
   fi
 
   for unit in $units; do
