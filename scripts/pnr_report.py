@@ -39,6 +39,20 @@ def metric(logs, stage, suffix):
     return values[0]
 
 
+def stage_slack(logs, stage):
+    path = os.path.join(logs, stage + ".json")
+    if not os.path.isfile(path):
+        return ""
+    with open(path) as handle:
+        metrics = json.load(handle)
+    slack = []
+    for check in ("setup", "hold"):
+        values = [value for key, value in metrics.items() if key.endswith(f"timing__{check}__ws")]
+        if len(values) == 1 and isinstance(values[0], (int, float)):
+            slack.append(f"{check} {values[0]:+.1f} ps")
+    return ", ".join(slack)
+
+
 def stage_usage(logs, stage):
     path = os.path.join(logs, stage + ".log")
     if not os.path.isfile(path):
@@ -86,7 +100,9 @@ def main():
         seconds, memory = stage_usage(logs, stage)
         total += seconds
         peak = max(peak, memory)
-        print(f"pnr_report: stage {stage:<22} {seconds:>8.0f} s {memory:>8.0f} MB", flush=True)
+        slack = stage_slack(logs, stage)
+        print(f"pnr_report: stage {stage:<22} {seconds:>8.0f} s {memory:>8.0f} MB"
+              + (f"  worst {slack}" if slack else ""), flush=True)
 
     # Read the results of the finished layout
     drc = metric(logs, "5_2_route", "route__drc_errors")
