@@ -399,13 +399,33 @@ Test                         What it shows
 ``inbound_full_rate``        Four agents stream read misses into slice 0 while the other
                              agents invalidate and write back 24 shared lines and the I/O
                              agent writes full and partial lines. For 2,000 cycles the
-                             memory reorders (20 to 120 cycles) and credits return at once,
-                             then for 2,000 cycles inbound credits reach the senders up to
-                             80 cycles late, outbound credits are held back in stretches and
-                             memory answers in 4 cycles. The test fails unless R carried 4
-                             beats back to back, DAT two, both RSP lanes, DAT and R carried
-                             a flit in one cycle, and late credits held back an RSP lane
-                             and DAT.
+                             memory reorders (20 to 120 cycles) and credits return at once.
+                             For the next 2,000 cycles the fabric holds every RSP and DAT
+                             flit of slice 0 for 24 cycles out of 40 and then lets the
+                             backlog go. For the last 2,000 cycles inbound credits reach
+                             the senders up to 80 cycles late, outbound credits are held
+                             back in stretches and memory answers in 4 cycles. The test
+                             fails unless R carried 4 beats back to back, DAT two, both RSP
+                             lanes, DAT and R carried a flit in one cycle in at least 10
+                             cycles of the burst phase, and late credits held back an RSP
+                             lane and DAT.
+``reset_ports``              Two resets at random points of traffic with writes and
+                             Atomics. From the reset to the release edge every slice is
+                             offered a ReadShared on REQ, a CompAck on each RSP lane and a
+                             WriteData on DAT. No SNP, RSP, DAT, AR, AW or W transfer and no
+                             inbound credit leaves the home before the release edge, none
+                             of the offered flits is taken or logged, and the APB setup
+                             phase in the cycle after the release edge reads
+                             ``INIT_BUSY`` set. In that cycle the testbench returns one
+                             credit on each outbound link and no more, and each slice
+                             serves a miss, a forwarding read and an I/O write on those
+                             credits alone.
+``lanes_same_entry``         The requester's CompAck and the owner's SnpResp of one
+                             forwarded ReadUnique or ReadShared in one cycle, with the
+                             CompAck on either lane, and the WriteData of an I/O WriteFull
+                             and WritePartial in the cycle of both sharers' SnpResps. Every
+                             tracker completes, the line is served again with its latest
+                             data, and nothing is logged.
 ``case:<name>``              A case file of ``dv/tests/cases/``, described below.
 ============================ ================================================================
 
@@ -1188,11 +1208,13 @@ in part before.
        no expectation.
    * - Reset in the middle of traffic, first REQ and APB access
      - ``reset_mid``, ``reset_mid_io``, ``evict_reset``,
-       ``offboard_reset``, ``reset_first`` (small, large)
+       ``offboard_reset``, ``reset_first``, ``reset_ports`` (small, large)
      - Reset during traffic, then the APB setup phase in the cycle after
        the release edge and a REQ in the cycle after the first credit. A
        REQ cannot go earlier, because the sender holds no credit until the
-       sweep has ended.
+       sweep has ended. ``reset_ports`` also returns the first SNP, RSP and
+       DAT credits in the cycle after the release edge and offers inbound
+       flits throughout the reset.
    * - Random initial state
      - every test, ``rand_init`` (small seeds 1 to 3, large seeds 1 and 2)
      - Every run starts from random register contents seeded by its test

@@ -300,11 +300,18 @@ endtask
 
 // Four agents stream read misses into slice 0 while the others write back and invalidate shared
 // lines and the I/O agent writes full and partial lines, first with credits returned at once and
-// a reordering memory, then with credits reaching the senders up to 80 cycles late, outbound
-// credits held back in stretches and a 4-cycle memory.
+// a reordering memory, then with inbound responses released in bursts, and last with credits
+// reaching the senders up to 80 cycles late, outbound credits held back in stretches and a 4-cycle
+// memory.
+// Require a third of the fewest burst-phase cycles with every lane taken that the small build
+// showed, so that a shift in stimulus timing alone cannot fail the test.
+localparam int BurstHitsMin = 10;
+
 task automatic test_inbound_full_rate();
   int agents;
   int streams;
+  int prompt_hits;
+  int burst_hits;
   line_t mixed[$];
 
   agents  = (NumCaching > 16) ? 16 : NumCaching;
@@ -353,6 +360,25 @@ task automatic test_inbound_full_rate();
          rate_dat_longest
          ));
   end
+  prompt_hits = rate_every_lane;
+
+  // Hold every RSP and DAT flit of slice 0 in the fabric for 24 cycles out of 40, so that each
+  // release finds a backlog on both lanes and on DAT while R keeps returning reads.
+  for (int i = 0; i < 2; i++) begin
+    for (int burst = 0; burst < 25; burst++) begin
+      lanes_hold();
+      wait_cycles(24);
+      lanes_flow();
+      wait_cycles(16);
+    end
+    note($sformatf(
+         "inbound_full_rate: burst release, cycle %0d, %0d transactions, %0d cycles with every lane",
+         (i + 1) * 1000,
+         completed,
+         rate_every_lane - prompt_hits
+         ));
+  end
+  burst_hits = rate_every_lane - prompt_hits;
 
   // credits late on both sides
   env.cfg.credit_lag = 80;
@@ -393,6 +419,12 @@ task automatic test_inbound_full_rate();
        rate_both_lanes,
        rate_every_lane
        ));
+  note($sformatf(
+       "inbound_full_rate: every lane taken in %0d cycles with prompt credits, %0d with burst release, %0d with late credits",
+       prompt_hits,
+       burst_hits,
+       rate_every_lane - prompt_hits - burst_hits
+       ));
 
   // every inbound channel ran back to back
   if (rate_r_longest < 4) fail("inbound_full_rate: R never carried 4 beats back to back");
@@ -401,6 +433,12 @@ task automatic test_inbound_full_rate();
     fail("inbound_full_rate: the RSP lanes never carried two flits at once");
   if (rate_every_lane == 0)
     fail("inbound_full_rate: RSP, DAT and R never all carried a flit at once");
+  if (burst_hits < BurstHitsMin)
+    fail($sformatf(
+         "inbound_full_rate: RSP, DAT and R all carried a flit in %0d cycles of burst release, expected at least %0d",
+         burst_hits,
+         BurstHitsMin
+         ));
   if (env.in_paused[0][ChRsp] + env.in_paused[0][ChRspLane1] == 0)
     fail("inbound_full_rate: late credits never held back an RSP lane");
   if (env.in_paused[0][ChDat] == 0) fail("inbound_full_rate: late credits never held back DAT");

@@ -119,6 +119,13 @@ module tb_shn_top;
   bit check_swmr_on = 1'b1;
   int up_edges = 0;
 
+  // flits offered while the home is in reset, and one credit in the cycle after the release edge
+  bit reset_offer = 1'b0;
+  req_flit_t [Slices-1:0] offer_req = '0;
+  rsp_flit_t [Slices-1:0][RspInLanes-1:0] offer_rsp = '0;
+  dat_flit_t [Slices-1:0] offer_dat = '0;
+  bit credit_first = 1'b0;
+
   // start the clock after the reset has fallen
   initial begin
     #2;
@@ -175,6 +182,23 @@ module tb_shn_top;
         b[s] <= env.mem[s].b;
       end
       if (check_swmr_on) env.check_swmr();
+    end else if (reset_offer && !(rst_n && up_edges == 1)) begin
+      // Offer a flit on every inbound link until the edge before the release edge. The home must
+      // take none of them, because the logic behind each port is still in reset.
+      req_valid <= '1;
+      req_flit <= offer_req;
+      rsp_valid <= '1;
+      rsp_flit <= offer_rsp;
+      dat_valid <= '1;
+      dat_flit <= offer_dat;
+      snp_credit <= '0;
+      rspo_credit <= '0;
+      dato_credit <= '0;
+      ar_ready <= '0;
+      aw_ready <= '0;
+      w_ready <= '0;
+      r_valid <= '0;
+      b_valid <= '0;
     end else begin
       req_valid <= '0;
       rsp_valid <= '0;
@@ -182,6 +206,14 @@ module tb_shn_top;
       snp_credit <= '0;
       rspo_credit <= '0;
       dato_credit <= '0;
+
+      // return one credit on each outbound link in the cycle after the release edge
+      if (credit_first && env != null && rst_n && up_edges == 1) begin
+        snp_credit  <= '1;
+        rspo_credit <= '1;
+        dato_credit <= '1;
+        for (int s = 0; s < Slices; s++) for (int c = 0; c < 3; c++) env.granted[s][c]++;
+      end
       ar_ready <= '0;
       aw_ready <= '0;
       w_ready <= '0;
@@ -264,5 +296,6 @@ module tb_shn_top;
   `include "tb_shn_tests_lanes.svh"
   `include "tb_shn_tests_closure.svh"
   `include "tb_shn_tests_stress.svh"
+  `include "tb_shn_tests_ports.svh"
 
 endmodule
