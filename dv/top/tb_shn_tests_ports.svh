@@ -140,7 +140,7 @@ task automatic test_reset_ports();
     paddr  <= 15'(RegStatus);
     @(posedge clk);
     penable <= 1'b1;
-    reset_offer = 0;
+    reset_offer  = 0;
     credit_first = 0;
     @(posedge clk);
     while (!pready) @(posedge clk);
@@ -160,7 +160,8 @@ task automatic test_reset_ports();
          ports_offered,
          ports_offered_high
          ));
-    if (ports_offered_high == 0) fail("reset_ports: no flit offered between rst_ni and the release edge");
+    if (ports_offered_high == 0)
+      fail("reset_ports: no flit offered between rst_ni and the release edge");
 
     // Nothing of what was offered in reset was taken
     for (int s = 0; s < Slices; s++) begin
@@ -181,7 +182,8 @@ task automatic test_reset_ports();
 
     // The first outbound credits carry the home's first flits
     for (int s = 0; s < Slices; s++) ports_first_credits(s);
-    for (int s = 0; s < Slices; s++) for (int c = 0; c < 3; c++) env.to_return[s][c] += OutDepth - 1;
+    for (int s = 0; s < Slices; s++)
+    for (int c = 0; c < 3; c++) env.to_return[s][c] += OutDepth - 1;
     wait_cycles(20);
     for (int s = 0; s < Slices; s++)
     for (int c = 0; c < 3; c++)
@@ -240,7 +242,7 @@ task automatic ports_write_three(req_op_e op, line_t line, be_t be);
   request(2, ReqEvict, line);
   request(2, ReqReadShared, line);
   seen = ports_data_snp;
-  wd = random_data();
+  wd   = random_data();
   want = env.shadow_of(line);
   for (int b = 0; b < LineBytes; b++) if (be[b]) want[b*8+:8] = wd[b*8+:8];
   lanes_hold();

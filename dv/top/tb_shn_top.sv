@@ -206,6 +206,11 @@ module tb_shn_top;
       snp_credit <= '0;
       rspo_credit <= '0;
       dato_credit <= '0;
+      ar_ready <= '0;
+      aw_ready <= '0;
+      w_ready <= '0;
+      r_valid <= '0;
+      b_valid <= '0;
 
       // return one credit on each outbound link in the cycle after the release edge
       if (credit_first && env != null && rst_n && up_edges == 1) begin
@@ -214,11 +219,6 @@ module tb_shn_top;
         dato_credit <= '1;
         for (int s = 0; s < Slices; s++) for (int c = 0; c < 3; c++) env.granted[s][c]++;
       end
-      ar_ready <= '0;
-      aw_ready <= '0;
-      w_ready <= '0;
-      r_valid <= '0;
-      b_valid <= '0;
     end
   end
 
