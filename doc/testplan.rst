@@ -489,6 +489,25 @@ the small build, seed 18 of its ``io_stream_order``, seeds 5 to 8 of the
 large build, and seed 4 of the large build's ``random_all`` and
 ``hammer_retry`` were not run.
 
+Seeds 19 to 40 of the small build and 5 to 16 of the large build were run
+on commit f619b0b with the plain testbench, one or two runs at a time, while
+the machine's load average stood between 30 and 65. The wall times are
+therefore several times those of an idle machine. None of these seeds was
+added to the test list, because the CI run already takes longer than its
+aim.
+
+=========== ============================= ============ ====================== ===============
+Build       Test                          Seeds        Result                 Wall time a run
+=========== ============================= ============ ====================== ===============
+small       ``random_all``                19-34        every run passed       35 s to 581 s
+small       ``random_mix``,               19, 20       every run passed       31 s to 85 s
+            ``random_mix_io``,
+            ``random_evict``
+small       ``random_axi_err``            19           passed                 55 s
+=========== ============================= ============ ====================== ===============
+
+The other seeds of these ranges were not run, for lack of machine time.
+
 Case files
 ----------
 
@@ -1295,6 +1314,16 @@ With a full filter every line of the large build's stream needs two flits
 on the inbound RSP link, the requester's CompAck and the SnpResp of its
 victim. The link carries one flit a cycle, so R-channel use cannot pass 50%
 there.
+
+In ``inbound_full_rate`` both RSP lanes, DAT and R carried a flit in one
+cycle of slice 0 as follows (``make test``, ``<build> top
+inbound_full_rate``, commit 3012806):
+
+=========== ======= ============== ============ ============
+Build       Seeds   Prompt credits Burst phase  Late credits
+=========== ======= ============== ============ ============
+small       1 to 6  1              34 to 43     0 or 1
+=========== ======= ============== ============ ============
 
 ``make coverage`` and the formal and model runs are described above and in
 :doc:`design_review` (Model and proof runs).

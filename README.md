@@ -249,10 +249,6 @@ each is given in `syn/README.rst`.
   Atomic and of an offboarding to depth 10 from recorded states. These are
   bounded checks from named states, not proofs. The undecided tasks are
   listed in `formal/known_failures.list`.
-- `inbound_full_rate` requires at least one cycle in which both RSP lanes,
-  DAT and R each carry a flit. The small build reaches that in only 1 to 3
-  cycles of a run (33 in the large build), so a change of stimulus timing
-  could fail the test with no fault in the design.
 - One part of the tracker arbiter harness's invariant compares the
   arbiter's in-pipeline vector with the group and output registers it is
   decoded from, so that part cannot fail. It is kept as a strengthening
