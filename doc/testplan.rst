@@ -1316,13 +1316,15 @@ victim. The link carries one flit a cycle, so R-channel use cannot pass 50%
 there.
 
 In ``inbound_full_rate`` both RSP lanes, DAT and R carried a flit in one
-cycle of slice 0 as follows (``make test``, ``<build> top
-inbound_full_rate``, commit 3012806):
+cycle of slice 0 in the number of cycles below, for each phase of the test
+(``make test``, ``<build> top inbound_full_rate``, commit 0ddaa62, other
+seeds run by hand).
 
 =========== ======= ============== ============ ============
 Build       Seeds   Prompt credits Burst phase  Late credits
 =========== ======= ============== ============ ============
 small       1 to 6  1              34 to 43     0 or 1
+large       1 to 3  26 to 43       80 to 100    0 to 3
 =========== ======= ============== ============ ============
 
 ``make coverage`` and the formal and model runs are described above and in
