@@ -1324,7 +1324,7 @@ seeds run by hand).
 Build       Seeds   Prompt credits Burst phase  Late credits
 =========== ======= ============== ============ ============
 small       1 to 6  1              34 to 43     0 or 1
-large       1 to 3  26 to 43       80 to 100    0 to 3
+large       1 to 4  26 to 44       72 to 100    0 to 3
 =========== ======= ============== ============ ============
 
 ``make coverage`` and the formal and model runs are described above and in
