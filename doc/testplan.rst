@@ -489,24 +489,29 @@ the small build, seed 18 of its ``io_stream_order``, seeds 5 to 8 of the
 large build, and seed 4 of the large build's ``random_all`` and
 ``hammer_retry`` were not run.
 
-Seeds 19 to 40 of the small build and 5 to 16 of the large build were run
-on commit f619b0b with the plain testbench, one or two runs at a time, while
-the machine's load average stood between 30 and 65. The wall times are
-therefore several times those of an idle machine. None of these seeds was
+Seeds 19 to 40 of the small build and 5 to 16 of the large build were
+started on commit f619b0b with the plain testbench, one or two runs at a
+time, while the machine's load average stood between 13 and 65. The wall
+times are therefore up to several times those of an idle machine, and the
+longest of each row fell in the heaviest load. None of these seeds was
 added to the test list, because the CI run already takes longer than its
 aim.
 
 =========== ============================= ============ ====================== ===============
 Build       Test                          Seeds        Result                 Wall time a run
 =========== ============================= ============ ====================== ===============
-small       ``random_all``                19-34        every run passed       35 s to 581 s
-small       ``random_mix``,               19, 20       every run passed       31 s to 85 s
-            ``random_mix_io``,
-            ``random_evict``
+small       ``random_all``                19-40        every run passed       35 s to 1,838 s
+small       ``random_mix``,               19-40        every run passed       17 s to 69 s
+            ``random_mix_io``
+small       ``random_evict``              19-24        every run passed       21 s to 85 s
 small       ``random_axi_err``            19           passed                 55 s
+large       ``random_all``                5-10         every run passed       139 s to 2,225 s
 =========== ============================= ============ ====================== ===============
 
-The other seeds of these ranges were not run, for lack of machine time.
+Seeds 25 to 40 of ``random_evict`` and 20 to 40 of ``random_axi_err`` in the
+small build, seeds 11 to 16 of the large build's ``random_all``, and the
+large build's other random tests on seeds 5 to 16 were not run, for lack of
+machine time.
 
 Case files
 ----------
