@@ -503,12 +503,12 @@ Build       Test                          Seeds        Result                 Wa
 small       ``random_all``                19-40        every run passed       35 s to 1,838 s
 small       ``random_mix``,               19-40        every run passed       17 s to 69 s
             ``random_mix_io``
-small       ``random_evict``              19-24        every run passed       21 s to 85 s
+small       ``random_evict``              19-25        every run passed       21 s to 85 s
 small       ``random_axi_err``            19           passed                 55 s
 large       ``random_all``                5-10         every run passed       139 s to 2,225 s
 =========== ============================= ============ ====================== ===============
 
-Seeds 25 to 40 of ``random_evict`` and 20 to 40 of ``random_axi_err`` in the
+Seeds 26 to 40 of ``random_evict`` and 20 to 40 of ``random_axi_err`` in the
 small build, seeds 11 to 16 of the large build's ``random_all``, and the
 large build's other random tests on seeds 5 to 16 were not run, for lack of
 machine time.
