@@ -399,13 +399,33 @@ Test                         What it shows
 ``inbound_full_rate``        Four agents stream read misses into slice 0 while the other
                              agents invalidate and write back 24 shared lines and the I/O
                              agent writes full and partial lines. For 2,000 cycles the
-                             memory reorders (20 to 120 cycles) and credits return at once,
-                             then for 2,000 cycles inbound credits reach the senders up to
-                             80 cycles late, outbound credits are held back in stretches and
-                             memory answers in 4 cycles. The test fails unless R carried 4
-                             beats back to back, DAT two, both RSP lanes, DAT and R carried
-                             a flit in one cycle, and late credits held back an RSP lane
-                             and DAT.
+                             memory reorders (20 to 120 cycles) and credits return at once.
+                             For the next 2,000 cycles the fabric holds every RSP and DAT
+                             flit of slice 0 for 24 cycles out of 40 and then lets the
+                             backlog go. For the last 2,000 cycles inbound credits reach
+                             the senders up to 80 cycles late, outbound credits are held
+                             back in stretches and memory answers in 4 cycles. The test
+                             fails unless R carried 4 beats back to back, DAT two, both RSP
+                             lanes, DAT and R carried a flit in one cycle in at least 10
+                             cycles of the burst phase, and late credits held back an RSP
+                             lane and DAT.
+``reset_ports``              Two resets at random points of traffic with writes and
+                             Atomics. From the reset to the release edge every slice is
+                             offered a ReadShared on REQ, a CompAck on each RSP lane and a
+                             WriteData on DAT. No SNP, RSP, DAT, AR, AW or W transfer and no
+                             inbound credit leaves the home before the release edge, none
+                             of the offered flits is taken or logged, and the APB setup
+                             phase in the cycle after the release edge reads
+                             ``INIT_BUSY`` set. In that cycle the testbench returns one
+                             credit on each outbound link and no more, and each slice
+                             serves a miss, a forwarding read and an I/O write on those
+                             credits alone.
+``lanes_same_entry``         The requester's CompAck and the owner's SnpResp of one
+                             forwarded ReadUnique or ReadShared in one cycle, with the
+                             CompAck on either lane, and the WriteData of an I/O WriteFull
+                             and WritePartial in the cycle of both sharers' SnpResps. Every
+                             tracker completes, the line is served again with its latest
+                             data, and nothing is logged.
 ``case:<name>``              A case file of ``dv/tests/cases/``, described below.
 ============================ ================================================================
 
@@ -468,6 +488,30 @@ and seed 12 and the listed seeds 1 to 3 pass with it. Seeds 19 and 20 of
 the small build, seed 18 of its ``io_stream_order``, seeds 5 to 8 of the
 large build, and seed 4 of the large build's ``random_all`` and
 ``hammer_retry`` were not run.
+
+Seeds 19 to 40 of the small build and 5 to 16 of the large build were
+started on commit f619b0b with the plain testbench, one or two runs at a
+time, while the machine's load average stood between 13 and 65. The wall
+times are therefore up to several times those of an idle machine, and the
+longest of each row fell in the heaviest load. None of these seeds was
+added to the test list, because the CI run already takes longer than its
+aim.
+
+=========== ============================= ============ ====================== ===============
+Build       Test                          Seeds        Result                 Wall time a run
+=========== ============================= ============ ====================== ===============
+small       ``random_all``                19-40        every run passed       35 s to 1,838 s
+small       ``random_mix``,               19-40        every run passed       17 s to 69 s
+            ``random_mix_io``
+small       ``random_evict``              19-25        every run passed       21 s to 85 s
+small       ``random_axi_err``            19           passed                 55 s
+large       ``random_all``                5-10         every run passed       139 s to 2,225 s
+=========== ============================= ============ ====================== ===============
+
+Seeds 26 to 40 of ``random_evict`` and 20 to 40 of ``random_axi_err`` in the
+small build, seeds 11 to 16 of the large build's ``random_all``, and the
+large build's other random tests on seeds 5 to 16 were not run, for lack of
+machine time.
 
 Case files
 ----------
@@ -1188,11 +1232,13 @@ in part before.
        no expectation.
    * - Reset in the middle of traffic, first REQ and APB access
      - ``reset_mid``, ``reset_mid_io``, ``evict_reset``,
-       ``offboard_reset``, ``reset_first`` (small, large)
+       ``offboard_reset``, ``reset_first``, ``reset_ports`` (small, large)
      - Reset during traffic, then the APB setup phase in the cycle after
        the release edge and a REQ in the cycle after the first credit. A
        REQ cannot go earlier, because the sender holds no credit until the
-       sweep has ended.
+       sweep has ended. ``reset_ports`` also returns the first SNP, RSP and
+       DAT credits in the cycle after the release edge and offers inbound
+       flits throughout the reset.
    * - Random initial state
      - every test, ``rand_init`` (small seeds 1 to 3, large seeds 1 and 2)
      - Every run starts from random register contents seeded by its test
@@ -1273,6 +1319,18 @@ With a full filter every line of the large build's stream needs two flits
 on the inbound RSP link, the requester's CompAck and the SnpResp of its
 victim. The link carries one flit a cycle, so R-channel use cannot pass 50%
 there.
+
+In ``inbound_full_rate`` both RSP lanes, DAT and R carried a flit in one
+cycle of slice 0 in the number of cycles below, for each phase of the test
+(``make test``, ``<build> top inbound_full_rate``, commit 0ddaa62, other
+seeds run by hand).
+
+=========== ======= ============== ============ ============
+Build       Seeds   Prompt credits Burst phase  Late credits
+=========== ======= ============== ============ ============
+small       1 to 6  1              34 to 43     0 or 1
+large       1 to 4  26 to 44       72 to 100    0 to 3
+=========== ======= ============== ============ ============
 
 ``make coverage`` and the formal and model runs are described above and in
 :doc:`design_review` (Model and proof runs).
