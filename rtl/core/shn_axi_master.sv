@@ -195,15 +195,28 @@ module shn_axi_master
     return DestWait;
   endfunction
 
-  // Compare for the filter pipeline
+  // Register the filter pipeline's compare request
+  logic  wbb_cmp_valid_q;
+  line_t wbb_cmp_addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) wbb_cmp_valid_q <= 1'b0;
+    else wbb_cmp_valid_q <= wbb_cmp_valid_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    wbb_cmp_addr_q <= wbb_cmp_addr_i;
+  end
+
+  // Compare in the next cycle, S2 of the lookup
   wbb_match_t wbb_cmp_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wbb_cmp_q <= '0;
-    end else if (wbb_cmp_valid_i) begin
+    end else if (wbb_cmp_valid_q) begin
       wbb_cmp_q <= wbb_lookup(
-          wbb_cmp_addr_i,
+          wbb_cmp_addr_q,
           ent_valid,
           ent_newest,
           ent_full,

@@ -34,7 +34,7 @@ module shn_sf_pipe
     output logic                     ar_valid_o,
     output sf_ar_t                   ar_o,
     input  logic                     ar_ready_i,
-    // writeback-buffer compare, S2 request and S3 result
+    // writeback-buffer compare, S1 request and S3 result
     output logic                     wbb_cmp_valid_o,
     output line_t                    wbb_cmp_addr_o,
     input  wbb_match_t               wbb_cmp_i,
@@ -375,6 +375,14 @@ module shn_sf_pipe
     );
   end
 
+  // Send the writeback-buffer compare from S1. The AXI master registers it
+  // and compares in S2, so no path crosses between the two units and back
+  // within one cycle.
+  assign wbb_cmp_valid_o = s1_valid_q && !s1_op_q.maint && !s1_op_q.repair && is_read(
+      s1_op_q.op.req.op
+  );
+  assign wbb_cmp_addr_o = s1_op_q.op.req.addr;
+
   // S2: check and correct the set as it leaves the bank. S1 is the cycle in
   // which the bank request registers present the read to the macros.
   sf_set_t s2_word;
@@ -397,11 +405,6 @@ module shn_sf_pipe
       .err_code_o (s2_err_code),
       .err_way_o  (s2_err_way)
   );
-
-  assign wbb_cmp_valid_o = s2_valid_q && !s2_op_q.maint && !s2_op_q.repair && is_read(
-      s2_op_q.op.req.op
-  );
-  assign wbb_cmp_addr_o = s2_op_q.op.req.addr;
 
   // S3: match the tag and select a way
   logic [SfWays-1:0] s3_match;

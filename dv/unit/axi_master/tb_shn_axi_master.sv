@@ -242,6 +242,11 @@ module tb_shn_axi_master;
   bit evict_taken;
   bit rd_taken;
   bit cmp_pending;
+  bit next_valid;
+  int next_trk;
+  int next_line;
+  bit next_reserved;
+  bit next_via_sf;
   bit cmp_exp_hit;
   int cmp_line;
   bit cmp_exp_partial;
@@ -285,6 +290,7 @@ module tb_shn_axi_master;
   int seen_posts;
   int seen_partial_posts;
   int seen_hit_alloc;
+  int seen_dropped;
   int seen_resets;
 
   `include "shn_tb_fail.svh"
@@ -536,19 +542,21 @@ module tb_shn_axi_master;
       end
     end
 
-    // Compare a new read's line in S2
-    wbb_cmp_valid = 1'b0;
-    cmp_pending   = 1'b0;
-    if (traffic_on && chance(read_pct)) begin
+    // Start the read chosen last cycle, which the master compares now, unless
+    // the post of its line is still waiting
+    cmp_pending = 1'b0;
+    if (next_valid) begin
       int t;
       int l;
-      t = pick_free(trk_busy);
-      l = pick_free(line_busy);
-      if (t >= 0 && l >= 0) begin
-        start_read(t, l, chance(sf_pct));
+      t = next_trk;
+      l = next_line;
+      next_valid = 1'b0;
+      if (!next_reserved && line_busy[l]) begin
+        trk_busy[t] = 1'b0;
+        seen_dropped++;
+      end else begin
+        start_read(t, l, next_via_sf);
         if (reads[t].via_sf) begin
-          wbb_cmp_valid = 1'b1;
-          wbb_cmp_addr = lines[l];
           cmp_pending = 1'b1;
           cmp_exp_hit = pending_writes[l] > 0;
           cmp_line = l;
@@ -566,6 +574,32 @@ module tb_shn_axi_master;
                          exp_hit: cmp_exp_hit, match: '0});
         end else begin
           rd_q.push_back(trk_t'(t));
+        end
+      end
+    end
+
+    // Choose the next read and ask for its compare a cycle ahead, as S1 of
+    // the filter pipeline does. Now and then take the line of a post still
+    // waiting, so that the compare may meet its allocation.
+    wbb_cmp_valid = 1'b0;
+    if (traffic_on && chance(read_pct)) begin
+      int t;
+      int l;
+      t = pick_free(trk_busy);
+      l = pick_free(line_busy);
+      if (chance(30) && wr_req_valid && !wr_taken) l = wr_line;
+      else if (chance(30) && evict_wr_valid && !evict_taken) l = evict_line;
+      if (t >= 0 && l >= 0) begin
+        next_valid = 1'b1;
+        next_trk = t;
+        next_line = l;
+        next_reserved = !line_busy[l];
+        next_via_sf = chance(sf_pct);
+        trk_busy[t] = 1'b1;
+        line_busy[l] = 1'b1;
+        if (next_via_sf) begin
+          wbb_cmp_valid = 1'b1;
+          wbb_cmp_addr  = lines[l];
         end
       end
     end
@@ -934,7 +968,7 @@ module tb_shn_axi_master;
     count = done_q.size() + posted_q.size() + rerr_q.size() + berr_q.size() + writes.size()
           + sf_q.size() + rd_q.size();
     for (int t = 0; t < NumTrk; t++) count += reads[t].active;
-    count += wr_req_valid + evict_wr_valid + rd_req_valid;
+    count += wr_req_valid + evict_wr_valid + rd_req_valid + next_valid;
     return count;
   endfunction
 
@@ -975,6 +1009,7 @@ module tb_shn_axi_master;
     rd_taken = 1'b0;
     prev_cmp = 1'b0;
     cmp_pending = 1'b0;
+    next_valid = 1'b0;
     hdr_next = '0;
     for (int l = 0; l < NumLines; l++) begin
       shadow[l] = mem[l];
@@ -1071,6 +1106,7 @@ module tb_shn_axi_master;
     prev_cmp_hit = 1'b0;
     prev_cmp_line = 0;
     cmp_pending = 1'b0;
+    next_valid = 1'b0;
     cmp_exp_hit = 1'b0;
     cmp_line = 0;
     cmp_exp_partial = 1'b0;
@@ -1091,6 +1127,7 @@ module tb_shn_axi_master;
     seen_posts = 0;
     seen_partial_posts = 0;
     seen_hit_alloc = 0;
+    seen_dropped = 0;
     seen_resets = 0;
 
     // Lines differ in their low bits only, so that a wrong match is likely
@@ -1154,8 +1191,8 @@ module tb_shn_axi_master;
         "[cycle %0d] reads: filter %0d, tracker %0d, filter refused %0d, forwarded %0d, waited %0d, bypassed %0d",
         cycle, seen_sf_reads, seen_rd_reads, seen_fallback, seen_forward, seen_wait, seen_bypass);
     $display(
-        "[cycle %0d] posts %0d (partial %0d, eviction %0d), compares meeting an allocation %0d",
-        cycle, seen_posts, seen_partial_posts, seen_evict_posts, seen_hit_alloc);
+        "[cycle %0d] posts %0d (partial %0d, eviction %0d), compares meeting an allocation %0d, dropped %0d",
+        cycle, seen_posts, seen_partial_posts, seen_evict_posts, seen_hit_alloc, seen_dropped);
     $display("[cycle %0d] RRESP errors %0d, BRESP errors %0d, R out of order %0d, resets %0d",
              cycle, seen_rerr, seen_berr, seen_reorder, seen_resets);
     if (seen_sf_reads == 0 || seen_rd_reads == 0 || seen_fallback == 0 || seen_forward == 0

@@ -966,18 +966,24 @@ module tb_shn_sf_pipe;
     end
   endtask
 
+  // The compare is asked at S1 and answered at S3
   task automatic observe_wbb();
     bit want;
-    int idx;
-    idx = -1;
-    foreach (inflight[i]) if (inflight[i].take == cycle - 2) idx = i;
-    want = idx >= 0 && is_read_op(inflight[idx].req.op) && !inflight[idx].repair;
+    int asked;
+    int answered;
+    asked = -1;
+    answered = -1;
+    foreach (inflight[i]) begin
+      if (inflight[i].take == cycle - 1) asked = i;
+      if (inflight[i].take == cycle - 2) answered = i;
+    end
+    want = asked >= 0 && is_read_op(inflight[asked].req.op) && !inflight[asked].repair;
     if (wbb_cmp_valid !== want)
       fail($sformatf("wbb_cmp_valid %0b, expected %0b", wbb_cmp_valid, want));
     if (want) begin
-      check_eq("wbb_cmp_addr", 128'(wbb_cmp_addr), 128'(inflight[idx].req.addr));
+      check_eq("wbb_cmp_addr", 128'(wbb_cmp_addr), 128'(inflight[asked].req.addr));
     end
-    if (idx >= 0) inflight[idx].wbb = wbb_next;
+    if (answered >= 0) inflight[answered].wbb = wbb_next;
   endtask
 
   // error event expected at S3 of a lookup of this set
