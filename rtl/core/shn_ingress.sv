@@ -136,8 +136,9 @@ module shn_ingress
   // ------------------------------------------------------------------
 
   ctrl_t [ReqBufDepth-1:0] ctrl_q;
-  payload_t head_hold_q;
-  logic head_from_ram_q;
+  payload_t head_q;
+  payload_t next_q;
+  logic next_from_ram_q;
   logic [BufPtrW-1:0] buf_wr_q;
   logic [BufPtrW-1:0] buf_rd_q;
   logic [BufCountW-1:0] buf_count_q;
@@ -436,13 +437,15 @@ module shn_ingress
     end
   end
 
-  // Keep the flits in a register file. The entry behind the head is always
-  // read ahead, so that a pop finds the next head in the read data.
+  // Keep the flits in a register file, with the head and the entry behind it
+  // in flops. The register file is read two ahead of the head, so that its
+  // read data feeds only the next-entry register and never the head checks.
   payload_t in_payload;
   payload_t ram_rdata;
-  payload_t head_payload;
-  logic next_in_ram;
-  logic next_is_new;
+  payload_t next_payload;
+  logic head_takes_next;
+  logic head_takes_new;
+  logic next_takes_new;
 
   assign in_payload = '{
           flit: in_entry.flit,
@@ -461,38 +464,43 @@ module shn_ingress
       .waddr_i(buf_wr_q),
       .wdata_i(in_payload),
       .wmask_i('1),
-      .re_i   (int'(buf_count_q) >= 2),
-      .raddr_i(buf_ptr_next(buf_rd_q)),
+      .re_i   (int'(buf_count_q) >= 3),
+      .raddr_i(buf_ptr_next(buf_ptr_next(buf_rd_q))),
       .rdata_o(ram_rdata)
   );
 
   // assemble the head
   always_comb begin
-    head_payload = head_from_ram_q ? ram_rdata : head_hold_q;
-    head.flit = head_payload.flit;
-    head.err = head_payload.err;
-    head.qos_class = head_payload.qos_class;
-    head.agent = head_payload.agent;
-    head.queueable = head_payload.queueable;
+    head.flit = head_q.flit;
+    head.err = head_q.err;
+    head.qos_class = head_q.qos_class;
+    head.agent = head_q.agent;
+    head.queueable = head_q.queueable;
     head.resend = ctrl_q[buf_rd_q].resend;
     head.trk = ctrl_q[buf_rd_q].trk;
     head.trk_freed = ctrl_q[buf_rd_q].trk_freed || released[ctrl_q[buf_rd_q].trk];
   end
 
-  // The next head comes from the read ahead after a pop, or is the flit
-  // arriving now when the buffer holds nothing behind the head.
-  assign next_in_ram = pop && int'(buf_count_q) >= 2;
-  assign next_is_new = in_valid_q && (buf_count_q == '0 || (pop && int'(buf_count_q) == 1));
+  // Find the next head and the entry behind it. Either comes from the flit
+  // arriving now when the buffer holds nothing ahead of it, and the entry
+  // behind the head comes from the read data in the cycle after a pop that
+  // leaves three or more.
+  assign next_payload = next_from_ram_q ? ram_rdata : next_q;
+  assign head_takes_next = pop && int'(buf_count_q) >= 2;
+  assign head_takes_new = in_valid_q && (buf_count_q == '0 || (pop && int'(buf_count_q) == 1));
+  assign next_takes_new = in_valid_q && (pop ? int'(buf_count_q) == 2 : int'(buf_count_q) == 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) head_from_ram_q <= 1'b0;
-    else head_from_ram_q <= next_in_ram;
+    if (!rst_ni) next_from_ram_q <= 1'b0;
+    else next_from_ram_q <= pop && int'(buf_count_q) >= 3;
   end
 
-  // Load the hold register in every cycle. After a pop it is read again
-  // only once it has been loaded with a new head.
+  // Move the head on a pop or on the first flit. The entry behind it loads
+  // in every cycle and is read only while the buffer holds that entry.
   always_ff @(posedge clk_i) begin
-    head_hold_q <= next_is_new ? in_payload : head_payload;
+    if (head_takes_next) head_q <= next_payload;
+    else if (head_takes_new) head_q <= in_payload;
+    next_q <= next_takes_new ? in_payload : next_payload;
   end
 
   // track the freeing of granted trackers
