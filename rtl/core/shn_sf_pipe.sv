@@ -177,6 +177,22 @@ module shn_sf_pipe
   assign replay_set  = replay_q.op.req.addr[SetW-1:0];
   assign alloc_set   = alloc_q.op.req.addr[SetW-1:0];
 
+  // Take a maintenance operation from a register of its own, from its second
+  // cycle on. The operation holds until S0 takes it, so the register then
+  // matches the port and the set compares start at flops. Each operation
+  // waits one cycle more for it.
+  logic      maint_seen_q;
+  maint_op_t maint_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) maint_seen_q <= 1'b0;
+    else maint_seen_q <= maint_valid_i && !maint_ready_o;
+  end
+
+  always_ff @(posedge clk_i) begin
+    maint_q <= maint_i;
+  end
+
   // Hold a set that is in flight
   always_comb begin
     replay_held = 1'b0;
@@ -185,7 +201,7 @@ module shn_sf_pipe
     for (int i = 0; i < HoldStages; i++) begin
       if (hold_valid[i] && hold_set[i] == replay_set) replay_held = 1'b1;
       if (hold_valid[i] && hold_set[i] == alloc_set) alloc_held = 1'b1;
-      if (hold_valid[i] && hold_set[i] == maint_i.set) maint_held = 1'b1;
+      if (hold_valid[i] && hold_set[i] == maint_q.set) maint_held = 1'b1;
     end
   end
 
@@ -195,11 +211,11 @@ module shn_sf_pipe
   always_comb begin
     replay_queued = wq_full && wq_bank_held[replay_set[BankW-1:0]];
     alloc_queued  = wq_full && wq_bank_held[alloc_set[BankW-1:0]];
-    maint_queued  = wq_full && wq_bank_held[maint_i.set[BankW-1:0]];
+    maint_queued  = wq_full && wq_bank_held[maint_q.set[BankW-1:0]];
     for (int i = 0; i < WqSlots; i++) begin
       if (wq_valid[i] && wq_set[i] == replay_set) replay_queued = 1'b1;
       if (wq_valid[i] && wq_set[i] == alloc_set) alloc_queued = 1'b1;
-      if (wq_valid[i] && wq_set[i] == maint_i.set) maint_queued = 1'b1;
+      if (wq_valid[i] && wq_set[i] == maint_q.set) maint_queued = 1'b1;
     end
   end
 
@@ -207,21 +223,21 @@ module shn_sf_pipe
   always_comb begin
     maint_op                       = '0;
     maint_op.op.req.op             = ReqWriteBack;
-    maint_op.op.req.addr[SetW-1:0] = maint_i.set;
+    maint_op.op.req.addr[SetW-1:0] = maint_q.set;
     maint_op.maint                 = 1'b1;
     maint_op.repair                = 1'b0;
-    maint_op.mop                   = maint_i;
+    maint_op.mop                   = maint_q;
   end
 
   assign replay_ok = replay_valid_q && !replay_held && !replay_queued;
   assign alloc_ok = alloc_valid_q && !alloc_held && !alloc_queued;
-  assign maint_ok = maint_valid_i && !init_busy_q && !maint_held && !maint_queued;
+  assign maint_ok = maint_seen_q && !init_busy_q && !maint_held && !maint_queued;
 
   // Flag a candidate that only the write queue holds back. The stream tests
   // count this probe, so keep its name.
   assign wq_stall = (replay_valid_q && !replay_held && replay_queued) ||
       (alloc_valid_q && !alloc_held && alloc_queued) ||
-      (maint_valid_i && !init_busy_q && !maint_held && maint_queued);
+      (maint_seen_q && !init_busy_q && !maint_held && maint_queued);
 
   // Take replays first, then the new request, then maintenance
   assign alloc_spec_taken_o = alloc_ok && !replay_ok;
@@ -683,6 +699,7 @@ module shn_sf_pipe
   `SHN_ASSERT(one_lookup_per_set_a, !set_twice)
   `SHN_ASSERT(no_queued_set_read_a, !s0_valid || !(|(wq_valid & queued_match)))
   `SHN_ASSERT(no_drained_set_read_a, !s0_valid || !drained_match)
+  `SHN_ASSERT(maint_held_a, !maint_seen_q || (maint_valid_i && maint_i == maint_q))
   `SHN_ASSERT(one_taker_a, !(replay_ok && alloc_spec_taken_o))
   `SHN_ASSERT(spec_only_ok_a, !alloc_spec_taken_o || alloc_q.op.err == ReqOk)
   `SHN_ASSERT(ar_push_ready_a, !ar_valid_o || ar_ready_i)
@@ -696,7 +713,7 @@ module shn_sf_pipe
       !(s4_valid_q && s4_op_q.repair) || !(ar_valid_o || job_valid_o || victim_valid_o || dec_o.retry))
   `SHN_ASSERT(maint_victim_only_a, !maint_done_valid_o || !(ar_valid_o || job_valid_o))
   `SHN_ASSERT_ONEHOT0(match_onehot_a, s3_valid_q ? s3_match : '0)
-  `SHN_ASSERT(wq_stall_candidate_a, !wq_stall || replay_valid_q || alloc_valid_q || maint_valid_i)
+  `SHN_ASSERT(wq_stall_candidate_a, !wq_stall || replay_valid_q || alloc_valid_q || maint_seen_q)
   `SHN_ASSERT_KNOWN(wq_stall_known_a, wq_stall)
   `SHN_ASSERT_KNOWN(dec_valid_known_a, dec_valid_o)
   `SHN_ASSERT_KNOWN(ar_valid_known_a, ar_valid_o)

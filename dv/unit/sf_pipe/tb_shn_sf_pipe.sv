@@ -633,6 +633,7 @@ module tb_shn_sf_pipe;
     int take;
   } mop_t;
   mop_t mq[$];
+  bit maint_seen;
   mop_t minflight[$];
   maint_done_t mlast;
   bit trk_busy[NumTrk];
@@ -855,7 +856,7 @@ module tb_shn_sf_pipe;
     want_alloc = aq_valid && !want_replay && !set_held(set_index(aq_op.req.addr)) &&
         !bank_stalled(set_index(aq_op.req.addr));
     want_ready = !init_busy && (!rq_valid || want_replay);
-    want_maint = maint_valid && !init_busy && !want_replay && !want_alloc &&
+    want_maint = maint_valid && maint_seen && !init_busy && !want_replay && !want_alloc &&
         !set_held(int'(maint_op.set)) && !bank_stalled(int'(maint_op.set));
     if (maint_ready !== want_maint)
       fail($sformatf("maint_ready %0b, expected %0b", maint_ready, want_maint));
@@ -868,7 +869,7 @@ module tb_shn_sf_pipe;
     // the probe is high while the write queue alone holds back a candidate
     want_stall = rq_valid && wq_only(set_index(rq_op.req.addr));
     want_stall |= aq_valid && wq_only(set_index(aq_op.req.addr));
-    want_stall |= maint_valid && !init_busy && wq_only(int'(maint_op.set));
+    want_stall |= maint_valid && maint_seen && !init_busy && wq_only(int'(maint_op.set));
     if (dut.wq_stall !== want_stall)
       fail($sformatf("wq_stall %0b, expected %0b", dut.wq_stall, want_stall));
     if (want_stall) wq_stall_cycles++;
@@ -914,6 +915,8 @@ module tb_shn_sf_pipe;
     if (second >= 0) queued.delete(second);
     if (drained >= 0) queued.delete(drained);
 
+    // an operation is taken from its second cycle on
+    maint_seen = maint_valid && !want_maint;
     if (want_maint) begin
       mop_t mo;
       mo = mq.pop_front();
@@ -1349,6 +1352,7 @@ module tb_shn_sf_pipe;
     mq.delete();
     minflight.delete();
     maint_valid = 1'b0;
+    maint_seen = 0;
     rq_valid = 0;
     aq_valid = 0;
     recent.delete();
