@@ -352,13 +352,9 @@ module shn_ingress
   // Grant of a tracker to a waiting class
   // ------------------------------------------------------------------
 
+  trk_mask_t grantable_now;
   trk_mask_t candidate;
   trk_mask_t shared_candidate;
-  trk_t shared_lowest;
-  logic new_candidate;
-  logic new_shared;
-  logic new_first;
-  logic any_shared;
   class_mask_t reserved_candidate;
   retry_count_t head_count[NumQos];
   logic grant_valid;
@@ -376,20 +372,12 @@ module shn_ingress
   wait_ptr_t retry_slot;
 
   always_comb begin
-    // A tracker reported grantable in this cycle is a candidate at once. The
-    // report arrives late from the tracker table, so it bypasses the priority
-    // encoder and is only compared with the encoder's result.
-    candidate = free_now | (busy_now & grantable_q & ~hold_q);
+    // a tracker reported grantable in this cycle is a candidate at once
+    grantable_now = grantable_q;
+    if (trk_grantable_valid_i) grantable_now[trk_grantable_i] = 1'b1;
+    candidate = free_now | (busy_now & grantable_now & ~hold_q);
     shared_candidate = candidate & SharedMask;
-    shared_lowest = lowest_trk(shared_candidate);
-    new_candidate = trk_grantable_valid_i && busy_now[trk_grantable_i] && !hold_q[trk_grantable_i];
-    new_shared = new_candidate && !ReservedMask[trk_grantable_i];
-    new_first = new_shared && (!(|shared_candidate) || trk_grantable_i < shared_lowest);
-    any_shared = |shared_candidate || new_shared;
-    for (int k = 0; k < NumQos; k++) begin
-      reserved_candidate[k] = (candidate[k] || (new_candidate && trk_grantable_i == trk_t'(k))) &&
-          waiting[k];
-    end
+    for (int k = 0; k < NumQos; k++) reserved_candidate[k] = candidate[k] && waiting[k];
 
     // pick a shared tracker for the top class, else a reserved one for its own
     grant_valid = 1'b0;
@@ -397,9 +385,9 @@ module shn_ingress
     grant_class = '0;
     if (no_retry_take) begin
       grant_valid = 1'b0;
-    end else if (rsp_room_one && any_waiting && any_shared) begin
+    end else if (rsp_room_one && any_waiting && |shared_candidate) begin
       grant_valid = 1'b1;
-      grant_trk   = new_first ? trk_grantable_i : shared_lowest;
+      grant_trk   = lowest_trk(shared_candidate);
       grant_class = highest_class(waiting);
     end else if (rsp_room_one && |reserved_candidate) begin
       grant_valid = 1'b1;
@@ -759,26 +747,6 @@ module shn_ingress
   `SHN_ASSERT(alloc_held_owner_a, alloc_valid_o && hold_q[alloc_o.trk] |-> head_holds_trk)
   `SHN_ASSERT(reserved_own_class_a,
               alloc_valid_o && ReservedMask[alloc_o.trk] |-> alloc_o.trk == trk_t'(head.qos_class))
-  // Check the bypassed grant choice against the full encoder
-  trk_mask_t   grantable_check;
-  trk_mask_t   candidate_check;
-  trk_mask_t   shared_check;
-  class_mask_t reserved_check;
-  logic        shared_grant_check;
-
-  always_comb begin
-    grantable_check = grantable_q;
-    if (trk_grantable_valid_i) grantable_check[trk_grantable_i] = 1'b1;
-    candidate_check = free_now | (busy_now & grantable_check & ~hold_q);
-    shared_check = candidate_check & SharedMask;
-    for (int k = 0; k < NumQos; k++) reserved_check[k] = candidate_check[k] && waiting[k];
-    shared_grant_check = !no_retry_take && rsp_room_one && any_waiting && |shared_check;
-  end
-
-  `SHN_ASSERT(grant_shared_any_a, any_shared == |shared_check)
-  `SHN_ASSERT(grant_shared_lowest_a,
-              !shared_grant_check || (grant_valid && grant_trk == lowest_trk(shared_check)))
-  `SHN_ASSERT(grant_reserved_a, reserved_candidate == reserved_check)
   `SHN_ASSERT(grant_not_alloc_a, !(grant_valid && alloc_valid_o && grant_trk == alloc_o.trk))
   `SHN_ASSERT(grant_has_waiter_a, grant_valid |-> waiting[grant_class] && grant_count != '0)
   `SHN_ASSERT(grant_head_a,
