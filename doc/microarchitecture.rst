@@ -106,8 +106,11 @@ but the hazard unit and the filter pipeline ignore it.
 
 The REQ buffer keeps its flits in a register file, and the few bits that a
 release updates (the granted tracker and whether it is free) in flops. The
-entry behind the head is read ahead and the head is held in a register, so
-a pop never waits for a read.
+head and the entry behind it are also held in flops, and the register file
+is read two entries ahead of the head. Its read data is therefore loaded
+only into the register of the entry behind the head, and the head checks
+start from flops. A pop never waits for a read, and a flit still becomes
+the head in the cycle after it enters an empty buffer.
 
 The filter pipeline registers the request in the allocation cycle and may
 take it into S0 in the next cycle. ``alloc_spec_taken`` with
@@ -260,9 +263,11 @@ owner as recorded.
 S4 pushes the first memory read to the AXI master and the first snoop job
 to the snoop unit directly when their ``ready`` is high in that cycle;
 ``ready`` there means the queue has room for a push in this cycle whatever
-else is pushed. The writeback buffer compare is requested in S2
-(``wbb_cmp_valid``) and answered in S3 (``wbb_cmp``), and S4 passes the match
-along with the read.
+else is pushed. The writeback buffer compare is requested in S1
+(``wbb_cmp_valid``, ``wbb_cmp_addr``). The AXI master registers the request,
+compares it with its entries in S2 and answers in S3 (``wbb_cmp``), and S4
+passes the match along with the read. Both links between the two units thus
+start and end at flops.
 
 Snoop jobs
 ~~~~~~~~~~
@@ -532,7 +537,11 @@ Maintenance
 starts ``shn_maint_ctrl``, which runs one operation at a time. The
 sequencer offers operations to S0 on ``maint_valid``, and S0 takes one
 (``maint_ready``) only in a cycle in which it takes no replay and no new
-request. S4 answers each operation taken with exactly one ``maint_done``,
+request. The filter pipeline registers the operation and takes it from
+that register, no earlier than in its second cycle on the port, so that
+the compare of its set with the sets in flight starts at flops. The
+operation must therefore hold until it is taken, which costs each one a
+cycle. S4 answers each operation taken with exactly one ``maint_done``,
 in order. ``shn_sf_maint`` computes that answer from the corrected set: the way
 to remove, the victim image handed to the eviction engine, the entry left in
 the way, and ``more`` when another way of the set still records the agent.
@@ -599,10 +608,11 @@ S0       arbitration between replay, new request, maintenance and the
          candidate is skipped when an operation in S1 to S5 or an entry of
          the write queue holds its set, or when the write queue is full and
          holds its bank.
-S1       bank access. The bank's request registers hold the read.
+S1       bank access. The bank's request registers hold the read. The
+         writeback buffer compare is requested.
 S2       set word from the bank, SECDED check and correction of the 16
-         entries, check bits included, and of the LRU field. The writeback buffer compare is
-         requested.
+         entries, check bits included, and of the LRU field. The AXI
+         master compares the line with its writeback buffer.
 S3       tag match, sharer decode, LRU victim, writeback buffer match.
 S4       decision. Cancel if the hazard unit chained the request, if a
          replay went stale, or if a victim is needed and no eviction entry

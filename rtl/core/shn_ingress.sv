@@ -481,10 +481,9 @@ module shn_ingress
     head.trk_freed = ctrl_q[buf_rd_q].trk_freed || released[ctrl_q[buf_rd_q].trk];
   end
 
-  // Find the next head and the entry behind it. Either comes from the flit
-  // arriving now when the buffer holds nothing ahead of it, and the entry
-  // behind the head comes from the read data in the cycle after a pop that
-  // leaves three or more.
+  // Pick the next head and the entry behind it. Either can be the flit
+  // arriving now, and the entry behind the head is the read data in the
+  // cycle after a pop from three or more.
   assign next_payload = next_from_ram_q ? ram_rdata : next_q;
   assign head_takes_next = pop && int'(buf_count_q) >= 2;
   assign head_takes_new = in_valid_q && (buf_count_q == '0 || (pop && int'(buf_count_q) == 1));
