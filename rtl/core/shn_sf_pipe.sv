@@ -34,7 +34,7 @@ module shn_sf_pipe
     output logic                     ar_valid_o,
     output sf_ar_t                   ar_o,
     input  logic                     ar_ready_i,
-    // writeback-buffer compare, S2 request and S3 result
+    // writeback-buffer compare, S1 request and S3 result
     output logic                     wbb_cmp_valid_o,
     output line_t                    wbb_cmp_addr_o,
     input  wbb_match_t               wbb_cmp_i,
@@ -177,6 +177,22 @@ module shn_sf_pipe
   assign replay_set  = replay_q.op.req.addr[SetW-1:0];
   assign alloc_set   = alloc_q.op.req.addr[SetW-1:0];
 
+  // Take a maintenance operation from a register of its own, from its second
+  // cycle on. The operation holds until S0 takes it, so the register then
+  // matches the port and the set compares start at flops. Each operation
+  // waits one cycle more for it.
+  logic      maint_seen_q;
+  maint_op_t maint_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) maint_seen_q <= 1'b0;
+    else maint_seen_q <= maint_valid_i && !maint_ready_o;
+  end
+
+  always_ff @(posedge clk_i) begin
+    maint_q <= maint_i;
+  end
+
   // Hold a set that is in flight
   always_comb begin
     replay_held = 1'b0;
@@ -185,7 +201,7 @@ module shn_sf_pipe
     for (int i = 0; i < HoldStages; i++) begin
       if (hold_valid[i] && hold_set[i] == replay_set) replay_held = 1'b1;
       if (hold_valid[i] && hold_set[i] == alloc_set) alloc_held = 1'b1;
-      if (hold_valid[i] && hold_set[i] == maint_i.set) maint_held = 1'b1;
+      if (hold_valid[i] && hold_set[i] == maint_q.set) maint_held = 1'b1;
     end
   end
 
@@ -195,11 +211,11 @@ module shn_sf_pipe
   always_comb begin
     replay_queued = wq_full && wq_bank_held[replay_set[BankW-1:0]];
     alloc_queued  = wq_full && wq_bank_held[alloc_set[BankW-1:0]];
-    maint_queued  = wq_full && wq_bank_held[maint_i.set[BankW-1:0]];
+    maint_queued  = wq_full && wq_bank_held[maint_q.set[BankW-1:0]];
     for (int i = 0; i < WqSlots; i++) begin
       if (wq_valid[i] && wq_set[i] == replay_set) replay_queued = 1'b1;
       if (wq_valid[i] && wq_set[i] == alloc_set) alloc_queued = 1'b1;
-      if (wq_valid[i] && wq_set[i] == maint_i.set) maint_queued = 1'b1;
+      if (wq_valid[i] && wq_set[i] == maint_q.set) maint_queued = 1'b1;
     end
   end
 
@@ -207,21 +223,21 @@ module shn_sf_pipe
   always_comb begin
     maint_op                       = '0;
     maint_op.op.req.op             = ReqWriteBack;
-    maint_op.op.req.addr[SetW-1:0] = maint_i.set;
+    maint_op.op.req.addr[SetW-1:0] = maint_q.set;
     maint_op.maint                 = 1'b1;
     maint_op.repair                = 1'b0;
-    maint_op.mop                   = maint_i;
+    maint_op.mop                   = maint_q;
   end
 
   assign replay_ok = replay_valid_q && !replay_held && !replay_queued;
   assign alloc_ok = alloc_valid_q && !alloc_held && !alloc_queued;
-  assign maint_ok = maint_valid_i && !init_busy_q && !maint_held && !maint_queued;
+  assign maint_ok = maint_seen_q && !init_busy_q && !maint_held && !maint_queued;
 
   // Flag a candidate that only the write queue holds back. The stream tests
   // count this probe, so keep its name.
   assign wq_stall = (replay_valid_q && !replay_held && replay_queued) ||
       (alloc_valid_q && !alloc_held && alloc_queued) ||
-      (maint_valid_i && !init_busy_q && !maint_held && maint_queued);
+      (maint_seen_q && !init_busy_q && !maint_held && maint_queued);
 
   // Take replays first, then the new request, then maintenance
   assign alloc_spec_taken_o = alloc_ok && !replay_ok;
@@ -375,6 +391,14 @@ module shn_sf_pipe
     );
   end
 
+  // Send the writeback-buffer compare from S1. The AXI master registers it
+  // and compares in S2, so no path crosses between the two units and back
+  // within one cycle.
+  assign wbb_cmp_valid_o = s1_valid_q && !s1_op_q.maint && !s1_op_q.repair && is_read(
+      s1_op_q.op.req.op
+  );
+  assign wbb_cmp_addr_o = s1_op_q.op.req.addr;
+
   // S2: check and correct the set as it leaves the bank. S1 is the cycle in
   // which the bank request registers present the read to the macros.
   sf_set_t s2_word;
@@ -397,11 +421,6 @@ module shn_sf_pipe
       .err_code_o (s2_err_code),
       .err_way_o  (s2_err_way)
   );
-
-  assign wbb_cmp_valid_o = s2_valid_q && !s2_op_q.maint && !s2_op_q.repair && is_read(
-      s2_op_q.op.req.op
-  );
-  assign wbb_cmp_addr_o = s2_op_q.op.req.addr;
 
   // S3: match the tag and select a way
   logic [SfWays-1:0] s3_match;
@@ -680,6 +699,7 @@ module shn_sf_pipe
   `SHN_ASSERT(one_lookup_per_set_a, !set_twice)
   `SHN_ASSERT(no_queued_set_read_a, !s0_valid || !(|(wq_valid & queued_match)))
   `SHN_ASSERT(no_drained_set_read_a, !s0_valid || !drained_match)
+  `SHN_ASSERT(maint_held_a, !maint_seen_q || (maint_valid_i && maint_i == maint_q))
   `SHN_ASSERT(one_taker_a, !(replay_ok && alloc_spec_taken_o))
   `SHN_ASSERT(spec_only_ok_a, !alloc_spec_taken_o || alloc_q.op.err == ReqOk)
   `SHN_ASSERT(ar_push_ready_a, !ar_valid_o || ar_ready_i)
@@ -693,7 +713,7 @@ module shn_sf_pipe
       !(s4_valid_q && s4_op_q.repair) || !(ar_valid_o || job_valid_o || victim_valid_o || dec_o.retry))
   `SHN_ASSERT(maint_victim_only_a, !maint_done_valid_o || !(ar_valid_o || job_valid_o))
   `SHN_ASSERT_ONEHOT0(match_onehot_a, s3_valid_q ? s3_match : '0)
-  `SHN_ASSERT(wq_stall_candidate_a, !wq_stall || replay_valid_q || alloc_valid_q || maint_valid_i)
+  `SHN_ASSERT(wq_stall_candidate_a, !wq_stall || replay_valid_q || alloc_valid_q || maint_seen_q)
   `SHN_ASSERT_KNOWN(wq_stall_known_a, wq_stall)
   `SHN_ASSERT_KNOWN(dec_valid_known_a, dec_valid_o)
   `SHN_ASSERT_KNOWN(ar_valid_known_a, ar_valid_o)
