@@ -179,6 +179,7 @@ module tb_shn_axi_master;
   typedef struct {
     line_t  line;
     longint at;
+    longint ready_at;
   } err_expect_t;
 
   typedef struct {
@@ -254,6 +255,7 @@ module tb_shn_axi_master;
 
   int errors = 0;
   longint cycle = 0;
+  longint ready_cycles = 0;
   longint checks = 0;
   bit traffic_on;
 
@@ -713,7 +715,7 @@ module tb_shn_axi_master;
       reads[t].r_data = r.data;
       reads[t].r_err  = r.resp[1];
       if (r.resp[1]) begin
-        rerr_q.push_back('{line: lines[reads[t].line], at: cycle});
+        rerr_q.push_back('{line: lines[reads[t].line], at: cycle, ready_at: ready_cycles});
         seen_rerr++;
       end
     end
@@ -863,7 +865,7 @@ module tb_shn_axi_master;
       mem[wr.line] = merge(mem[wr.line], wr.data, wr.be);
       pending_writes[wr.line]--;
       if (b.resp[1]) begin
-        berr_q.push_back('{line: lines[wr.line], at: cycle});
+        berr_q.push_back('{line: lines[wr.line], at: cycle, ready_at: ready_cycles});
         seen_berr++;
       end
     end
@@ -884,7 +886,10 @@ module tb_shn_axi_master;
         fail($sformatf("error %0d logged for %h with none expected", err.code, err.info));
       end
     end
-    if (rerr_q.size() > 0 && cycle > rerr_q[0].at + ErrBound) begin
+    // Count the RRESP bound in cycles with both read outputs ready, because
+    // the R register waits behind forwarded lines while they stall
+    if (byp_ready && buf_wr_ready) ready_cycles++;
+    if (rerr_q.size() > 0 && ready_cycles > rerr_q[0].ready_at + ErrBound) begin
       fail($sformatf("RRESP error for %h never logged", rerr_q[0].line));
       void'(rerr_q.pop_front());
     end

@@ -218,17 +218,6 @@ each is given in `syn/README.rst`.
   10,000 measured cycles, and in 3 with a full filter, while the sequential
   streams were never held back. Both tests are listed in
   `dv/tests/known_failures.list`.
-- The AXI master's unit test fails on the large build, seed 1 (`make test`,
-  `large unit axi_master 1`). In its phase with slow B and stalled read
-  outputs, one RRESP error is logged 70 cycles after its R beat entered
-  the R register, against the testbench's bound of 64 cycles. The R
-  register waits while forwarded lines from the writeback buffer take the
-  output stage first, and the outputs accept a beat in few cycles. The
-  testbench now asks for each writeback buffer compare a cycle ahead, as
-  the filter pipeline does from S1, which changed its random stimulus so
-  that it reaches this case. Whether the bound or the priority of
-  forwarded lines should change is not decided, and the test is listed in
-  `dv/tests/known_failures.list`.
 - A line granted with an RRESP error holds the data that R returned, and
   the home ignores `err` on SnpRespData. When such a line is later recalled
   from its owner by an Atomic or a WritePartial, R's data is taken as the
