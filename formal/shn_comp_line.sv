@@ -570,9 +570,11 @@ module shn_comp_line
         (u_hazard.rereport_pending_q & ~active_q) != '0 ||
         (hz_res_valid && !active_q[hz_res_trk]) ||
         (hz_rereport_valid && !active_q[hz_rereport_trk]) || (wake_valid && !active_q[wake_trk]) ||
-        ((u_hazard.wake_pending_q | u_hazard.rereport_pending_q) & looked_q) != '0 ||
+        (u_hazard.rereport_pending_q & looked_q) != '0 ||
+        (u_hazard.wake_pending_q & u_hazard.waiting_q[NumTrk-1:0]) != '0 ||
         (hz_res_valid && looked_q[hz_res_trk]) ||
-        (hz_rereport_valid && looked_q[hz_rereport_trk]) || (wake_valid && looked_q[wake_trk]) ||
+        (hz_rereport_valid && looked_q[hz_rereport_trk]) ||
+        (wake_valid && u_hazard.waiting_q[wake_trk]) ||
         (u_hazard.waiting_q & ~u_hazard.valid_q) != '0 ||
         (u_hazard.tail_q & ~u_hazard.valid_q) != '0 ||
         (u_hazard.waiting_q[NumTrk-1:0] & ~u_hazard.chained_q) != '0;

@@ -164,6 +164,15 @@ module tb_shn_comp_line
     dec.fwd = 1'b0;
     dec.wb_post = 1'b0;
     dec.job.own_valid = 1'b0;
+
+    // Decide a write as the filter pipeline does. An I/O write that answered
+    // with CompData or skipped its memory write would never pass the Comp and
+    // post steps of its stream, and every later write of the stream would wait.
+    if (op_q[dec.trk] inside {ReqWriteFull, ReqWritePartial}) begin
+      dec.wb_post = 1'b1;
+      dec.send_data = 1'b0;
+      dec.mem_read = 1'b0;
+    end
     evict_free = ($urandom % 2) == 0;
     job_ready = ($urandom % 2) == 0;
     snp_done_valid = ($urandom % 4) == 0;
@@ -197,6 +206,13 @@ module tb_shn_comp_line
     trk_rsp_ready = ($urandom % 4) != 0;
     trk_dat_ready = ($urandom % 4) != 0;
   endtask
+
+  // Record the operation of each allocated tracker
+  req_op_e op_q[NumTrk];
+
+  always_ff @(posedge clk) begin
+    if (u_harness.alloc_valid) op_q[u_harness.alloc.trk] <= u_harness.alloc.req.op;
+  end
 
   // Post every memory write in the cycle after it is taken
   logic  write_sent_q;

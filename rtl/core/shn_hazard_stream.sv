@@ -217,6 +217,28 @@ module shn_hazard_stream
               link_valid_q |-> !(release_valid_i && release_trk_i == link_trk_q))
   `SHN_ASSERT(pred_member_a, (pred_valid_q & ~member_q) == '0)
 
+`ifndef SYNTHESIS
+  // Record the steps each tracker has taken since its allocation. A member
+  // released without its post or its Comp would hold every later write of
+  // its stream for good, because its successor waits for both steps.
+  steps_t [NumTrk-1:0] taken_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q <= '0;
+    end else begin
+      for (int x = 0; x < NumSteps; x++) begin
+        if (step_valid[x]) taken_q[step_trk[x]][x] <= 1'b1;
+      end
+      if (alloc_valid_i) taken_q[alloc_i.trk] <= '0;
+    end
+  end
+
+  `SHN_ASSERT(release_after_steps_a,
+              release_valid_i && member_q[release_trk_i] |->
+                  taken_q[release_trk_i][StepPost] && taken_q[release_trk_i][StepComp])
+`endif
+
   // the tail of a stream is a live member
   for (genvar s = 0; s < NumStreams; s++) begin : gen_tail_check
     `SHN_ASSERT(tail_member_a, tail_valid_q[s] |-> member_q[tail_q[s]])
