@@ -547,7 +547,7 @@ module shn_comp_line
   logic [NumEntries-1:0] evict_pending;
   entry_idx_t alloc_entry;
   entry_idx_t evict_entry;
-  logic [10:0] hazard_terms;
+  logic [11:0] hazard_terms;
   logic hazard_bad;
 
   assign alloc_entry = entry_idx_t'(u_hazard.alloc_ins_trk_q);
@@ -601,6 +601,24 @@ module shn_comp_line
            (u_hazard.evict_wake_valid_q && u_hazard.evict_wake_idx_q == e)) &&
           (!u_hazard.valid_q[NumTrk+e] || u_hazard.waiting_q[NumTrk+e])) begin
         hazard_terms[6] = 1'b1;
+      end
+    end
+
+    // Re-reports, each for a tracker that waits on a new eviction entry
+    // whose wake has not yet left
+    if ((u_hazard.rereport_pending_q & (u_hazard.rereport_pending_q - 1'b1)) != '0) hazard_terms[11] = 1'b1;
+    for (int t = 0; t < NumTrk; t++) begin
+      if (u_hazard.rereport_pending_q[t] || (hz_rereport_valid && hz_rereport_trk == trk_t'(t)))
+      begin
+        if (!u_hazard.waiting_q[t] || int'(u_hazard.waits_on_q[t]) < NumTrk ||
+            int'(u_hazard.waits_on_q[t]) >= NumEntries ||
+            evict_head_q[int'(u_hazard.waits_on_q[t])-NumTrk]) begin
+          hazard_terms[11] = 1'b1;
+        end
+        if (u_hazard.rereport_pending_q[t] && u_hazard.evict_wake_valid_q &&
+            int'(u_hazard.evict_wake_idx_q) + NumTrk == int'(u_hazard.waits_on_q[t])) begin
+          hazard_terms[11] = 1'b1;
+        end
       end
     end
 

@@ -319,8 +319,10 @@ module shn_hazard
 
   always_comb begin
     waits_on_d = waits_on_q;
-    wake_kill = '0;
     rereport_set = '0;
+
+    // drop the queued wake of a released tracker
+    wake_kill = release_vec[NumTrk-1:0];
 
     // free released entries
     valid_d   = valid_q & ~release_vec;
@@ -360,7 +362,7 @@ module shn_hazard
         end
         chained_d = chained_d | evict_head_vec[NumTrk-1:0];
         rereport_set = evict_head_vec[NumTrk-1:0];
-        wake_kill = evict_head_vec[NumTrk-1:0];
+        wake_kill = wake_kill | evict_head_vec[NumTrk-1:0];
       end
     end
 

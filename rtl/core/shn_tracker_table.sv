@@ -228,7 +228,10 @@ module shn_tracker_table
         hz_hit[t] = 1'b1;
         hz_chained[t] = 1'b1;
       end
-      wake_hit[t] = wake_valid_i && wake_trk_i == trk_t'(t);
+      // Drop a wake that meets a new allocation. It was owed to the tracker
+      // released in this cycle, and the new request learns its chain place
+      // from its own result.
+      wake_hit[t] = wake_valid_i && wake_trk_i == trk_t'(t) && !alloc_hit[t];
       dec_hit[t] = dec_valid_i && dec_i.trk == trk_t'(t);
       done_hit[t] = snp_done_valid_i && snp_done_i.htxn == trk_htxn(trk_t'(t));
       rd_done_hit[t] = rd_done_valid_i && rd_done_i.trk == trk_t'(t);

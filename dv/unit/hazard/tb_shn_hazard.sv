@@ -139,6 +139,7 @@ module tb_shn_hazard;
 
   int stream_q[NumStreamsUsed][$];
   bit trk_member[NumTrk];
+  bit trk_early[NumTrk];
   int trk_stream[NumTrk];
   longint trk_alloc_at[NumTrk];
   longint trk_step_at[NumTrk][NumSteps];
@@ -175,6 +176,7 @@ module tb_shn_hazard;
   int seen_wakes;
   int seen_evict_wakes;
   int seen_two_releases;
+  int seen_early_release;
   int seen_reuse;
   int seen_alloc_around[5];
   int seen_evict_around[5];
@@ -248,6 +250,7 @@ module tb_shn_hazard;
       trk_displaced[t] = -100;
       trk_revoke_since[t] = -1;
       trk_member[t] = 1'b0;
+      trk_early[t] = 1'b0;
       trk_plan_post[t] = 1'b0;
       trk_plan_comp[t] = 1'b0;
       trk_post_at[t] = -1;
@@ -476,6 +479,7 @@ module tb_shn_hazard;
   int race_pct;
   int stream_pct;
   int reuse_pct;
+  int early_pct;
   int num_lines;
   int num_streams;
   bit force_alloc;
@@ -585,6 +589,8 @@ module tb_shn_hazard;
       if (r > 0) seen_two_releases++;
       entry_release_at[pick] = -1;
       entry_free_cycle[pick] = cycle;
+      if (trk_early[pick] && !entry_granted[pick]) seen_early_release++;
+      trk_early[pick] = 1'b0;
       if (trk_err[pick]) begin
         trk_err[pick] = 1'b0;
       end else begin
@@ -659,6 +665,14 @@ module tb_shn_hazard;
       if (entry_valid[t] && entry_granted[t] && !entry_looked[t] && !trk_rereport_owed[t]
           && entry_lookup_at[t] <= cycle && line_evict_cycle[entry_line[t]] < cycle - EvictQuiet)
         candidates.push_back(t);
+
+      // Take a head whose wake is still queued, as the filter pipeline does
+      // with a replay handed over in the cycle that the wait ended
+      if (entry_valid[t] && !entry_granted[t] && !entry_looked[t] && !trk_rereport_owed[t]
+          && !trk_res_pending[t] && !trk_member[t] && queue_pos(entry_line[t], t) == 0
+          && line_release_cycle[entry_line[t]] < cycle && entry_lookup_at[t] <= cycle
+          && line_evict_cycle[entry_line[t]] < cycle - EvictQuiet && $urandom_range(99) < early_pct)
+        candidates.push_back(t);
     end
     if (candidates.size() > 0) begin
       pick = candidates[$urandom_range(candidates.size()-1)];
@@ -670,6 +684,10 @@ module tb_shn_hazard;
       lookup_trk = trk_t'(pick);
       entry_looked[pick] = 1'b1;
       entry_release_at[pick] = cycle + 1 + longint'($urandom_range(12));
+      trk_early[pick] = !entry_granted[pick];
+
+      // release an early lookup at once, so that it races its own wake
+      if (trk_early[pick]) entry_release_at[pick] = cycle + 1;
       // A stream write posts and sends Comp before it may release. Other
       // trackers sometimes post or send Comp too, which the unit ignores.
       if (trk_member[pick]) begin
@@ -785,6 +803,7 @@ module tb_shn_hazard;
       alloc.req.txn = txn_t'($urandom);
       alloc.req.stream = stream_t'($urandom_range(num_streams - 1));
       trk_member[new_trk] = 1'b0;
+      trk_early[new_trk] = 1'b0;
       // I/O writes, and writes of a caching agent that belong to no stream
       if ($urandom_range(99) < stream_pct) begin
         alloc.req.op = ($urandom_range(1)) ? ReqWriteFull : ReqWritePartial;
@@ -914,6 +933,8 @@ module tb_shn_hazard;
       seen_evict_around[d] = 0;
     end
     reuse_pct = 30;
+    early_pct = 0;
+    seen_early_release = 0;
     for (int s = 0; s < NumStreamsUsed; s++) stream_max_in_flight[s] = 0;
     rst_cycles = 0;
     rst_n = 1'b0;
@@ -990,6 +1011,24 @@ module tb_shn_hazard;
     reuse_pct  = 50;
     run_cycles(PhaseCycles / 2, 1'b1);
     drain("phase 6");
+
+    // Heads look up before their wake has left and release in the next
+    // cycle, so that a wake still queued meets the release of its tracker.
+    $display("[cycle %0d] phase 7: lookups ahead of their wake, released at once", cycle);
+    num_lines  = 2;
+    alloc_pct  = 80;
+    evict_pct  = 5;
+    err_pct    = 0;
+    race_pct   = 80;
+    stream_pct = 0;
+    reuse_pct  = 50;
+    early_pct  = 50;
+    run_cycles(PhaseCycles / 2, 1'b1);
+    drain("phase 7");
+    early_pct = 0;
+    $display("[cycle %0d] phase 7: %0d trackers released with their wake still owed", cycle,
+             seen_early_release);
+    if (seen_early_release == 0) fail("no tracker was released with its wake still owed");
 
     $display("[cycle %0d] scenarios: race release +0 %0d, +1 %0d, +2 %0d", cycle, seen_race[0],
              seen_race[1], seen_race[2]);
