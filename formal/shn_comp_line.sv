@@ -726,6 +726,7 @@ module shn_comp_line
   logic [NumTrk-1:0] state_settled;
   logic [NumTrk-1:0] state_replay_ok;
   logic [NumTrk-1:0] state_answer_due;
+  logic [NumTrk-1:0] state_release_ok;
   logic [NumTrk-1:0] release_named;
   logic table_bad;
 
@@ -753,6 +754,9 @@ module shn_comp_line
     assign state_answer_due[t] = u_tracker_table.gen_trk[t].u_trk.datareq_req ||
         (u_tracker_table.gen_trk[t].u_trk.final_req &&
          !u_tracker_table.gen_trk[t].u_trk.state_q.send_data);
+    assign state_release_ok[t] = !u_tracker_table.gen_trk[t].u_trk.ack_owed ||
+        (u_tracker_table.gen_trk[t].u_trk.state_q.ack_in &&
+         u_tracker_table.gen_trk[t].u_trk.state_q.grantable_sent);
     assign state_replay_ok[t] = !u_tracker_table.gen_trk[t].u_trk.state_q.lookup_done ||
         (u_tracker_table.gen_trk[t].u_trk.state_q.repair &&
          !u_tracker_table.gen_trk[t].u_trk.state_q.repair_done);
@@ -826,7 +830,7 @@ module shn_comp_line
       trk_t'(u_tracker_table.u_release_arb.group_local_q[0]),
       u_tracker_table.u_release_arb.out_valid_q,
       trk_t'(u_tracker_table.u_release_arb.out_idx_q),
-      state_busy & state_final & state_settled & ~u_tracker_table.ack_release
+      state_busy & state_final & state_settled & state_release_ok
     );
     table_terms[7] = arb_bad(
       u_tracker_table.u_rsp_arb.in_pipe,

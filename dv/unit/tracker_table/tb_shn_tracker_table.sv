@@ -270,6 +270,8 @@ module tb_shn_tracker_table;
   bit traffic_on;
 
   int alloc_pct;
+  int late_wake_pct;
+  int seen_late_wake;
   int ready_pct;
   int chain_pct;
   int retry_pct;
@@ -584,6 +586,12 @@ module tb_shn_tracker_table;
       wake_valid = 1'b1;
       wake_trk = e.trk;
       model[e.trk].head = 1'b1;
+    end else if (alloc_valid && released_at[alloc.trk] == cycle && chance(late_wake_pct)) begin
+      // Send a wake owed to the tracker released in this cycle, which the
+      // new request on the same tracker must ignore
+      wake_valid = 1'b1;
+      wake_trk = alloc.trk;
+      seen_late_wake++;
     end
 
     dec_valid = 1'b0;
@@ -1173,6 +1181,8 @@ module tb_shn_tracker_table;
     seen_two_releases = 0;
     seen_ack_release = 0;
     seen_realloc = 0;
+    late_wake_pct = 0;
+    seen_late_wake = 0;
     seen_repair = 0;
     seen_second_job = 0;
     seen_fwd_err = 0;
@@ -1218,6 +1228,19 @@ module tb_shn_tracker_table;
     set_weights('{5, 5, 5, 5, 20, 20, 15, 5, 5, 5, 5, 25, 5});
     run(PhaseCycles);
     drain("phase 4");
+
+    $display("[cycle %0d] phase 5: late wakes on reused trackers", cycle);
+    alloc_pct = 100;
+    ready_pct = 100;
+    chain_pct = 50;
+    delay_max = 6;
+    late_wake_pct = 50;
+    set_weights('{70, 5, 15, 0, 5, 5, 0, 0, 0, 2, 2, 3, 1});
+    run(PhaseCycles / 3);
+    drain("phase 5");
+    late_wake_pct = 0;
+    $display("[cycle %0d] phase 5: %0d wakes met a new allocation", cycle, seen_late_wake);
+    if (seen_late_wake == 0) fail("no wake met a new allocation");
 
     $display(
         "[cycle %0d] scenarios: memory %0d, snoop and memory %0d, forward %0d, forward missing %0d",
