@@ -140,7 +140,13 @@ CompAck releases fill the rest.
 
 Release frees the line in the hazard unit. If the released tracker had a
 successor in its line chain, the hazard unit raises ``wake`` for the
-successor, which then replays. An allocation and the release of the last
+successor, which then replays. The wake can still be queued when the
+successor looks up, because the filter pipeline acts on a replay handed
+over in the cycle that the wait ends, and it then only sets the tracker's
+head flag again after a re-report. The hazard unit drops the queued wake
+of a tracker that is released, and the tracker table ignores a wake in the
+allocation cycle of its tracker, because it was owed to the request just
+released. An allocation and the release of the last
 tracker on the same line can fall in the same cycle or one cycle apart; the
 hazard unit resolves the race so that the new tracker is either head at once
 or chained and later woken, never chained and forgotten. A CAM hit on an
