@@ -879,6 +879,36 @@ module shn_comp_line
   logic inv_bad;
   assign inv_bad = ingress_bad || hazard_bad || chain_bad || table_bad;
 
+  // Record the line of the first tracker released after its lookup, and
+  // see a second such release on that line
+  logic first_done_q;
+  line_t first_line_q;
+  logic done_again;
+
+  always_comb begin
+    done_again = 1'b0;
+    for (int r = 0; r < NumRelease; r++) begin
+      if (release_valid[r] && active_q[release_trk[r]] && looked_q[release_trk[r]] &&
+          first_done_q && addr_q[release_trk[r]] == first_line_q) begin
+        done_again = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_done_q <= 1'b0;
+      first_line_q <= '0;
+    end else if (!first_done_q) begin
+      for (int r = 0; r < NumRelease; r++) begin
+        if (release_valid[r] && active_q[release_trk[r]] && looked_q[release_trk[r]]) begin
+          first_done_q <= 1'b1;
+          first_line_q <= addr_q[release_trk[r]];
+        end
+      end
+    end
+  end
+
 `ifdef FORMAL
   // Start in reset for one cycle
   logic init_q = 1'b1;
@@ -902,6 +932,9 @@ module shn_comp_line
       cover (active_q[0] && looked_q[0] && active_q[1] && busy_q[1] &&
                           addr_q[0] == addr_q[1] && hz_waiting[1]);
       c_line_next : cover (evict_valid_q != '0 && looked_q != '0 && released != '0);
+`ifdef SHN_LINE_AGAIN
+      c_line_again : cover (done_again);
+`endif
     end
   end
 `endif
