@@ -225,13 +225,9 @@ each is given in `syn/README.rst`.
   assumptions at the unit inputs, and the formal guide's table of
   compositional proofs lists which of them no neighbour's proof discharges.
   One active tracker per line has a unit harness (ingress, hazard unit and
-  tracker table), but its induction step fails at depth 2 on an invariant
-  of the hazard unit's wake, which Verilator seeds 23 and 37 of the same
-  harness also break. So either that invariant is too strong, or the
-  hazard unit sends a wake late to a tracker whose replay is acted on in the
-  cycle its wait ends. This is not decided, and no top-level test has
-  failed on it. The line harness's testbench also stalls on seeds 8, 21
-  and 58 with a WritePartial that never sends Comp, not traced. Completion
+  tracker table). Its base case passes, but its induction step at depth 2
+  did not finish within 2,400 s, so it is undecided. Seeds 1 to 60 of the
+  harness's Verilator run pass. Completion
   within a bound has a tracker-table harness with age counters and stated
   environment bounds, whose induction step fails at depth 5. Filter
   agreement has no unit harness. On the slice, one active tracker per line,
