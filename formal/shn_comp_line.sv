@@ -606,7 +606,8 @@ module shn_comp_line
 
     // Re-reports, each for a tracker that waits on a new eviction entry
     // whose wake has not yet left
-    if ((u_hazard.rereport_pending_q & (u_hazard.rereport_pending_q - 1'b1)) != '0) hazard_terms[11] = 1'b1;
+    if ((u_hazard.rereport_pending_q & (u_hazard.rereport_pending_q - 1'b1)) != '0)
+      hazard_terms[11] = 1'b1;
     for (int t = 0; t < NumTrk; t++) begin
       if (u_hazard.rereport_pending_q[t] || (hz_rereport_valid && hz_rereport_trk == trk_t'(t)))
       begin
@@ -881,9 +882,9 @@ module shn_comp_line
 
   // Record the line of the first tracker released after its lookup, and
   // see a second such release on that line
-  logic first_done_q;
+  logic  first_done_q;
   line_t first_line_q;
-  logic done_again;
+  logic  done_again;
 
   always_comb begin
     done_again = 1'b0;

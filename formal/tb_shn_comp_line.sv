@@ -169,9 +169,9 @@ module tb_shn_comp_line
     // with CompData or skipped its memory write would never pass the Comp and
     // post steps of its stream, and every later write of the stream would wait.
     if (op_q[dec.trk] inside {ReqWriteFull, ReqWritePartial}) begin
-      dec.wb_post = 1'b1;
+      dec.wb_post   = 1'b1;
       dec.send_data = 1'b0;
-      dec.mem_read = 1'b0;
+      dec.mem_read  = 1'b0;
     end
     evict_free = ($urandom % 2) == 0;
     job_ready = ($urandom % 2) == 0;

@@ -234,9 +234,9 @@ module shn_hazard_stream
     end
   end
 
-  `SHN_ASSERT(release_after_steps_a,
-              release_valid_i && member_q[release_trk_i] |->
-                  taken_q[release_trk_i][StepPost] && taken_q[release_trk_i][StepComp])
+  `SHN_ASSERT(
+      release_after_steps_a,
+      release_valid_i && member_q[release_trk_i] |-> taken_q[release_trk_i][StepPost] && taken_q[release_trk_i][StepComp])
 `endif
 
   // the tail of a stream is a live member

@@ -518,6 +518,16 @@ module tb_shn_hazard;
     if (entry_release_at[head] < 0 || entry_release_at[head] > at) entry_release_at[head] = at;
   endfunction
 
+  // a chained head that may look up before its wake arrives
+  function automatic bit early_ok(input int t);
+    int line;
+    line = entry_line[t];
+    if (!entry_valid[t] || entry_granted[t] || entry_looked[t] || trk_rereport_owed[t]) return 0;
+    if (trk_res_pending[t] || trk_member[t] || queue_pos(line, t) != 0) return 0;
+    return line_release_cycle[line] < cycle && entry_lookup_at[t] <= cycle &&
+        line_evict_cycle[line] < cycle - EvictQuiet;
+  endfunction
+
   task automatic idle_inputs();
     alloc_valid = 1'b0;
     alloc = '0;
@@ -668,11 +678,7 @@ module tb_shn_hazard;
 
       // Take a head whose wake is still queued, as the filter pipeline does
       // with a replay handed over in the cycle that the wait ended
-      if (entry_valid[t] && !entry_granted[t] && !entry_looked[t] && !trk_rereport_owed[t]
-          && !trk_res_pending[t] && !trk_member[t] && queue_pos(entry_line[t], t) == 0
-          && line_release_cycle[entry_line[t]] < cycle && entry_lookup_at[t] <= cycle
-          && line_evict_cycle[entry_line[t]] < cycle - EvictQuiet && $urandom_range(99) < early_pct)
-        candidates.push_back(t);
+      if (early_ok(t) && $urandom_range(99) < early_pct) candidates.push_back(t);
     end
     if (candidates.size() > 0) begin
       pick = candidates[$urandom_range(candidates.size()-1)];

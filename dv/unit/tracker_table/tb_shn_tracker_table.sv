@@ -590,7 +590,7 @@ module tb_shn_tracker_table;
       // Send a wake owed to the tracker released in this cycle, which the
       // new request on the same tracker must ignore
       wake_valid = 1'b1;
-      wake_trk = alloc.trk;
+      wake_trk   = alloc.trk;
       seen_late_wake++;
     end
 
