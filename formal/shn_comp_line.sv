@@ -547,7 +547,7 @@ module shn_comp_line
   logic [NumEntries-1:0] evict_pending;
   entry_idx_t alloc_entry;
   entry_idx_t evict_entry;
-  logic [10:0] hazard_terms;
+  logic [11:0] hazard_terms;
   logic hazard_bad;
 
   assign alloc_entry = entry_idx_t'(u_hazard.alloc_ins_trk_q);
@@ -570,9 +570,11 @@ module shn_comp_line
         (u_hazard.rereport_pending_q & ~active_q) != '0 ||
         (hz_res_valid && !active_q[hz_res_trk]) ||
         (hz_rereport_valid && !active_q[hz_rereport_trk]) || (wake_valid && !active_q[wake_trk]) ||
-        ((u_hazard.wake_pending_q | u_hazard.rereport_pending_q) & looked_q) != '0 ||
+        (u_hazard.rereport_pending_q & looked_q) != '0 ||
+        (u_hazard.wake_pending_q & u_hazard.waiting_q[NumTrk-1:0]) != '0 ||
         (hz_res_valid && looked_q[hz_res_trk]) ||
-        (hz_rereport_valid && looked_q[hz_rereport_trk]) || (wake_valid && looked_q[wake_trk]) ||
+        (hz_rereport_valid && looked_q[hz_rereport_trk]) ||
+        (wake_valid && u_hazard.waiting_q[wake_trk]) ||
         (u_hazard.waiting_q & ~u_hazard.valid_q) != '0 ||
         (u_hazard.tail_q & ~u_hazard.valid_q) != '0 ||
         (u_hazard.waiting_q[NumTrk-1:0] & ~u_hazard.chained_q) != '0;
@@ -599,6 +601,25 @@ module shn_comp_line
            (u_hazard.evict_wake_valid_q && u_hazard.evict_wake_idx_q == e)) &&
           (!u_hazard.valid_q[NumTrk+e] || u_hazard.waiting_q[NumTrk+e])) begin
         hazard_terms[6] = 1'b1;
+      end
+    end
+
+    // Re-reports, each for a tracker that waits on a new eviction entry
+    // whose wake has not yet left
+    if ((u_hazard.rereport_pending_q & (u_hazard.rereport_pending_q - 1'b1)) != '0)
+      hazard_terms[11] = 1'b1;
+    for (int t = 0; t < NumTrk; t++) begin
+      if (u_hazard.rereport_pending_q[t] || (hz_rereport_valid && hz_rereport_trk == trk_t'(t)))
+      begin
+        if (!u_hazard.waiting_q[t] || int'(u_hazard.waits_on_q[t]) < NumTrk ||
+            int'(u_hazard.waits_on_q[t]) >= NumEntries ||
+            evict_head_q[int'(u_hazard.waits_on_q[t])-NumTrk]) begin
+          hazard_terms[11] = 1'b1;
+        end
+        if (u_hazard.rereport_pending_q[t] && u_hazard.evict_wake_valid_q &&
+            int'(u_hazard.evict_wake_idx_q) + NumTrk == int'(u_hazard.waits_on_q[t])) begin
+          hazard_terms[11] = 1'b1;
+        end
       end
     end
 
@@ -706,6 +727,7 @@ module shn_comp_line
   logic [NumTrk-1:0] state_settled;
   logic [NumTrk-1:0] state_replay_ok;
   logic [NumTrk-1:0] state_answer_due;
+  logic [NumTrk-1:0] state_release_ok;
   logic [NumTrk-1:0] release_named;
   logic table_bad;
 
@@ -733,6 +755,9 @@ module shn_comp_line
     assign state_answer_due[t] = u_tracker_table.gen_trk[t].u_trk.datareq_req ||
         (u_tracker_table.gen_trk[t].u_trk.final_req &&
          !u_tracker_table.gen_trk[t].u_trk.state_q.send_data);
+    assign state_release_ok[t] = !u_tracker_table.gen_trk[t].u_trk.ack_owed ||
+        (u_tracker_table.gen_trk[t].u_trk.state_q.ack_in &&
+         u_tracker_table.gen_trk[t].u_trk.state_q.grantable_sent);
     assign state_replay_ok[t] = !u_tracker_table.gen_trk[t].u_trk.state_q.lookup_done ||
         (u_tracker_table.gen_trk[t].u_trk.state_q.repair &&
          !u_tracker_table.gen_trk[t].u_trk.state_q.repair_done);
@@ -806,7 +831,7 @@ module shn_comp_line
       trk_t'(u_tracker_table.u_release_arb.group_local_q[0]),
       u_tracker_table.u_release_arb.out_valid_q,
       trk_t'(u_tracker_table.u_release_arb.out_idx_q),
-      state_busy & state_final & state_settled & ~u_tracker_table.ack_release
+      state_busy & state_final & state_settled & state_release_ok
     );
     table_terms[7] = arb_bad(
       u_tracker_table.u_rsp_arb.in_pipe,
@@ -855,6 +880,36 @@ module shn_comp_line
   logic inv_bad;
   assign inv_bad = ingress_bad || hazard_bad || chain_bad || table_bad;
 
+  // Record the line of the first tracker released after its lookup, and
+  // see a second such release on that line
+  logic  first_done_q;
+  line_t first_line_q;
+  logic  done_again;
+
+  always_comb begin
+    done_again = 1'b0;
+    for (int r = 0; r < NumRelease; r++) begin
+      if (release_valid[r] && active_q[release_trk[r]] && looked_q[release_trk[r]] &&
+          first_done_q && addr_q[release_trk[r]] == first_line_q) begin
+        done_again = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_done_q <= 1'b0;
+      first_line_q <= '0;
+    end else if (!first_done_q) begin
+      for (int r = 0; r < NumRelease; r++) begin
+        if (release_valid[r] && active_q[release_trk[r]] && looked_q[release_trk[r]]) begin
+          first_done_q <= 1'b1;
+          first_line_q <= addr_q[release_trk[r]];
+        end
+      end
+    end
+  end
+
 `ifdef FORMAL
   // Start in reset for one cycle
   logic init_q = 1'b1;
@@ -878,6 +933,9 @@ module shn_comp_line
       cover (active_q[0] && looked_q[0] && active_q[1] && busy_q[1] &&
                           addr_q[0] == addr_q[1] && hz_waiting[1]);
       c_line_next : cover (evict_valid_q != '0 && looked_q != '0 && released != '0);
+`ifdef SHN_LINE_AGAIN
+      c_line_again : cover (done_again);
+`endif
     end
   end
 `endif
