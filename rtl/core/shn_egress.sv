@@ -150,13 +150,13 @@ module shn_egress
     end
   end
 
-  // Register a slot read, and send a bypassed line straight out
+  // Load the slot flit register in every cycle. It is sent only in the
+  // cycle after its read data arrives, and an enable on 600 flops would cost
+  // a multiplexer on each.
   always_ff @(posedge clk_i) begin
-    if (slot_due) begin
-      dat_flit_q.hdr  <= slot_hdr_q[BufRdLat-1];
-      dat_flit_q.be   <= '1;
-      dat_flit_q.data <= slot_data;
-    end
+    dat_flit_q.hdr  <= slot_hdr_q[BufRdLat-1];
+    dat_flit_q.be   <= '1;
+    dat_flit_q.data <= slot_data;
   end
 
   assign dat_valid_o = dat_valid_q || byp_take;
