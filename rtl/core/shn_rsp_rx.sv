@@ -330,23 +330,16 @@ module shn_rsp_rx
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wdata_valid_q   <= 1'b0;
-      wdata_trk_q     <= '0;
       snp_rsp_valid_q <= '0;
-      snp_rsp_q       <= '0;
       buf_wr_valid_q  <= 1'b0;
       opnd_wr_valid_q <= 1'b0;
       err_valid_q     <= '0;
-      err_q           <= '0;
     end else begin
       // requester data
       wdata_valid_q <= dat_is_wdata;
-      if (dat_is_wdata) wdata_trk_q <= trk_t'(dat_head.hdr.txn);
 
       // snoop responses, one port per head
       snp_rsp_valid_q <= snp_valid_d;
-      for (int port = 0; port < SnpRspPorts; port++) begin
-        if (snp_valid_d[port]) snp_rsp_q[port] <= snp_d[port];
-      end
 
       // slot writes come from the DAT channel alone
       buf_wr_valid_q <= (dat_is_wdata && !dat_is_opnd) || dat_is_snp;
@@ -354,15 +347,16 @@ module shn_rsp_rx
 
       // drops, one event port per head
       err_valid_q <= err_valid_d;
-      for (int port = 0; port < SnpRspPorts; port++) begin
-        if (err_valid_d[port]) err_q[port] <= err_d[port];
-      end
     end
   end
 
-  // Load the slot write in every cycle, because it is read only in the
+  // Load every payload in every cycle, because each is read only in the
   // cycle after a take and an enable on 600 flops costs as much as the flops.
   always_ff @(posedge clk_i) begin
+    wdata_trk_q <= trk_t'(dat_head.hdr.txn);
+    snp_rsp_q   <= snp_d;
+    err_q       <= err_d;
+
     buf_wr_q.slot <= dat_is_wdata ? trk_slot(
         trk_t'(dat_head.hdr.txn)
     ) : htxn_slot(
