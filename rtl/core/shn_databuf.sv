@@ -132,24 +132,21 @@ module shn_databuf
       w1_valid_q  <= 1'b0;
       stale_q     <= '1;
       fwd_valid_q <= 1'b0;
-      fwd_slot_q  <= '0;
-      fwd_mask_q  <= '0;
     end else begin
       wr_next_q   <= wr_next_d;
       w1_valid_q  <= wr_take;
       stale_q     <= stale_d;
       fwd_valid_q <= w1_valid_q;
-      if (w1_valid_q) begin
-        fwd_slot_q <= w1_q.slot;
-        fwd_mask_q <= new_mask;
-      end
     end
   end
 
-  // Load the write payload in every cycle. It is used only in the cycle
-  // after a take, and an enable would cost a mux on every bit.
+  // Load the write payload and the forwarded mask in every cycle. Each is
+  // used only in the cycle after its valid bit, and an enable would cost a
+  // mux on every bit.
   always_ff @(posedge clk_i) begin
-    w1_q <= wr_req;
+    w1_q       <= wr_req;
+    fwd_slot_q <= w1_q.slot;
+    fwd_mask_q <= new_mask;
   end
 
   // Keep a second copy of the masks for the merge, so that the line RAM
