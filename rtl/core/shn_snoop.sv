@@ -195,7 +195,6 @@ module shn_snoop
       inv_sent_q  <= '0;
       credit_q    <= '0;
       snp_valid_q <= 1'b0;
-      snp_flit_q  <= '0;
     end else begin
       if (pop) begin
         own_sent_q <= 1'b0;
@@ -208,16 +207,18 @@ module shn_snoop
       credit_q <= credit_q + CreditW'(snp_credit_i) - CreditW'(send);
 
       snp_valid_q <= send;
-      if (send) begin
-        snp_flit_q.op       <= send_own ? head.own_op : SnpInv;
-        snp_flit_q.src      <= home_node(SliceId);
-        snp_flit_q.tgt      <= send_own ? node_t'(head.owner) : node_t'(inv_pick);
-        snp_flit_q.txn      <= txn_t'(head.htxn);
-        snp_flit_q.addr     <= head.addr;
-        snp_flit_q.fwd_node <= head.requester;
-        snp_flit_q.fwd_txn  <= head.req_txn;
-      end
     end
+  end
+
+  // The flit is read only while its valid bit is set, so it loads every cycle
+  always_ff @(posedge clk_i) begin
+    snp_flit_q.op       <= send_own ? head.own_op : SnpInv;
+    snp_flit_q.src      <= home_node(SliceId);
+    snp_flit_q.tgt      <= send_own ? node_t'(head.owner) : node_t'(inv_pick);
+    snp_flit_q.txn      <= txn_t'(head.htxn);
+    snp_flit_q.addr     <= head.addr;
+    snp_flit_q.fwd_node <= head.requester;
+    snp_flit_q.fwd_txn  <= head.req_txn;
   end
 
   assign snp_valid_o = snp_valid_q;
@@ -350,32 +351,30 @@ module shn_snoop
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       done_valid_q <= 1'b0;
-      done_q       <= '0;
       done_last_q  <= '0;
       err_valid_q  <= '0;
-      err_q        <= '0;
     end else begin
       done_valid_q <= done_take;
-      if (done_take) begin
-        done_last_q  <= done_idx;
-        done_q.htxn  <= htxn_of(done_idx);
-        done_q.fwd   <= fwd_q[done_idx];
-        done_q.data  <= data_q[done_idx];
-        done_q.dirty <= dirty_q[done_idx];
-      end
-
+      if (done_take) done_last_q <= done_idx;
       err_valid_q <= rsp_drop;
-      for (int port = 0; port < SnpRspPorts; port++) begin
-        if (rsp_drop[port]) begin
-          err_q[port].code        <= ErrRspUnexpected;
-          err_q[port].info        <= '0;
-          err_q[port].info[7:0]   <= 8'(snp_rsp_i[port].htxn);
-          err_q[port].info[15:8]  <= 8'(snp_rsp_i[port].src);
-          err_q[port].info[18:16] <= snp_rsp_i[port].data ? 3'(DatSnpRespData) : 3'(RspSnpResp);
-          err_q[port].info[19]    <= snp_rsp_i[port].data;
-          err_q[port].info[20]    <= port == SnpRspPorts - 1;
-        end
-      end
+    end
+  end
+
+  // load the report payloads every cycle, read only under their valid bits
+  always_ff @(posedge clk_i) begin
+    done_q.htxn  <= htxn_of(done_idx);
+    done_q.fwd   <= fwd_q[done_idx];
+    done_q.data  <= data_q[done_idx];
+    done_q.dirty <= dirty_q[done_idx];
+
+    for (int port = 0; port < SnpRspPorts; port++) begin
+      err_q[port].code        <= ErrRspUnexpected;
+      err_q[port].info        <= '0;
+      err_q[port].info[7:0]   <= 8'(snp_rsp_i[port].htxn);
+      err_q[port].info[15:8]  <= 8'(snp_rsp_i[port].src);
+      err_q[port].info[18:16] <= snp_rsp_i[port].data ? 3'(DatSnpRespData) : 3'(RspSnpResp);
+      err_q[port].info[19]    <= snp_rsp_i[port].data;
+      err_q[port].info[20]    <= port == SnpRspPorts - 1;
     end
   end
 
