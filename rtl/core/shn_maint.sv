@@ -315,12 +315,15 @@ module shn_maint
     if (!rst_ni) begin
       for (int c = 0; c < NumCodes; c++) evt_inc_q[c] <= '0;
       evt_log_valid_q <= 1'b0;
-      evt_log_q <= '0;
     end else begin
       evt_inc_q <= evt_inc_d;
       evt_log_valid_q <= evt_log_valid_d;
-      if (evt_log_valid_d) evt_log_q <= evt_log_d;
     end
+  end
+
+  // read only under its valid bit
+  always_ff @(posedge clk_i) begin
+    evt_log_q <= evt_log_d;
   end
 
   // ------------------------------------------------------------------
