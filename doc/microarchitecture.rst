@@ -484,11 +484,11 @@ Stage    Work
 X0       entry compare, slot read request on ``BufRdAtomic``, entry freed
 X1       slot read in flight, operand words read from the register file
 X2       slot data and operand words return. The 64-bit word at the offset
-         is selected.
-X3       the 32-bit half is selected and the three operands are extended to
-         64 bits, signed for the signed minimum and maximum, else unsigned
-X4       64-bit add, equality and signed and unsigned less-than, in parallel
-X5       result chosen by the operation and placed at the offset, with the
+         and its 32-bit half are selected, and the three operands are
+         extended to 64 bits, signed for the signed minimum and maximum,
+         else unsigned.
+X3       64-bit add, equality and signed and unsigned less-than, in parallel
+X4       result chosen by the operation and placed at the offset, with the
          byte mask of the operand, into the write queue
 ======== ====================================================================
 

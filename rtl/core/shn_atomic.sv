@@ -37,7 +37,7 @@ module shn_atomic
 
   localparam int WordBytes = AtomicDataW / 8;
   localparam int WordSelW = $clog2(LineBytes / WordBytes);
-  localparam int HalfWords = LineBytes / WordBytes / 2;
+  localparam int HalfLineW = DataW / 2;
   localparam int WrQueueDepth = AtomicWqDepth;
   localparam int InflightW = $clog2(WrQueueDepth + 1);
 
@@ -45,6 +45,7 @@ module shn_atomic
   typedef logic [InflightW-1:0] inflight_t;
 
   typedef logic [WordSelW-1:0] word_sel_t;
+  typedef logic [WordSelW-2:0] half_sel_t;
 
   typedef struct packed {
     atomic_data_t value;
@@ -58,8 +59,9 @@ module shn_atomic
     atomic_idx_t idx;
   } x_stage_t;
 
-  function automatic atomic_data_t line_word(input data_t line, input word_sel_t sel);
-    return line[sel*AtomicDataW+:AtomicDataW];
+  function automatic atomic_data_t half_word(input logic [HalfLineW-1:0] half,
+                                             input half_sel_t sel);
+    return half[sel*AtomicDataW+:AtomicDataW];
   endfunction
 
   function automatic atomic_idx_t lowest(input entry_mask_t mask);
@@ -173,11 +175,18 @@ module shn_atomic
   // its request fields are copied a cycle after the next reservation.
   opnd_pair_t opnd_wdata;
   opnd_pair_t opnd_rdata;
+  half_sel_t opnd_half_word;
+  atomic_data_t opnd_low;
+  atomic_data_t opnd_high;
 
-  assign opnd_wdata = '{
-          value: line_word(opnd_wr_i.data, opnd_word),
-          compare: line_word(opnd_wr_i.data, opnd_word ^ word_sel_t'(HalfWords))
-      };
+  // Select the word at the offset within each half of the line, then swap
+  // the two by the half bit. The operand and its compare value then share
+  // one four-way selection instead of two eight-way ones.
+  assign opnd_half_word = opnd_word[WordSelW-2:0];
+  assign opnd_low = half_word(opnd_wr_i.data[HalfLineW-1:0], opnd_half_word);
+  assign opnd_high = half_word(opnd_wr_i.data[DataW-1:HalfLineW], opnd_half_word);
+  assign opnd_wdata = opnd_word[WordSelW-1] ? '{value: opnd_high, compare: opnd_low} :
+                                              '{value: opnd_low, compare: opnd_high};
 
   // ------------------------------------------------------------------
   // X0: take an execution and read the slot
@@ -254,7 +263,7 @@ module shn_atomic
       };
 
   // ------------------------------------------------------------------
-  // X2 to X5: arithmetic
+  // X2 to X4: arithmetic
   // ------------------------------------------------------------------
 
   logic alu_valid;

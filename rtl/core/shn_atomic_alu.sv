@@ -8,7 +8,7 @@ module shn_atomic_alu
     input  logic        in_valid_i,
     input  atomic_job_t in_i,
     input  data_t       line_i,
-    // X5, result
+    // X4, result
     output logic        out_valid_o,
     output atomic_wr_t  out_o
 );
@@ -33,15 +33,21 @@ module shn_atomic_alu
   endfunction
 
   // ------------------------------------------------------------------
-  // X2: select the word that holds the operand
+  // X2: select the operand word and half, and extend the operands
   // ------------------------------------------------------------------
 
   logic [WordSelW-1:0] word_sel;
+  logic in_upper;
+  logic in_signed;
+  atomic_data_t in_old;
   logic x3_valid_q;
   atomic_job_t x3_q;
   atomic_data_t x3_old_q;
 
   assign word_sel = in_i.req.offset[OffsetW-1-:WordSelW];
+  assign in_upper = in_i.req.offset[2];
+  assign in_signed = signed_op(in_i.req.aop);
+  assign in_old = line_i[word_sel*AtomicDataW+:AtomicDataW];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) x3_valid_q <= 1'b0;
@@ -51,22 +57,34 @@ module shn_atomic_alu
   // Stages load every cycle, because the pipeline never stalls and a valid
   // bit travels with each Atomic.
   always_ff @(posedge clk_i) begin
-    x3_q     <= in_i;
-    x3_old_q <= line_i[word_sel*AtomicDataW+:AtomicDataW];
+    x3_q.trk     <= in_i.trk;
+    x3_q.req     <= in_i.req;
+    x3_q.value   <= extend(in_i.value, in_i.req.asize, in_upper, in_signed);
+    x3_q.compare <= extend(in_i.compare, in_i.req.asize, in_upper, 1'b0);
+    x3_old_q     <= extend(in_old, in_i.req.asize, in_upper, in_signed);
   end
 
   // ------------------------------------------------------------------
-  // X3: pick the half and extend the operands
+  // X3: 64-bit add and compares, a stage of their own
   // ------------------------------------------------------------------
 
-  logic x3_upper;
-  logic x3_signed;
+  // Flip the sign bits for a signed compare, so one unsigned comparator
+  // serves both orders.
+  logic x3_flip;
+  atomic_data_t x3_old_key;
+  atomic_data_t x3_value_key;
   logic x4_valid_q;
-  atomic_job_t x4_q;
+  trk_t x4_trk_q;
+  atomic_req_t x4_req_q;
+  atomic_data_t x4_value_q;
   atomic_data_t x4_old_q;
+  atomic_data_t x4_sum_q;
+  logic x4_equal_q;
+  logic x4_less_q;
 
-  assign x3_upper  = x3_q.req.offset[2];
-  assign x3_signed = signed_op(x3_q.req.aop);
+  assign x3_flip = signed_op(x3_q.req.aop);
+  assign x3_old_key = {x3_old_q[AtomicDataW-1] ^ x3_flip, x3_old_q[AtomicDataW-2:0]};
+  assign x3_value_key = {x3_q.value[AtomicDataW-1] ^ x3_flip, x3_q.value[AtomicDataW-2:0]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) x4_valid_q <= 1'b0;
@@ -74,69 +92,34 @@ module shn_atomic_alu
   end
 
   always_ff @(posedge clk_i) begin
-    x4_q.trk     <= x3_q.trk;
-    x4_q.req     <= x3_q.req;
-    x4_q.value   <= extend(x3_q.value, x3_q.req.asize, x3_upper, x3_signed);
-    x4_q.compare <= extend(x3_q.compare, x3_q.req.asize, x3_upper, 1'b0);
-    x4_old_q     <= extend(x3_old_q, x3_q.req.asize, x3_upper, x3_signed);
+    x4_trk_q   <= x3_q.trk;
+    x4_req_q   <= x3_q.req;
+    x4_value_q <= x3_q.value;
+    x4_old_q   <= x3_old_q;
+    x4_sum_q   <= x3_old_q + x3_q.value;
+    x4_equal_q <= x3_old_q == x3_q.compare;
+    x4_less_q  <= x3_old_key < x3_value_key;
   end
 
   // ------------------------------------------------------------------
-  // X4: 64-bit add and compares, a stage of their own
-  // ------------------------------------------------------------------
-
-  // Flip the sign bits for a signed compare, so one unsigned comparator
-  // serves both orders.
-  logic x4_flip;
-  atomic_data_t x4_old_key;
-  atomic_data_t x4_value_key;
-  logic x5_valid_q;
-  trk_t x5_trk_q;
-  atomic_req_t x5_req_q;
-  atomic_data_t x5_value_q;
-  atomic_data_t x5_old_q;
-  atomic_data_t x5_sum_q;
-  logic x5_equal_q;
-  logic x5_less_q;
-
-  assign x4_flip = signed_op(x4_q.req.aop);
-  assign x4_old_key = {x4_old_q[AtomicDataW-1] ^ x4_flip, x4_old_q[AtomicDataW-2:0]};
-  assign x4_value_key = {x4_q.value[AtomicDataW-1] ^ x4_flip, x4_q.value[AtomicDataW-2:0]};
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) x5_valid_q <= 1'b0;
-    else x5_valid_q <= x4_valid_q;
-  end
-
-  always_ff @(posedge clk_i) begin
-    x5_trk_q   <= x4_q.trk;
-    x5_req_q   <= x4_q.req;
-    x5_value_q <= x4_q.value;
-    x5_old_q   <= x4_old_q;
-    x5_sum_q   <= x4_old_q + x4_q.value;
-    x5_equal_q <= x4_old_q == x4_q.compare;
-    x5_less_q  <= x4_old_key < x4_value_key;
-  end
-
-  // ------------------------------------------------------------------
-  // X5: choose the result
+  // X4: choose the result
   // ------------------------------------------------------------------
 
   atomic_data_t result;
 
   always_comb begin
-    unique case (x5_req_q.aop)
-      AtoAdd: result = x5_sum_q;
-      AtoSwap: result = x5_value_q;
-      AtoCas: result = x5_equal_q ? x5_value_q : x5_old_q;
-      AtoSmin, AtoUmin: result = x5_less_q ? x5_old_q : x5_value_q;
-      AtoSmax, AtoUmax: result = x5_less_q ? x5_value_q : x5_old_q;
-      default: result = x5_old_q;
+    unique case (x4_req_q.aop)
+      AtoAdd: result = x4_sum_q;
+      AtoSwap: result = x4_value_q;
+      AtoCas: result = x4_equal_q ? x4_value_q : x4_old_q;
+      AtoSmin, AtoUmin: result = x4_less_q ? x4_old_q : x4_value_q;
+      AtoSmax, AtoUmax: result = x4_less_q ? x4_value_q : x4_old_q;
+      default: result = x4_old_q;
     endcase
   end
 
-  assign out_valid_o = x5_valid_q;
-  assign out_o = '{trk: x5_trk_q, req: x5_req_q, result: result};
+  assign out_valid_o = x4_valid_q;
+  assign out_o = '{trk: x4_trk_q, req: x4_req_q, result: result};
 
   `SHN_ASSERT_KNOWN(valid_known_a, {in_valid_i, out_valid_o})
   `SHN_ASSERT(in_known_a, in_valid_i |-> !$isunknown(in_i))
