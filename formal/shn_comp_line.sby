@@ -2,6 +2,7 @@
 kind
 cover
 again
+bmc
 
 [options]
 kind: mode prove
@@ -13,11 +14,15 @@ cover: timeout 600
 again: mode cover
 again: depth 40
 again: timeout 1800
+bmc: mode bmc
+bmc: depth 18
+bmc: timeout 3600
 
 [engines]
 kind: smtbmc yices
 cover: smtbmc yices
 again: smtbmc yices
+bmc: smtbmc yices
 
 [script]
 ~again: read_slang --no-implicit-memories -D SYNTHESIS -D FORMAL -f rtl/shn_formal.f formal/shn_comp_line.sv --top shn_comp_line

@@ -163,49 +163,56 @@ each is given in `syn/README.rst`.
 | One line hammered with ReadUnique for 20,000 cycles, completions per agent max minus min | at most 1, no request retried twice | 1 | 1 | `make test` (`top perf_hammer`) |
 | The same with the trackers exhausted by background reads | at most 1, no request retried twice | 1, with 3,404 RetryAck and CreditGrant | 1, with 5,245 RetryAck and CreditGrant | `make test` (`top hammer_retry`) |
 | Writes of one I/O stream in flight at once (150-cycle snoop answers) | at least 8 (test plan) | 13 | 13 | `make test` (`top io_stream_rate`) |
-| Worst setup slack at 600 MHz, before placement | 0 or more | **-4.9 ps** (commit 79f2a74) | **-106.3 ps** (commit 2d06a5f) | `make synth` |
-| Cells, flops, RAM macros, one slice, flat | about 60,000 cells to route whole | **148,006**, 20,011, 116 (commit 79f2a74) | **316,528**, 41,870, 250 (commit 2d06a5f) | `make synth` |
-| Gate-level run of the synthesized netlist from X | passes | passes (commit 79f2a74) | | `scripts/run_gls.sh` |
-| Layout | every net routed, no DRC error, no negative slack at WC and BC | **not finished**, stopped in clock tree synthesis, -391.2 ps setup after detailed placement (commit 2d06a5f) | unit by unit: `shn_egress` routed, no DRC error, +278.8 ps setup and +16.9 ps hold at WC; `shn_maint` **not routed**, **-231.2 ps** setup on its error log; ten units **not placed** | `make pnr` (`UNITS`) |
-| Coverage of the design | 90% line and branch | 99.4% line, 98.1% branch, 95.2% toggle (98 top-level tests) | 99.4% line, 98.1% branch, 96.0% toggle (94 top-level tests) | `make coverage` (Verilator's statement blocks, commit 79f2a74) |
+| Worst setup slack at 600 MHz, before placement | 0 or more | **-4.9 ps** (commit 79f2a74) | **-199.6 ps** (commit f619b0b; -106.3 ps on commit 2d06a5f) | `make synth` |
+| Cells, flops, RAM macros, one slice, flat | about 60,000 cells to route whole | **148,006**, 20,011, 116 (commit 79f2a74) | **315,225**, 39,970, 234 (commit f619b0b) | `make synth` |
+| Gate-level run of the synthesized netlist from X | passes | passes on the layout flow's netlist of commit f619b0b (147,660 cells) | | `scripts/run_gls.sh` |
+| Layout | every net routed, no DRC error, no negative slack at WC and BC | **not finished**: the run of commit f619b0b reached -841.6 ps setup after global placement and -341.0 ps after detailed placement, and was in clock tree synthesis at the stop (the run of commit 2d06a5f stopped in clock tree synthesis with -391.2 ps after detailed placement) | unit by unit: `shn_egress` routed, no DRC error, +278.8 ps setup and +16.9 ps hold at WC (commit 2d06a5f); `shn_maint` **-5.1 ps** setup after global routing, detailed routing not finished (commit f619b0b); ten units **not placed** | `make pnr` (`UNITS`) |
+| Coverage of the design | 90% line and branch | 99.4% line, 98.2% branch, 95.3% toggle (100 top-level tests) | 99.4% line, 98.2% branch, 96.0% toggle (96 top-level tests) | `make coverage` (Verilator's statement blocks, commit 602f8ba) |
 | Cover points of the test plan | every bin hit, or excluded with its reason | 119 of 119 bins hit in both builds together, none excluded | | `make coverage` |
-| Mutants of the table | every one killed, proved equivalent or one of at most two waived | 64 rows: 56 killed, 6 proved equivalent (M18, M19, M21, M25, M39, M56), 2 waived (M46, M48), 8.9 minutes | | `make mutants`, `make mutants-equiv` |
+| Mutants of the table | every one killed, proved equivalent or one of at most two waived | 64 rows: 56 killed, 6 proved equivalent (M18, M19, M21, M25, M39, M56), 2 waived (M46, M48), 14.3 minutes in CI (commit 602f8ba) | | `make mutants`, `make mutants-equiv` |
 | Protocol model, four cut-down variants | each within 5 minutes | 33,947 to 516,823 states, no error, 15 s to 266 s each | | `make model` |
 | Filter pipeline model, write queues of two and one | passes | 409,868 and 393,374 states, no error, 66 s and 65 s | | `make model` |
-| Formal, 2 agents, 2 colliding lines in a one-way filter, 4 trackers | proofs | link credits per lane proved by k-induction on the slice; exact-once snoop responses, one snoop job per eviction entry, the FIFO queue view and the tracker arbiter bound proved by k-induction in unit harnesses; one active tracker per line, tracker completion and filter agreement undecided in unit harnesses, filter agreement BMC to depth 18 in its unit harness; tracker, grant, filter and conformance BMC to depths 22, 16, 18 and 16 from reset; snoop BMC 12 from five recorded states; atomic and offboarding ends BMC 10 from recorded states; completion on the slice undecided | | `make formal` |
+| Formal, 2 agents, 2 colliding lines in a one-way filter, 4 trackers | proofs | link credits per lane proved by k-induction on the slice; exact-once snoop responses, one snoop job per eviction entry, the FIFO queue view, the tracker arbiter bound and tracker completion within `RemainMax` proved by k-induction in unit harnesses; one active tracker per line undecided by induction and by BMC to depth 18 in its unit harness; filter agreement undecided by induction and BMC to depth 18 in its unit harness; on the slice, tracker, grant, filter and conformance BMC to depths 22, 16, 18 and 16 from reset; snoop BMC 12 from five recorded states; atomic and offboarding ends BMC 10 from recorded states; completion within 160 cycles on the slice undecided | | `make formal` |
 
 ## Known issues
 
 - `make pnr` does not pass, so this is not a release. The whole small
-  slice (144,180 cells in the flow's synthesis, now with ABC, against the
-  roughly 60,000 that route in one piece on these machines) does not finish
-  a layout within a working day. The run of commit 2d06a5f finished
-  detailed placement in about 3 hours 30 minutes and was stopped in clock
-  tree synthesis, with -391.2 ps of setup slack after detailed placement.
-  The worst path after resizing runs from the filter pipeline's writeback
-  buffer compare through the AXI master and back into the pipeline's error
-  flag (`make pnr`, Implementation flow, Layout). The
-  area cuts of this release took 4,672 cells off the hazard unit, the
-  eviction engine, the tracker table and ingress (each synthesized alone),
-  far from the cut needed. The large layout build is placed unit by unit:
-  only `shn_egress` is routed and passes (no DRC error, no negative slack
-  at WC and BC, commit 2d06a5f). `shn_maint` failed setup by 231.2 ps from
-  its error inputs to the error log. This release registers those inputs
-  first, but the unit was not placed again, and the other ten units were
-  not placed.
-- The large build misses 600 MHz by 106.3 ps before placement in the last
-  flat synthesis, of commit 2d06a5f (`make synth`, 316,528 cells). The
-  worst path runs from a register file of the ingress REQ buffer through
-  the buffered head's checks to a flop, and the REQ input path of the run
-  before (-281.5 ps, commit ab168f0) is gone. No flat large synthesis of
-  this release ran, because one takes over two hours, so the registered R,
-  RSP and DAT inputs, the second write queue drain and the new grant of a
-  read at its R beat (from the AXI master's R register through the tracker
-  select into the grant choice of ingress) are not timed in the large
-  build. The small build of this release (commit 79f2a74) misses 600 MHz
-  before placement by 4.9 ps (`make synth`), where commit 7a4eba1 had
-  +160.1 ps. Its flat netlist names no cell of the worst path, and the
-  hierarchy-keeping pass that would place the path in a unit was not run.
+  slice (about 148,000 cells against the roughly 60,000 that route in one
+  piece on these machines) does not finish a layout within a working day.
+  The run of commit f619b0b, with routability-driven placement and the last
+  timing repair turned off to save time, took 29 minutes for synthesis, 54
+  for the floorplan, 21 for macro placement and 63 for global placement on
+  the shared machine, and had -841.6 ps of setup slack after global
+  placement and -341.0 ps after detailed placement (15 minutes), on a
+  path from a register file of the ingress REQ buffer that this release
+  has since moved off the head checks. It was in clock tree synthesis when
+  work stopped (`make pnr`, see the synthesis and
+  layout guide, Layout). The run of commit 2d06a5f stopped in clock tree
+  synthesis after 3 hours 40 minutes with -391.2 ps after detailed
+  placement, on the writeback buffer compare between the filter pipeline
+  and the AXI master, which now starts and ends at flops. The area cuts of
+  this release took 2,389 more cells off six units, far from the cut
+  needed. The large layout build is placed unit by unit: only `shn_egress`
+  is routed and passes (commit 2d06a5f). `shn_maint` (commit f619b0b)
+  reached -5.1 ps setup after global routing, on the pick of the lowest
+  error code from its registered inputs to the event log, and its detailed
+  routing did not finish. The other ten units were not placed.
+- The large build misses 600 MHz before placement. The flat synthesis of
+  commit 2d06a5f (`make synth`, 316,528 cells) gave -106.3 ps, from a register file of the ingress REQ buffer through the
+  buffered head's checks. That register file now feeds only the entry
+  behind the head. The flat large synthesis of commit f619b0b, before
+  that change, gives -199.6 ps (315,225 cells, 39,970 flops, 234 macros,
+  3 hours 5 minutes on the shared machine, 2.4 GB). Its worst path runs
+  from flop to flop through about 35 gates of OR trees, an equality
+  compare and a three-way select, and the flat netlist names none of its
+  cells, so the unit is not known. No flat large synthesis of this
+  release's final RTL ran. Synthesized alone in the small build (`SYNTH_TOP=<unit>
+  make synth`), the filter pipeline went from -84.8 ps to +74.9 ps and the
+  AXI master has +225.2 ps. Ingress alone has -196.6 ps (was -268.4 ps),
+  from `trk_free_i` to `alloc_o`, a path that carries the 500 ps delay of
+  both unit ports, so only a flat run can judge it. No flat small
+  synthesis of this release was run. The last one, of commit 79f2a74,
+  missed by 4.9 ps on a path its netlist does not name.
 - The small build reaches 44.85% R-channel use on random sets and 44.97%
   with a full filter on random sets, against its 45% target (`make test`,
   `small top perf_stream_random` and `perf_stream_random_full`). All its
@@ -237,36 +244,41 @@ each is given in `syn/README.rst`.
 - Of the five properties, link credit conservation (per RSP lane) is
   proved unbounded on the whole slice by k-induction, and exact-once snoop
   responses by k-induction on the snoop unit with the response receiver in
-  a unit harness (`make formal`). Unit harnesses also prove one snoop job
-  per eviction entry, the FIFO behind the snoop harness's queue view and
-  the service bound of the tracker arbiters. Those unit proofs rest on
-  assumptions at the unit inputs, and the formal guide's table of
-  compositional proofs lists which of them no neighbour's proof discharges.
-  One active tracker per line has a unit harness (ingress, hazard unit and
-  tracker table). Its base case passes, but its induction step at depth 2
-  did not finish within 2,400 s, so it is undecided. Seeds 1 to 60 of the
-  harness's Verilator run pass. Completion
-  within a bound has a tracker-table harness with age counters and stated
-  environment bounds, whose induction step fails at depth 5. Filter
-  agreement in the unit harness of the filter pipeline and the eviction
-  engine passes BMC to depth 18 from reset, which covers two complete
-  transactions on one line, and its induction step fails at depth 4 for
-  want of invariants on the pipeline stages, the write queue and the banks.
-  On the slice, one active tracker per line,
-  retry and grant credits, filter agreement and conformance pass BMC from
-  reset on the formal configuration to depths 22, 16, 18 and 16, and
-  completion within 160 cycles passes BMC to depth 20 and is undecided.
-  The bound was 128 cycles until the R beat was registered, which took the
-  oldest tracker of one Verilator run of the harness to 129 cycles, and
-  it is stated, not derived.
-  Two complete transactions on one line from reset, the second forwarded,
-  need a depth of about 41, which BMC does not reach, so the requirement's
-  fallback depth is missed for the properties not proved unbounded. The
-  snoop property is also checked by BMC to depth 12 from five start states
-  recorded in Verilator runs, and every property through the end of an
-  Atomic and of an offboarding to depth 10 from recorded states. These are
-  bounded checks from named states, not proofs. The undecided tasks are
-  listed in `formal/known_failures.list`.
+  a unit harness (`make formal`). Tracker completion is proved by
+  k-induction at depth 4 on the tracker table in a unit harness: every
+  tracker is released within `RemainMax` (347) cycles of its allocation
+  under the environment bounds the formal guide states. Unit harnesses also
+  prove one snoop job per eviction entry, the FIFO behind the snoop
+  harness's queue view and the service bound of the tracker arbiters.
+  Those unit proofs rest on assumptions at the unit inputs, and the formal
+  guide's table of compositional proofs lists which of them no neighbour's
+  proof discharges, among them the decision, memory and wake bounds of the
+  completion proof. The other two properties are bounded after two
+  attempts each at an induction proof. One active tracker per line
+  (ingress, hazard unit and tracker table in a unit harness) has a passing
+  base case, but its induction step at depth 2 did not finish within
+  2,400 s. Its cover task `again` reaches a second complete transaction
+  on one line by step 16, but BMC of the same harness to depth 18
+  (`COMP=line COMP_TASKS=bmc make formal`, smtbmc yices) had checked
+  steps 0 to 12 after 5 minutes and was still in step 13 after 20
+  minutes, so the requirement's fallback depth is missed for this
+  property. Filter agreement in the unit harness of the filter
+  pipeline and the eviction engine passes BMC to depth 18 from reset, and
+  its cover points show two complete transactions on one line by step 16.
+  Its induction step fails at depth 4 for want of invariants on the
+  pipeline stages, the write queue and the banks. On the slice, one active
+  tracker per line, retry and grant credits, filter agreement and
+  conformance pass BMC from reset on the formal configuration to depths
+  22, 16, 18 and 16, and completion within 160 cycles passes BMC to depth
+  20 and is undecided. That slice bound is stated, not derived, because
+  the unit proofs bound no eviction entry ahead of a tracker and no wait
+  before allocation. Two complete transactions on one line of the slice
+  from reset, the second forwarded, need a depth of about 41, which BMC
+  does not reach on the slice. The snoop property is also checked by BMC to
+  depth 12 from five start states recorded in Verilator runs, and every
+  property through the end of an Atomic and of an offboarding to depth 10
+  from recorded states. These are bounded checks from named states, not
+  proofs. The undecided tasks are listed in `formal/known_failures.list`.
 - One part of the tracker arbiter harness's invariant compares the
   arbiter's in-pipeline vector with the group and output registers it is
   decoded from, so that part cannot fail. It is kept as a strengthening
@@ -287,24 +299,18 @@ each is given in `syn/README.rst`.
 - The cover point bins of an owner recorded in O requesting its line need
   an agent that breaks agent rule 5, which `owner_rerequest` does on
   purpose.
-- `.ci/run` has not yet met the aim of half an hour, and the present
-  schedule has not completed a run. The last complete run, on a clean clone
-  of commit 79f2a74 with the earlier schedule, took 56 minutes on 8 cores
-  shared with a layout run and a synthesis run. In it `make lint` took 1.1
-  minutes, `make elab` 42 s, `make mutants` 8.9 minutes and `make coverage`
-  of both builds 36.7 minutes, while `make formal` (54 minutes) and `make
-  mutants-equiv` ran beside them. It failed only because the FIFO queue view
-  proof ran past its limit of 300 s, and `make test` gave 225 passed, 0
-  failed. A run of the present schedule on a clean clone of commit bcf19ad
-  was stopped after 64 minutes, because the machine's memory ran out while
-  other builds shared it. The load average rose from 17 at its start to
-  between 35 and 65. `make lint` and `make elab` took 5 minutes 29 s
-  together at a load of 28, and the two instrumented builds had not finished
-  when the run was stopped. In that run the proofs still ran at `nice` level
-  10, and the FIFO queue view proof and the snoop units' induction proof,
-  which take about a minute on a quiet machine, reached their limits of
-  1,200 s and 900 s. The proofs now run at the priority of the simulations
-  in CI, which no complete run has measured yet.
+- `.ci/run` misses the aim of half an hour. Its run on a clean clone of
+  commit 602f8ba passed in 62 minutes on 8 cores shared with a layout run
+  (5 threads), a flat large synthesis and a BMC run. `make lint` and `make
+  elab` took 37 s together, the two instrumented builds 9 minutes 48 s,
+  `make mutants` 14 minutes 15 s (64 rows: 56 killed, 6 proved equivalent,
+  2 waived), `make test-build` 7 minutes 6 s, `make coverage` 58 minutes
+  49 s (99.4% line and 98.2% branch in each build and merged, 119 of 119
+  cover bins) and the final `make test` 3 minutes 6 s (229 passed, 0
+  failed, and the 2 listed known failures). `make formal` ended about 21
+  minutes after it started, with every task passed or listed, and `make
+  mutants-equiv` about 56 minutes after it started. The top-level tests
+  under coverage and the eqy proofs set the length of the run.
 - The RAM wrappers' assertions are not disabled during reset, so a unit
   testbench that holds reset low from time 0 without a clock edge sees
   `raddr_in_range_a` fire on random initial values. The testbenches drive
