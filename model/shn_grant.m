@@ -448,6 +448,7 @@ ruleset t: Trk do
     trk[t].st != Free
   ==>
   begin
+    cover "resend waits at the head for a free tracker" count > 0 & buf[0].kind = Resend;
     trk[t].st := Free;
     trk[t].over := false;
   end;
@@ -521,6 +522,7 @@ ruleset p: Pool do
       trk[t].over := true;
     endif;
     allocate(t);
+    cover "pool over-promised by two" CountedGrants & promised[p] >= readyIn(p) + 2; -- shared2
   end;
 endruleset;
 
@@ -534,6 +536,7 @@ ruleset k: Class do
   ==>
   begin
     cover "grant counts on a tracker still busy" freeIn(Shared) < availIn(Shared);
+    cover "shared tracker granted to the higher class first" k > 0 & waiting(0); -- classes2
     promised[Shared] := promised[Shared] + 1;
     grant(k, Shared);
   end;

@@ -76,11 +76,30 @@ start_check proto_io_evict $p -e 's/^  NumAg: 3;/  NumAg: 1;/' -e '/-- agents[23
 start_check sf_pipeline model/shn_sf_pipeline.m -e '/-- stall$/d'
 start_check sf_pipeline_wq1 model/shn_sf_pipeline.m -e 's/^  WqDepth: 2;/  WqDepth: 1;/' -e '/-- second$/d' -e '/-- queueread$/d'
 
+# Ingress retries and grants. Each variant keeps the cover points of the
+# pools and classes it has.
+g=model/shn_grant.m
+one_class=(-e '/-- classes2$/d')
+one_shared=(-e '/-- shared2$/d')
+start_check grant_ag6 $g -e 's/^  NumAg: 3;/  NumAg: 6;/' -e 's/^  BufDepth: 2;/  BufDepth: 4;/' \
+  -e 's/^  MaxNoRetry: 1;/  MaxNoRetry: 2;/' "${one_class[@]}" "${one_shared[@]}"
+start_check grant_slots2 $g -e 's/^  NumAg: 3;/  NumAg: 2;/' -e 's/^  NumSlot: 1;/  NumSlot: 2;/' \
+  -e 's/^  BufDepth: 2;/  BufDepth: 3;/' -e 's/^  MaxNoRetry: 1;/  MaxNoRetry: 2;/' "${one_class[@]}" "${one_shared[@]}"
+start_check grant_shared2 $g -e 's/^  NumAg: 3;/  NumAg: 5;/' -e 's/^  NumShared: 1;/  NumShared: 2;/' \
+  -e 's/^  BufDepth: 2;/  BufDepth: 3;/' -e 's/^  MaxNoRetry: 1;/  MaxNoRetry: 2;/' "${one_class[@]}"
+start_check grant_classes2 $g -e 's/^  NumClass: 1;/  NumClass: 2;/' -e 's/^  BufDepth: 2;/  BufDepth: 3;/' \
+  -e 's/^  MaxNoRetry: 1;/  MaxNoRetry: 2;/' "${one_shared[@]}"
+
 # Put back each fault that a model found, which its model must catch
 start_check fault_m1 $p "${one_line[@]}" "${no_io[@]}" -e 's/^  if isAg & allocates(t.op) then$/  if isAg then/'
 start_check fault_m2 $p "${one_line[@]}" "${no_io[@]}" -e 's/^  t.ackOwed := w.k = WAg & allocates(o);$/  t.ackOwed := false;/'
 start_check fault_m3 $p "${one_line[@]}" "${no_io[@]}" -e 's/^  if t.owesRsp & t.acks = 0 & (!t.dreq | t.din) & /  if t.owesRsp \& t.acks = 0 \& /'
 start_check fault_p1 model/shn_sf_pipeline.m -e '/-- stall$/d' -e 's/^  WakeOnLevel: 1;/  WakeOnLevel: 0;/'
+
+# The bound grant, and a request that is never retried waiting for an
+# available tracker, must each deadlock with three agents
+start_check fault_grant_bind $g -e 's/^  CountedGrants: true;/  CountedGrants: false;/' -e 's/^  BufDepth: 2;/  BufDepth: 1;/'
+start_check fault_grant_wait $g -e 's/^  NoRetryOverPromise: true;/  NoRetryOverPromise: false;/' -e 's/^  BufDepth: 2;/  BufDepth: 1;/'
 
 wait
 
