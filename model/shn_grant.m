@@ -508,7 +508,8 @@ ruleset p: Pool do
     allocate(firstFreeIn(p));
   end;
 
-  -- The old rule prefers a shared tracker. The new one leaves the pool free.
+  -- The old rule prefers a shared tracker. Counted promises leave the pool
+  -- open, so either choice is checked.
   rule "ingress takes a request that is never retried"
     count > 0 & buf[0].kind = NoRetry & mayUse(p, buf[0].cls) & freeIn(p) > 0
     & (CountedGrants | p = Shared | freeIn(Shared) = 0)
