@@ -448,7 +448,8 @@ ruleset t: Trk do
     trk[t].st != Free
   ==>
   begin
-    cover "resend waits at the head for a free tracker" count > 0 & buf[0].kind = Resend;
+    cover "resend waits at the head for a free tracker"
+      count > 0 & buf[0].kind = Resend & freeIn(Shared) = 0 & freeIn(buf[0].cls) = 0;
     trk[t].st := Free;
     trk[t].over := false;
   end;
