@@ -356,6 +356,123 @@ Because a lookup is taken as soon as it is ready, the message-level model
 never places a back-invalidation ahead of a transaction that waits at the
 head of the victim line's chain. The pipeline model reaches that placement.
 
+The grant model (``model/shn_grant.m``) checks the retry and grant rules of
+ingress given in :doc:`protocol` (Retry and credit grant) on their own,
+with grants counted as promises on a pool. Each class has one reserved tracker
+and the rest are shared. Agents form a scalarset, and each has a fixed
+number of request slots. A request either may be retried or is never
+retried, which stands for a request from an agent that is being offboarded
+or is not active and for a request sent with ``allow_retry`` clear and no
+grant. The REQ buffer is one FIFO, and an agent can send while it has room.
+RetryAck and CreditGrant reach their agent after any delay and in either
+order, and an agent that holds a grant resends one retried request of that
+class. Any busy tracker can be reported grantable or released at any time,
+with no REQ input. A resend is matched to its pool at the head rather than
+at the REQ port, and with grants on both pools of its class it may take
+either, which includes every match made at the port. A request that is
+never retried may also take a tracker of either pool it may use, so the
+order of preference is left open.
+
+Besides deadlock, every variant checks these properties:
+
+* every retried request is counted as waiting or holds a grant, and every
+  grant is on the link, held by its agent or resent, so every resend finds
+  its grant and no request is retried twice,
+* each waiting agent is queued once in its class, and a grant counts on
+  the shared pool or its own class's reserved tracker,
+* the promises of a pool equal its grants outstanding and never exceed its
+  trackers, or the trackers that are free or reported grantable plus those
+  taken over a promise by a request that is never retried and still busy,
+* from every state, a state in which every request has been served can be
+  reached.
+
+Cover points show that a resend waits at the head, that a grant counts on a
+tracker that is still busy and that a request that is never retried takes a
+promised tracker. Where a variant has two shared trackers or two classes,
+they also show a pool over-promised by two and a shared tracker granted to
+the higher of two waiting classes.
+
+The fault variants must deadlock. ``fault_grant_bind`` puts back the rule
+that counted promises replaced, in which a grant binds one tracker and a
+request that is never retried takes only a free tracker that no grant
+holds. It deadlocks with three agents, one class, the reserved and one
+shared tracker and a REQ buffer of one entry, as follows.
+
+1. A request from B takes the shared tracker and one from A the reserved
+   one.
+2. A request from C is retried. A second request from B arrives, both
+   trackers complete, and it is retried because its class waits.
+3. The shared tracker is bound to C and the reserved one to B.
+4. A sends a request that is never retried (a read while A is being
+   offboarded). It waits at the REQ head for a free tracker that no grant
+   holds, and the resends of B and C wait behind it for a REQ credit.
+
+In a slice the same hang needs every shared tracker and the reserved
+tracker of that request's class to be bound. The top-level tests
+``head_block_nogrant``, ``head_block_inactive`` and ``head_block_offboard``
+build it in slice 0. ``fault_grant_wait`` keeps
+counted promises but lets a request that is never retried take only an
+available tracker. The same three agents deadlock, because both trackers
+are promised to B and C while A's request waits at the head.
+
+A request that is never retried and takes a promised tracker over-promises
+its pool by one, and a second one taken before a tracker of the pool
+becomes available adds another. With both shared trackers free and
+promised, two such requests leave the shared pool over-promised by two.
+Grants from the pool stop until it is no longer over-promised, and each
+resend waits at the head until a busy tracker completes, so progress is
+kept.
+
+The table gives the results of one ``make model`` run with one variant at
+a time on one thread, while other jobs shared the machine. Times are those
+of the verifier. The passing variants allow two requests that are never
+retried in flight at a time, and the fault variants one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Variant
+     - Scope
+     - Result
+   * - ``grant_ag6``
+     - 6 agents with one slot, 1 class, the reserved and 1 shared tracker,
+       a buffer of 4
+     - no error, 75,663 states, 28 s
+   * - ``grant_slots2``
+     - 2 agents with two slots, 1 class, the reserved and 1 shared tracker,
+       a buffer of 3
+     - no error, 86,211 states, 7 s
+   * - ``grant_shared2``
+     - 5 agents with one slot, 1 class, the reserved and 2 shared
+       trackers, a buffer of 3
+     - no error, 205,830 states, 48 s
+   * - ``grant_classes2``
+     - 3 agents with one slot, 2 classes, 2 reserved and 1 shared tracker,
+       a buffer of 3
+     - no error, 86,521 states, 18 s
+   * - ``fault_grant_bind``
+     - 3 agents with one slot, 1 class, 2 trackers, a buffer of 1
+     - deadlock after 1,344 states
+   * - ``fault_grant_wait``
+     - as ``fault_grant_bind``
+     - deadlock after 1,344 states
+
+The grant model leaves out the cycle timing of ingress, so a release, a
+grant and an allocation never meet in one cycle, and the space in the RSP
+queue that RetryAck and CreditGrant need. It also leaves out the error
+answers and the offboarding steps, the requests refused for a wrong slice
+or opcode, and the order of an I/O write stream. It assumes that every busy
+tracker completes without a further REQ flit, which is the argument of the
+rule and is not checked here. Only two of the four classes and at most three
+trackers are modeled. Larger sizes were tried alone. Three agents with two
+slots each and a buffer of 2 passed in 156 s (1,161,441 states), too close
+to the limit on a loaded machine. Two agents with three slots had explored
+1.81 million states after 130 s, and seven agents with one slot gave no
+progress report within 40 s, so both were stopped. The liveness
+property shows that every request can still be served from every state, and
+not that it is served under every schedule.
+
 Model and proof runs
 --------------------
 
