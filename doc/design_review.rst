@@ -373,7 +373,7 @@ either, which includes every match made at the port. A request that is
 never retried may also take a tracker of either pool it may use, so the
 order of preference is left open.
 
-Besides deadlock, every variant checks these properties:
+Besides deadlock, the model checks these properties:
 
 * every retried request is counted as waiting or holds a grant, and every
   grant is on the link, held by its agent or resent, so every resend finds
