@@ -182,66 +182,157 @@ module shn_hazard_chain_check
   end
 
   // ------------------------------------------------------------------
-  // Line properties
+  // Links and successors
   // ------------------------------------------------------------------
 
-  // at most one settled entry of a line does not wait
-  logic head_bad;
   // every waiting entry names a settled entry of its own line
   logic link_bad;
-  // every line with a settled entry has exactly one tail
-  logic tail_bad;
+  // no two entries wait on the same entry, and a tail has no successor
+  logic successor_bad;
+  logic [2**EntryIdxW-1:0] has_successor;
 
   always_comb begin
-    head_bad = 1'b0;
     link_bad = 1'b0;
-    tail_bad = 1'b0;
+    successor_bad = 1'b0;
+    has_successor = '0;
     for (int i = 0; i < NumEntries; i++) begin
-      if (settled[i] && !waiting_q[i]) begin
-        for (int j = i + 1; j < NumEntries; j++) begin
-          if (settled[j] && !waiting_q[j] && addr[j] == addr[i]) head_bad = 1'b1;
-        end
-      end
       if (settled[i] && waiting_q[i]) begin
         if (int'(waits_on_q[i]) >= NumEntries || int'(waits_on_q[i]) == i) link_bad = 1'b1;
         else if (!settled[waits_on_q[i]] || addr[waits_on_q[i]] != addr[i]) link_bad = 1'b1;
-      end
-      if (settled[i]) begin
-        int tails;
-        tails = 0;
-        for (int j = 0; j < NumEntries; j++) begin
-          if (settled[j] && tail_q[j] && addr[j] == addr[i]) tails++;
-        end
-        if (tails != 1) tail_bad = 1'b1;
+        if (has_successor[waits_on_q[i]]) successor_bad = 1'b1;
+        has_successor[waits_on_q[i]] = 1'b1;
+        if (int'(waits_on_q[i]) < NumEntries && tail_q[waits_on_q[i]]) successor_bad = 1'b1;
       end
     end
   end
 
   // ------------------------------------------------------------------
-  // Chain invariants
+  // Lines to check
   // ------------------------------------------------------------------
 
-  // Each line's settled entries form one chain. No two entries wait on the
-  // same entry, a tail has no successor, and the walk from the tail reaches
-  // a head after exactly as many steps as the line has entries, so a cycle
-  // or a second chain on the line is found. The walk is unrolled to the
-  // entry count.
-  logic chain_bad;
+  logic head_bad;
+  logic tail_bad;
+  logic walk_bad;
+
+`ifdef FORMAL
+  // Check the line of every settled entry, because the induction step
+  // takes the asserted conditions of every line as its hypothesis.
+  localparam int NumChecks = NumEntries;
+  logic  [NumChecks-1:0] check_pick;
+  line_t [NumChecks-1:0] check_line;
+
+  assign check_pick = settled;
+  assign check_line = addr;
+`else
+  // A line whose entries all kept their state since the last cycle gives
+  // the same result as then, so only the lines of changed entries are
+  // checked. The line an entry left is checked as well, because a line can
+  // break by losing an entry. Every line is checked in the first cycle
+  // after reset and after any failure, so each result equals that of a
+  // check of every line.
+  localparam int NumChecks = 2 * NumEntries;
+  logic [NumChecks-1:0] check_pick;
+  line_t [NumChecks-1:0] check_line;
+  logic [NumEntries-1:0] changed;
+  logic [NumEntries-1:0] settled_before_q;
+  logic [NumEntries-1:0] waiting_before_q;
+  logic [NumEntries-1:0] tail_before_q;
+  entry_idx_t [NumEntries-1:0] waits_on_before_q;
+  line_t [NumEntries-1:0] addr_before_q;
+  logic check_all_q;
 
   always_comb begin
-    chain_bad = 1'b0;
     for (int i = 0; i < NumEntries; i++) begin
-      if (settled[i] && waiting_q[i]) begin
-        for (int j = i + 1; j < NumEntries; j++) begin
-          if (settled[j] && waiting_q[j] && waits_on_q[j] == waits_on_q[i]) chain_bad = 1'b1;
+      changed[i] = settled[i] != settled_before_q[i] || waiting_q[i] != waiting_before_q[i] ||
+          tail_q[i] != tail_before_q[i] || waits_on_q[i] != waits_on_before_q[i] ||
+          addr[i] != addr_before_q[i];
+    end
+  end
+
+  // Pick current lines first, then the lines entries held a cycle ago
+  always_comb begin
+    check_line = {addr_before_q, addr};
+    for (int i = 0; i < NumEntries; i++) begin
+      check_pick[i] = settled[i] && (changed[i] || check_all_q);
+      check_pick[NumEntries+i] = settled_before_q[i] && changed[i] && !check_all_q &&
+          !(settled[i] && addr[i] == addr_before_q[i]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settled_before_q  <= '0;
+      waiting_before_q  <= '0;
+      tail_before_q     <= '0;
+      waits_on_before_q <= '0;
+      addr_before_q     <= '0;
+      check_all_q       <= 1'b1;
+    end else begin
+      settled_before_q  <= settled;
+      waiting_before_q  <= waiting_q;
+      tail_before_q     <= tail_q;
+      waits_on_before_q <= waits_on_q;
+      addr_before_q     <= addr;
+      check_all_q       <= head_bad || tail_bad || walk_bad || link_bad || successor_bad;
+    end
+  end
+`endif
+
+  // ------------------------------------------------------------------
+  // Line checks
+  // ------------------------------------------------------------------
+
+  // Count the heads and tails of each picked line: at most one settled
+  // entry of a line does not wait, and a line with a settled entry has
+  // exactly one tail. Its tails are walked below.
+  logic [NumEntries-1:0] walk_from;
+
+  always_comb begin
+    int on_line;
+    int heads;
+    int tails;
+    head_bad  = 1'b0;
+    tail_bad  = 1'b0;
+    walk_from = '0;
+    on_line   = 0;
+    heads     = 0;
+    tails     = 0;
+    for (int c = 0; c < NumChecks; c++) begin
+      if (check_pick[c]) begin
+        on_line = 0;
+        heads   = 0;
+        tails   = 0;
+        for (int j = 0; j < NumEntries; j++) begin
+          if (settled[j] && addr[j] == check_line[c]) begin
+            on_line++;
+            if (!waiting_q[j]) heads++;
+            if (tail_q[j]) begin
+              tails++;
+              walk_from[j] = 1'b1;
+            end
+          end
         end
-        if (int'(waits_on_q[i]) < NumEntries && tail_q[waits_on_q[i]]) chain_bad = 1'b1;
+        if (heads > 1) head_bad = 1'b1;
+        if (on_line > 0 && tails != 1) tail_bad = 1'b1;
       end
-      if (settled[i] && tail_q[i]) begin
-        int   on_line;
-        int   steps;
-        int   current;
-        logic done;
+    end
+  end
+
+  // Walk from each marked tail. The walk must reach a head after exactly as
+  // many steps as the line has entries, so a cycle or a second chain on the
+  // line is found. The walk is unrolled to the entry count.
+  always_comb begin
+    int   on_line;
+    int   steps;
+    int   current;
+    logic done;
+    walk_bad = 1'b0;
+    on_line  = 0;
+    steps    = 0;
+    current  = 0;
+    done     = 1'b0;
+    for (int i = 0; i < NumEntries; i++) begin
+      if (walk_from[i]) begin
         on_line = 0;
         for (int j = 0; j < NumEntries; j++) begin
           if (settled[j] && addr[j] == addr[i]) on_line++;
@@ -256,10 +347,14 @@ module shn_hazard_chain_check
             else if (int'(waits_on_q[current]) < NumEntries) current = int'(waits_on_q[current]);
           end
         end
-        if (!done || steps != on_line) chain_bad = 1'b1;
+        if (!done || steps != on_line) walk_bad = 1'b1;
       end
     end
   end
+
+  // Each line's settled entries form one chain
+  logic chain_bad;
+  assign chain_bad = successor_bad || walk_bad;
 
   // ------------------------------------------------------------------
   // Entry invariants against the record
