@@ -218,11 +218,11 @@ module shn_hazard_chain_check
   // Check the line of every settled entry, because the induction step
   // takes the asserted conditions of every line as its hypothesis.
   localparam int NumChecks = NumEntries;
-  logic  [NumChecks-1:0] check_pick;
-  line_t [NumChecks-1:0] check_line;
+  logic  [ NumChecks-1:0] check_pick;
+  line_t [NumEntries-1:0] addr_before;
 
-  assign check_pick = settled;
-  assign check_line = addr;
+  assign check_pick  = settled;
+  assign addr_before = addr;
 `else
   // A line whose entries all kept their state since the last cycle gives
   // the same result as then, so only the lines of changed entries are
@@ -232,7 +232,7 @@ module shn_hazard_chain_check
   // check of every line.
   localparam int NumChecks = 2 * NumEntries;
   logic [NumChecks-1:0] check_pick;
-  line_t [NumChecks-1:0] check_line;
+  line_t [NumEntries-1:0] addr_before;
   logic [NumEntries-1:0] changed;
   logic [NumEntries-1:0] settled_before_q;
   logic [NumEntries-1:0] waiting_before_q;
@@ -249,9 +249,10 @@ module shn_hazard_chain_check
     end
   end
 
+  assign addr_before = addr_before_q;
+
   // Pick current lines first, then the lines entries held a cycle ago
   always_comb begin
-    check_line = {addr_before_q, addr};
     for (int i = 0; i < NumEntries; i++) begin
       check_pick[i] = settled[i] && (changed[i] || check_all_q);
       check_pick[NumEntries+i] = settled_before_q[i] && changed[i] && !check_all_q &&
@@ -284,26 +285,31 @@ module shn_hazard_chain_check
 
   // Count the heads and tails of each picked line: at most one settled
   // entry of a line does not wait, and a line with a settled entry has
-  // exactly one tail. Its tails are walked below.
+  // exactly one tail. Its tails are walked below. Each line is read in
+  // place rather than gathered into one vector of picked lines, because the
+  // simulator builds a vector that wide bit by bit.
   logic [NumEntries-1:0] walk_from;
 
   always_comb begin
+    line_t line;
     int on_line;
     int heads;
     int tails;
     head_bad  = 1'b0;
     tail_bad  = 1'b0;
     walk_from = '0;
+    line      = '0;
     on_line   = 0;
     heads     = 0;
     tails     = 0;
     for (int c = 0; c < NumChecks; c++) begin
       if (check_pick[c]) begin
+        line = c < NumEntries ? addr[c%NumEntries] : addr_before[c%NumEntries];
         on_line = 0;
-        heads   = 0;
-        tails   = 0;
+        heads = 0;
+        tails = 0;
         for (int j = 0; j < NumEntries; j++) begin
-          if (settled[j] && addr[j] == check_line[c]) begin
+          if (settled[j] && addr[j] == line) begin
             on_line++;
             if (!waiting_q[j]) heads++;
             if (tail_q[j]) begin
