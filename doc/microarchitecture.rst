@@ -673,10 +673,12 @@ of the bank's word. S0 compares the set of each candidate with every
 entry, and passes the slot of the one match to the queue. The lookup still
 reads its bank, which keeps the entry from draining in that cycle and its
 slot from being refilled in the next. In S1 the other copy of the register
-file is read at that slot instead of at its drain candidate, and in S2 its
-word goes into the SECDED check in place of the bank's. In that S1 cycle
-the other copy serves no drain, unless its drain candidate is the entry
-that was read, so only the head can drain. A queue read therefore costs at
+file is read at that slot instead of at its drain candidate. The word that
+goes into the SECDED check in S2 in place of the bank's comes from a third
+copy of the images, kept in flops and read at the same slot, because a
+register file output net to both the banks and S2 is too long for one
+cycle. In that S1 cycle the other copy serves no drain, unless its drain
+candidate is the entry that was read, so only the head can drain. A queue read therefore costs at
 most one cycle of the other port and never holds back a lookup. Lookups of
 one set are at least 6 cycles apart: 5 cycles of hold in S1 to S5, and the
 take in the first cycle in which the image is queued. On random sets a

@@ -328,6 +328,7 @@ module shn_sf_pipe
   logic    [   SetW-1:0] wq_second_set;
   sf_set_t               wq_head_word;
   sf_set_t               wq_other_word;
+  sf_set_t               wq_read_word;
   logic    [SfBanks-1:0] bank_other;
   logic    [SfBanks-1:0] ram_req;
   logic    [SfBanks-1:0] ram_we;
@@ -356,6 +357,7 @@ module shn_sf_pipe
       .wr_second_set_o  (wq_second_set),
       .head_word_o      (wq_head_word),
       .other_word_o     (wq_other_word),
+      .read_word_o      (wq_read_word),
       .full_o           (wq_full),
       .bank_held_o      (wq_bank_held)
   );
@@ -475,11 +477,11 @@ module shn_sf_pipe
 
   // S2: check and correct the set as it leaves the bank or the queue. S1 is
   // the cycle in which the bank request registers present the read to the
-  // macros and the queue reads its other copy.
+  // macros and the queue registers its image.
   sf_set_t s2_word;
 
   always_comb begin
-    s2_word = wq_other_word & {SetWordW{s2_queued_q}};
+    s2_word = wq_read_word & {SetWordW{s2_queued_q}};
     for (int b = 0; b < SfBanks; b++) s2_word |= ram_rdata[b] & {SetWordW{s2_bank_q[b]}};
   end
 

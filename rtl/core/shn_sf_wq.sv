@@ -30,6 +30,8 @@ module shn_sf_wq
     // words of both ports, in the cycle after their request
     output sf_set_t               head_word_o,
     output sf_set_t               other_word_o,
+    // image of a queue read, two cycles after the read
+    output sf_set_t               read_word_o,
     // occupancy
     output logic                  full_o,
     output logic    [SfBanks-1:0] bank_held_o
@@ -52,9 +54,9 @@ module shn_sf_wq
   // A slot drained now is not free until the next cycle, so the queue has
   // one slot more than its depth.
   //
-  // A lookup of a queued set reads its image from the other copy in the
-  // next cycle, so that copy serves no drain in that cycle unless its
-  // candidate is that same entry. The lookup still reads the bank, which
+  // A lookup of a queued set reads its image in the next cycle, and the
+  // other copy is read at the same slot, so that copy serves no drain in
+  // that cycle unless its candidate is that same entry. The lookup still reads the bank, which
   // keeps the entry from draining and its slot from refilling before the
   // copy is read.
   logic [ Slots-1:0] valid_q;
@@ -238,6 +240,37 @@ module shn_sf_wq
       .rdata_o(other_word_o)
   );
 
+  // Keep a third copy of the images in flops for the queue read, because a
+  // register file drives its output net without a buffer, and the net from
+  // the other copy to the banks and to S2 spanned the slice. Like the
+  // register files, the copy writes the free slot in every cycle.
+  sf_set_t             image_q     [Slots];
+  logic    [Slots-1:0] read_slot_q;
+  sf_set_t             read_word;
+  sf_set_t             read_word_q;
+
+  for (genvar i = 0; i < Slots; i++) begin : g_image
+    always_ff @(posedge clk_i) begin
+      if (fill_q == IdxW'(i)) image_q[i] <= push_word_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) read_slot_q <= '0;
+    else read_slot_q <= rd_queued_i ? rd_slot_i : '0;
+  end
+
+  always_comb begin
+    read_word = '0;
+    for (int i = 0; i < Slots; i++) read_word |= image_q[i] & {SetWordW{read_slot_q[i]}};
+  end
+
+  always_ff @(posedge clk_i) begin
+    read_word_q <= read_word;
+  end
+
+  assign read_word_o = read_word_q;
+
   // Check the drain order
   logic [Slots-1:0] drainable;
   logic [Slots-1:0] same_set;
@@ -282,6 +315,7 @@ module shn_sf_wq
   `SHN_ASSERT(wq_second_not_read_a, !wr_second_valid_o || drainable[other_q])
   `SHN_ASSERT(wq_second_other_bank_a,
               !wr_second_valid_o || set_q[other_q][BankW-1:0] != set_q[head_q][BankW-1:0])
+  `SHN_ASSERT(wq_read_copy_a, |read_slot_q |=> read_word_o == other_word_o)
   `SHN_ASSERT_KNOWN(wq_valid_known_a, valid_q)
 
 endmodule
