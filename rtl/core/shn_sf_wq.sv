@@ -56,9 +56,9 @@ module shn_sf_wq
   //
   // A lookup of a queued set reads its image in the next cycle, and the
   // other copy is read at the same slot, so that copy serves no drain in
-  // that cycle unless its candidate is that same entry. The lookup still reads the bank, which
-  // keeps the entry from draining and its slot from refilling before the
-  // copy is read.
+  // that cycle unless its candidate is that same entry. The lookup still
+  // reads the bank, which keeps the entry from draining and its slot from
+  // refilling before the copy is read.
   logic [ Slots-1:0] valid_q;
   logic [  SetW-1:0] set_q         [Slots];
   logic [ Slots-1:0] older_q       [Slots];
