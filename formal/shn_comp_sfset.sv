@@ -694,7 +694,7 @@ module shn_comp_sfset
   assign s2_queued     = u_pipe.s2_queued_q;
   assign s2_set        = u_pipe.s2_set_q;
   assign s2_bank       = u_pipe.s2_bank_q;
-  assign s2_queue_word = u_pipe.wq_other_word;
+  assign s2_queue_word = u_pipe.wq_read_word;
 
   // data that S3 to S5 carry
   sf_way_t   [SfWays-1:0] s3_ways;
@@ -741,6 +741,8 @@ module shn_comp_sfset
   logic    [        WqSlots-1:0] wq_older       [WqSlots];
   sf_set_t                       wq_head_word   [WqSlots];
   sf_set_t                       wq_other_word  [WqSlots];
+  sf_set_t                       wq_copy_word   [WqSlots];
+  logic    [        WqSlots-1:0] wq_read_slot;
   logic    [$clog2(WqSlots)-1:0] wq_head;
   logic    [$clog2(WqSlots)-1:0] wq_other;
   logic    [$clog2(WqSlots)-1:0] wq_fill;
@@ -757,12 +759,14 @@ module shn_comp_sfset
   assign wq_other_ram   = u_pipe.u_wq.other_ram_q;
   assign wq_fill_ram    = u_pipe.u_wq.fill_ram_q;
   assign wq_other_valid = u_pipe.u_wq.other_valid_q;
+  assign wq_read_slot   = u_pipe.u_wq.read_slot_q;
 
   for (genvar i = 0; i < WqSlots; i++) begin : g_wq_slot
     assign wq_set[i]        = u_pipe.u_wq.set_q[i];
     assign wq_older[i]      = u_pipe.u_wq.older_q[i];
     assign wq_head_word[i]  = u_pipe.u_wq.u_head_words.mem[i];
     assign wq_other_word[i] = u_pipe.u_wq.u_other_words.mem[i];
+    assign wq_copy_word[i]  = u_pipe.u_wq.image_q[i];
   end
 
   // bank 0, its request register and the write data of the cycle after
@@ -961,8 +965,8 @@ module shn_comp_sfset
   end
 
   // The write queue holds at most the one image of set 0, as its head, in
-  // both word copies. Every entry is in bank 0, so the other port's entry is
-  // the head, and a queue read of S1 addresses the head as well.
+  // all three word copies. Every entry is in bank 0, so the other port's
+  // entry is the head, and a queue read of S1 addresses the head as well.
   logic wq_bad;
 
   always_comb begin
@@ -974,10 +978,12 @@ module shn_comp_sfset
     if (int'(wq_head) >= WqSlots || int'(wq_fill) >= WqSlots) wq_bad = 1'b1;
     if (wq_valid[wq_fill]) wq_bad = 1'b1;
     if (s1_queued && !wq_valid[wq_head]) wq_bad = 1'b1;
+    if (wq_read_slot != (s1_queued ? WqSlots'(1) << wq_head : '0)) wq_bad = 1'b1;
     for (int i = 0; i < WqSlots; i++) begin
       if (wq_valid[i]) begin
         if (int'(wq_head) != i || (wq_older[i] & wq_valid) != '0) wq_bad = 1'b1;
         if (wq_head_word[i] != image_q || wq_other_word[i] != image_q) wq_bad = 1'b1;
+        if (wq_copy_word[i] != image_q) wq_bad = 1'b1;
       end
     end
   end
