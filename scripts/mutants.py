@@ -179,8 +179,9 @@ def read_list(path):
 def listed(path):
     if not os.path.exists(path):
         return set()
+    # Take the first field, because the equivalence list adds the proof's build
     with open(path) as handle:
-        return {line.split("#")[0].strip() for line in handle if line.split("#")[0].strip()}
+        return {line.split("#")[0].split()[0] for line in handle if line.split("#")[0].strip()}
 
 
 def binary_for(test):
