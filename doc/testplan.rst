@@ -1059,33 +1059,31 @@ round-robin pick in ``shn_pkg``, each with ``scripts/mutants.py draw``.
 M32 left the table, because its line moved from ``shn_sf_evict`` into the
 shared pick, where M59 plants the same fault. M46 and M48 each extend a
 loop one past the last slot of the write queue, so the extra iteration
-only writes out of range, as in M18, M19, M21 and M25. Their eqy proofs
-(``scripts/mutant_equiv.py``) did not finish, because the two copies of
-the set images split the write queue into 23,544 partitions, of which
-about 1,200 were proved in ten minutes. Rows M60 to M66 were drawn over
+only writes out of range, as in M18, M19, M21 and M25, and both are proved
+equivalent (see Survivors below). Rows M60 to M66 were drawn over
 the lines of the second write queue drain in ``shn_sf_wq`` and
 ``shn_sf_pipe``, and the sf_pipe unit test kills every one of them with its
 second drain and newest-image checks. Rows M67 to M72 were drawn over the
 lines of the queue read and of the registered write data selects of each
 bank. Their run with the sf_pipe unit test alone (``scripts/mutants.py run
 --units shn_sf_wq shn_sf_pipe``, 30.7 minutes for the six rows, one at a
-time) is listed below. M67, M68 and M71 survive and are neither proved
-equivalent nor waived, so ``make mutants`` fails on them.
+time) is listed below. M67, M68 and M71 survive it. M67 and M68 are
+proved equivalent, and M71 is the one waived survivor.
 
 ==== ====================== ========== ============================
 Row  Unit                   Verdict    Reason
 ==== ====================== ========== ============================
-M67  ``shn_sf_wq``          survived   the line feeds only the assertion
+M67  ``shn_sf_wq``          equivalent the line feeds only the assertion
                                        ``wq_two_images_per_set_a``, which
                                        the mutant silences
-M68  ``shn_sf_pipe``        survived   the extra loop pass selects the
+M68  ``shn_sf_pipe``        equivalent the extra loop pass selects the
                                        write data of a bank that does not
                                        exist, as in M46 and M48
 M69  ``shn_sf_wq``          killed     ``wq_read_slot_a`` in the sf_pipe
                                        unit test
 M70  ``shn_sf_pipe``        killed     the S0 take and ``wq_stall`` checks
                                        of the sf_pipe unit test
-M71  ``shn_sf_pipe``        survived   the reset value of the queue read flag
+M71  ``shn_sf_pipe``        waived     the reset value of the queue read flag
                                        of S1 reaches only the S2 select of a
                                        stage that holds no lookup
 M72  ``shn_sf_pipe``        killed     the newest-image check of the sf_pipe
@@ -1097,10 +1095,59 @@ Survivors
 
 A surviving mutant gets a test written from the specification, or is
 proved equivalent to the design. ``make mutants-equiv`` runs eqy on the
-mutated module against the original, with the small build's packages, for
-every mutant in ``dv/mutants/equivalent.list``. A mutant that is neither
-caught nor proved is listed in ``dv/mutants/known_survivors.list`` with its
-reason.
+mutated module against the original for every mutant in
+``dv/mutants/equivalent.list``, one proof after the other. Each line of
+that list names the mutant and the build whose packages its proof reads.
+A mutant that is neither caught nor proved is listed in
+``dv/mutants/known_survivors.list`` with its reason.
+
+Both copies are read with ``SYNTHESIS`` defined, so a proof compares the
+logic and leaves the assertions out. eqy matches the nets of the two copies
+by name, cuts the module into partitions between matched nets, and proves
+each partition with its SAT strategy to a depth of 5 cycles. The RAM
+wrappers ``shn_ram_1p`` and ``shn_ram_1r1w`` are read as black boxes, so
+their ports are compared but their arrays are not partitioned bit by bit.
+With the arrays in, the two copies of the set images split the write queue
+of the small build into 23,544 partitions, and a proof of M46 had covered
+about 1,200 of them after ten minutes. A constant index past the end of an
+array is read as a warning, as in the Verilator build, because the extra
+pass of a generate loop (M68) indexes one bank past the last.
+
+A proof of M68 on the small build's pipeline still has 13,624 partitions,
+of which 475 were proved in its first three minutes, so M68 is proved on
+the formal build, whose filter has 4 sets of one way. The black boxes were
+checked with a copy of the write queue whose other word is read at the
+wrong address, and eqy failed on the partition of that address.
+
+The table gives the proofs of ``make mutants-equiv`` on commit a3a2b16,
+run one at a time on one core each. The ten proofs of the list took 18.4
+minutes together, most of it in M18 (392 s), M56 (172 s) and M39 (136 s).
+
+==== ================= ====== ========== ======
+Row  Module            Build  Partitions Time
+==== ================= ====== ========== ======
+M46  ``shn_sf_wq``     small  111        7 s
+M48  ``shn_sf_wq``     small  111        7 s
+M67  ``shn_sf_wq``     small  111        12 s
+M68  ``shn_sf_pipe``   formal 1,985      198 s
+==== ================= ====== ========== ======
+
+M67 clears a flag that feeds only the assertion
+``wq_two_images_per_set_a``. Its proof shows that the logic is unchanged,
+and the assertion could fire only if the queue held three images of one
+set, which S0 prevents by holding a set that has two.
+
+M71 is waived. It sets the S1 queue-read flag at reset, and the flag is
+loaded from S0 in the first cycle after reset. In the cycle after that, S2
+selects the write queue word instead of a bank word, although S2 holds no
+lookup. The word reaches the error payload, the S3 to S5 registers and one
+free slot of the write queue, and each of these is read only with a valid
+or overwritten before it is, so no test can tell the mutant apart. The
+mutant is not equivalent net by net, because those payloads differ while
+their valids are low. A proof through a harness that clears each payload
+of ``shn_sf_pipe`` while its valid is low, with all outputs in one eqy
+partition and the ``abc pdr`` engine, was stopped without a result after
+two minutes on the formal build.
 
 Coverage
 --------
