@@ -1149,7 +1149,7 @@ of ``shn_sf_pipe`` while its valid is low, with all outputs in one eqy
 partition and the ``abc pdr`` engine, was stopped without a result after
 two minutes on the formal build. A bounded check of that partition with
 ``abc bmc3``, from a reset in its first cycle, found no difference in the
-12 cycles after reset in 5.5 minutes, and the same check fails on M70 at
+13 cycles after reset in 12.8 minutes, and the same check fails on M70 at
 cycle 8. It supports the reason above but proves nothing past its depth.
 
 Coverage
