@@ -483,16 +483,30 @@ not_run() {
   echo "formal: $name not run because $why"
 }
 
-# Queue every job in the order it should start, each with the preparation
-# jobs it needs. A need ending in ? waits for that job to end and not for it
-# to succeed.
+# Queue every job with the preparation jobs it needs and its weight, the
+# limit of a task in seconds. A need ending in ? waits for that job to end
+# and not for it to succeed.
 queue_needs=()
 queue_jobs=()
 queue_names=()
+queue_weights=()
 enqueue() {
   queue_needs+=("$1")
   queue_names+=("$2")
   queue_jobs+=("$3")
+  queue_weights+=("${4:-0}")
+}
+first=1000000
+
+# Weigh a task by its limit. A listed known failure counts twice, because it
+# runs to the end of its limit, while a task that passes usually ends within
+# about half of its own.
+weight() {
+  local limit=${3:-0}
+  if awk -v p="$1" -v t="$2" '$1 == p && $2 == t { found = 1 } END { exit !found }' "$KNOWN" 2>/dev/null; then
+    limit=$((limit * 2))
+  fi
+  echo "$limit"
 }
 
 # Start the preparation jobs first, since everything else waits for them
@@ -510,16 +524,26 @@ for prop in $PROPS; do
       ;;
   esac
 done
-[ "$main_tasks" = 1 ] && enqueue "" flat "flatten_harness"
-[ "$ext_used" = 1 ] && enqueue "" ext_flat "flatten_ext_harness"
-[ "$seed_harness" = 1 ] && enqueue "" sim "build_harness sim"
+[ "$main_tasks" = 1 ] && enqueue "" flat "flatten_harness" "$first"
+[ "$ext_used" = 1 ] && enqueue "" ext_flat "flatten_ext_harness" "$first"
+[ "$seed_harness" = 1 ] && enqueue "" sim "build_harness sim" "$first"
 if [[ " $PROPS " == *" ends "* && -n "$(selected_tasks ends)" && -n "$(prop_seeds ends)" ]] ||
   [ "${SIM:-1}" = 1 ]; then
-  enqueue "" sim_ext "build_harness sim_ext -DSHN_FORMAL_EXT"
+  enqueue "" sim_ext "build_harness sim_ext -DSHN_FORMAL_EXT" "$first"
 fi
 
-# Queue the slice tasks, longest first as PROPS lists them, with one
-# preparation job for each start state
+# Start the unit testbench runs with the preparations, because each one
+# builds a whole unit testbench on one core and then runs three seeds
+unit_sims=0
+[ "${COMP_SIM:-${SIM:-1}}" = 1 ] && unit_sims=1
+if [ "$unit_sims" = 1 ]; then
+  for name in $COMP; do
+    [ -n "${comp_unit[$name]:-}" ] && enqueue "" "comp-${name}_sim" "run_comp_sim $name" "$first"
+  done
+fi
+
+# Queue the slice tasks, with one preparation job for each start state,
+# which comes just ahead of its tasks
 for prop in $PROPS; do
   flat=flat
   harness=sim
@@ -529,32 +553,59 @@ for prop in $PROPS; do
   fi
   seeds=$(prop_seeds "$prop")
   for task in $(selected_tasks "$prop"); do
-    [ -z "$seeds" ] && enqueue "$flat" "${prop}_$task" "run_task $prop $task"
+    [ -z "$seeds" ] && enqueue "$flat" "${prop}_$task" "run_task $prop $task" \
+      "$(weight "$prop" "$task" "$(task_opt "$prop" "$task" timeout)")"
   done
   for seed in $seeds; do
     [ -n "$(selected_tasks "$prop")" ] || continue
-    enqueue "$flat $harness" "seed_${prop}_$seed" "prepare_start $prop $seed"
+    heaviest=0
     for task in $(selected_tasks "$prop"); do
-      enqueue "seed_${prop}_$seed" "${prop}_${task}_$seed" "run_task $prop $task $seed"
+      task_weight=$(weight "$prop" "${task}_$seed" "$(task_opt "$prop" "$task" timeout)")
+      [ "$task_weight" -gt "$heaviest" ] && heaviest=$task_weight
+    done
+    enqueue "$flat $harness" "seed_${prop}_$seed" "prepare_start $prop $seed" "$((heaviest + 1))"
+    for task in $(selected_tasks "$prop"); do
+      enqueue "seed_${prop}_$seed" "${prop}_${task}_$seed" "run_task $prop $task $seed" \
+        "$(weight "$prop" "${task}_$seed" "$(task_opt "$prop" "$task" timeout)")"
     done
   done
 done
 
-# Queue the compositional tasks and the Verilator runs, which are short
+# Queue the compositional tasks, which need no preparation
 for name in $COMP; do
   tasks=$COMP_TASKS
   [ -z "${COMP_TASKS_SET:-}" ] && tasks=${comp_tasks[$name]:-$COMP_TASKS}
   for task in $tasks; do
     grep -qx "$task" <(sed -n '/^\[tasks\]/,/^$/p' "formal/shn_comp_$name.sby") || continue
-    enqueue "" "comp-${name}_$task" "run_comp_task $name $task"
+    limit=$(sed -n "s/^$task: timeout \([0-9]*\)/\1/p" "formal/shn_comp_$name.sby")
+    enqueue "" "comp-${name}_$task" "run_comp_task $name $task" "$(weight "comp-$name" "$task" "$limit")"
   done
 done
+
+# Queue the short Verilator runs of the harnesses last
 [ "${SIM:-1}" = 1 ] && enqueue "sim_ext?" sva_sim "run_sva"
-if [ "${COMP_SIM:-${SIM:-1}}" = 1 ]; then
+if [ "$unit_sims" = 1 ]; then
   for name in $COMP; do
-    enqueue "" "comp-${name}_sim" "run_comp_sim $name"
+    [ -z "${comp_unit[$name]:-}" ] && enqueue "" "comp-${name}_sim" "run_comp_sim $name"
   done
 fi
+
+# Sort the queue by weight, heaviest first and in the order above among
+# equal weights, so that no long solver task starts last and sets the
+# length of the run.
+mapfile -t order < <(for i in "${!queue_jobs[@]}"; do echo "${queue_weights[$i]:-0} $i"; done |
+  sort -s -k1,1nr | awk '{print $2}')
+sorted_needs=()
+sorted_names=()
+sorted_jobs=()
+for i in "${order[@]}"; do
+  sorted_needs+=("${queue_needs[$i]}")
+  sorted_names+=("${queue_names[$i]}")
+  sorted_jobs+=("${queue_jobs[$i]}")
+done
+queue_needs=("${sorted_needs[@]}")
+queue_names=("${sorted_names[@]}")
+queue_jobs=("${sorted_jobs[@]}")
 
 # Tell whether the needs of a queued job are met: 0 ready, 1 waiting and
 # 2 failed, with the reason in need_why

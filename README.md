@@ -135,10 +135,13 @@ binaries of `make mutants`, which are compiled with `--output-groups 0
 
 `make formal` keeps one queue of jobs and starts the first job whose
 preparation is done, so a proof never waits for a shorter one. The queue
-holds the reads of both harnesses and the Verilator harness builds first,
-then the slice tasks longest first in the order of `PROPS`, each start
-state's preparation followed by its tasks, then the unit proofs and the
-Verilator runs. A task whose preparation failed is reported as failed.
+holds the reads of both harnesses, the Verilator harness builds and the two
+unit testbench runs first. The slice and unit proofs follow in one order,
+by their limits from the longest down, where a task listed in
+`formal/known_failures.list` counts twice its limit because it runs to the
+end of it. Each start state's preparation comes just ahead of its tasks,
+and the short Verilator runs of the harnesses come last. A task whose
+preparation failed is reported as failed.
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
 eqy, ccache, rumur (Debian package) and the OpenROAD flow with the ASAP7
