@@ -10,12 +10,18 @@ TEST_BUILDS := large small
 
 VERILATOR ?= verilator
 VJOBS ?= 0
-# Compile the simulators without optimization. The testbench module's C++
-# takes over 20 minutes at -O1 and about 2 at -O0, and every test still runs
-# in seconds.
-SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-             --x-assign unique --x-initial unique -j $(VJOBS) -CFLAGS -O0 \
-             -Irtl/include -Idv/include $(SIM_EXTRA_FLAGS)
+# Compile the unit testbenches without optimization, because they are small
+# and their tests run in seconds.
+SIM_BASE_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+                  --x-assign unique --x-initial unique -j $(VJOBS) \
+                  -Irtl/include -Idv/include $(SIM_EXTRA_FLAGS)
+SIM_FLAGS := $(SIM_BASE_FLAGS) -CFLAGS -O0
+# Compile the top-level testbench at -O1, because its tests spend most of
+# their time in the design's evaluation. dv/top/tb_cflags.mk keeps the file
+# of the test coroutine at -O0, and every file is compiled on its own so
+# that no other file shares that compile.
+TOP_FLAGS := $(SIM_BASE_FLAGS) --output-groups 0 -MAKEFLAGS OPT_FAST=-O1
+TOP_MAKEFILES := MAKEFILES=$(CURDIR)/dv/top/tb_cflags.mk
 RTL_DEPS := $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/*.f)
 
 export TMPDIR := /tmp
@@ -55,18 +61,18 @@ $(OUT)/unit_%_$(BUILD)/Vtb: $(RTL_DEPS) $(wildcard dv/unit/*/*.sv dv/include/*.s
 	  || { tail -40 $(OUT)/unit_$*_$(BUILD).build.log; exit 1; }
 
 # top-level testbench, one binary per build, tests chosen by +TEST
-$(OUT)/top_$(BUILD)/Vtb: $(RTL_DEPS) $(wildcard dv/top/*.sv dv/top/*.svh dv/include/*.svh)
+$(OUT)/top_$(BUILD)/Vtb: $(RTL_DEPS) $(wildcard dv/top/*.sv dv/top/*.svh dv/top/*.mk dv/include/*.svh)
 	@echo "build: top ($(BUILD))"
 	@mkdir -p $(OUT)
-	@$(VERILATOR) $(SIM_FLAGS) -f rtl/shn_$(BUILD).f -f dv/top/tb.f \
+	@$(TOP_MAKEFILES) $(VERILATOR) $(TOP_FLAGS) -f rtl/shn_$(BUILD).f -f dv/top/tb.f \
 	  --top-module tb_shn_top -Mdir $(OUT)/top_$(BUILD) -o Vtb > $(OUT)/top_$(BUILD).build.log 2>&1 \
 	  || { tail -40 $(OUT)/top_$(BUILD).build.log; exit 1; }
 
 # top-level testbench with line and toggle coverage of the design
-$(OUT)/cov_$(BUILD)/Vtb: $(RTL_DEPS) $(wildcard dv/top/*.sv dv/top/*.svh dv/include/*.svh) dv/coverage/coverage.vlt
+$(OUT)/cov_$(BUILD)/Vtb: $(RTL_DEPS) $(wildcard dv/top/*.sv dv/top/*.svh dv/top/*.mk dv/include/*.svh) dv/coverage/coverage.vlt
 	@echo "build: top with coverage ($(BUILD))"
 	@mkdir -p $(OUT)/cov_$(BUILD)
-	@$(VERILATOR) $(SIM_FLAGS) --coverage-line --coverage-toggle dv/coverage/coverage.vlt \
+	@$(TOP_MAKEFILES) $(VERILATOR) $(TOP_FLAGS) --coverage-line --coverage-toggle dv/coverage/coverage.vlt \
 	  -f rtl/shn_$(BUILD).f -f dv/top/tb.f \
 	  --top-module tb_shn_top -Mdir $(OUT)/cov_$(BUILD) -o Vtb > $(OUT)/cov_$(BUILD).build.log 2>&1 \
 	  || { tail -40 $(OUT)/cov_$(BUILD).build.log; exit 1; }
