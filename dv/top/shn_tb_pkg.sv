@@ -3802,27 +3802,21 @@ package shn_tb_pkg;
 
     // single writer or several readers, sampled every cycle
     function automatic void check_swmr();
-      int writers[line_t];
-      int readers[line_t];
+      // Count both kinds of holder in one map, readers in the low half and writers in the high
+      // half, because this check runs in every cycle and the map dominates its cost.
+      int holders[line_t];
+      int writers;
+      int readers;
       for (int a = 0; a < NumCaching; a++) begin
         foreach (ag[a].cache[l]) begin
-          if (ag[a].cache[l].st inside {CsE, CsM})
-            writers[l] = writers.exists(l) ? writers[l] + 1 : 1;
-          else readers[l] = readers.exists(l) ? readers[l] + 1 : 1;
+          holders[l] += (ag[a].cache[l].st inside {CsE, CsM}) ? 32'h1_0000 : 1;
         end
       end
-      foreach (writers[l]) begin
-        if (writers[l] > 1 || readers.exists(l))
-          fail($sformatf(
-               "line %s: %0d writers and %0d readers",
-               hex_line(
-                   l
-               ),
-               writers[l],
-               readers.exists(
-                   l
-               ) ? readers[l] : 0
-               ));
+      foreach (holders[l]) begin
+        writers = holders[l] >> 16;
+        readers = holders[l] & 16'hffff;
+        if (writers > 1 || (writers == 1 && readers > 0))
+          fail($sformatf("line %s: %0d writers and %0d readers", hex_line(l), writers, readers));
       end
     endfunction
   endclass
