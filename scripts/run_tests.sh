@@ -108,7 +108,7 @@ fi
 
 # Run each test with its own log and result file
 run_one() {
-  local build=$1 kind=$2 name=$3 seed=$4 target args log result
+  local build=$1 kind=$2 name=$3 seed=$4 target args log result start=$SECONDS
   target=$(binary "$build" "$kind" "$name")
   if [ "$kind" = unit ]; then
     args="+verilator+seed+$seed +verilator+rand+reset+2"
@@ -133,7 +133,7 @@ run_one() {
     result=FAIL
   fi
   echo "$result" > "$out/results/${build}_${kind}_${name}_${seed}"
-  echo "test: $result $build $kind $name $seed"
+  echo "test: $result $build $kind $name $seed ($(( SECONDS - start )) s)"
 }
 export -f run_one binary reused
 rm -f "$out"/results/*
