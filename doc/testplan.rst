@@ -1372,48 +1372,62 @@ CI time
 -------
 
 ``.ci/run`` starts ``make coverage`` first and lets every other step run
-beside it, because its serial path is the longest: the instrumented build
-of the large top and then the large build's longest tests. Both instrumented
-builds are compiled at once, and each build's tests start as soon as its
-binary is ready, those of ``dv/coverage/long_tests.list`` first, so that no
-long test starts near the end. ``make lint`` and ``make elab`` run while the
-instrumented tops compile. ``make formal`` and ``make mutants-equiv`` start
-once lint and elaboration pass. ``make mutants`` waits for the instrumented
-builds, so that the mutant builds do not compete with them for memory, and
-``make test-build`` then compiles the large build's unit testbenches while
-the top-level tests still run. The final ``make test`` only runs the unit
-tests and takes over the top-level verdicts.
+beside it. Both instrumented builds are compiled at once, and each build's
+tests start as soon as its binary is ready, those of
+``dv/coverage/long_tests.list`` first, so that no long test starts near the
+end. ``make lint`` and ``make elab`` run while the instrumented tops
+compile. ``make formal`` and ``make mutants-equiv`` start once lint and
+elaboration pass. ``make mutants`` waits for the instrumented builds, so
+that the mutant builds do not compete with them for memory, and the large
+build's unit testbenches are compiled beside it (``make test-build`` on
+the large unit tests alone). The final ``make test`` only runs the unit
+tests and takes over the top-level verdicts. At its end the run prints the
+CPU time of every step it waited for, which tells you how long it would
+take on fewer cores.
 
 No testbench is compiled twice. Each top-level test runs once, on the
 instrumented binary of its build. The small build's unit tests run on the
 unmutated binaries that ``make mutants`` builds for its own rows, and only
 the large build's unit testbenches are compiled for ``make test``.
 
+The top-level testbench, plain and instrumented, is compiled at ``-O1``,
+except for the one C++ file that holds the test coroutine, which stays at
+``-O0`` (``dv/top/tb_cflags.mk``). A test spends most of its time in the
+evaluation of the design, and the line and toggle counters of the
+instrumented binary add to that part, so the optimization pays most there.
+The unit testbenches stay at ``-O0``. The figures below were measured one
+job at a time on the shared 8-core machine under a load of 8 to 10, for
+the large build. Each test time is the CPU time that Verilator reports for
+``random_all`` on seed 1, once with ``+WINDOWS=2`` and once with its
+default of 8 windows.
+
+============================================= ========== ==========
+Step                                          ``-O0``    ``-O1``
+============================================= ========== ==========
+plain top-level testbench, build, one job     229 s      373 s
+instrumented top-level testbench, build       484 s      721 s
+``random_all``, 2 windows, plain              42.1 s     9.0 s
+``random_all``, 2 windows, instrumented       109.6 s    22.1 s
+``random_all``, 8 windows, plain                         15.1 s
+``random_all``, 8 windows, instrumented                  34.5 s
+============================================= ========== ==========
+
+A test therefore costs about a fifth of its former CPU time on either
+binary, for 2.5 to 4 minutes more CPU time to compile each build.
+Running the tests that measure targets on the plain binary instead was
+measured too and not taken. The large streaming tests and the two hammer
+tests took 11.5 to 20.0 s on the instrumented binary and 5.3 to 10.3 s on
+the plain one, so the 18 target runs of both builds would save about
+2 minutes of CPU time and cost two plain builds of about 6 minutes each.
+
 ``make formal`` holds one queue with no wait between its parts. The reads
-of both harnesses and the two Verilator harness builds start first, the
-unit proofs fill the free slots while they run, and every slice task then
-starts as soon as its harness or start state is ready, longest first. The
-proof limits are wall-clock times, so in CI the proofs run at the same
+of both harnesses, the two Verilator harness builds and the two unit
+testbench runs start first. The solver tasks follow by their limits,
+longest first, so the longest proofs and the tasks that are listed in
+``formal/known_failures.list`` and run to their limits never start last.
+The proof limits are wall-clock times, so in CI the proofs run at the same
 priority as the simulations (``NICE=0``). Below that priority a proof that
 takes a minute on a quiet machine can reach its limit.
 
 No run of the present ``.ci/run`` has completed yet. Surabaya-HN, Known
-issues, gives the last complete run and the stopped one. The figures below
-were measured one by one on the 8-core machine while other builds, a layout
-and a synthesis kept its load average between 27 and 40, so wall times
-are several times those of an idle machine. Verilator ran with two jobs
-(``VJOBS=2``).
-
-===================================================== ==================
-Step                                                  Measured
-===================================================== ==================
-plain small top-level testbench, build                4.6 to 11.9 min
-plain large top-level testbench, build                9.6 min
-instrumented large top-level testbench, build         12.1 min
-instrumented small top-level testbench, build         16.7 min
-``random_all``, small, instrumented, seed 1            101 s of CPU time
-``random_all``, large, instrumented, seed 1            1,017 s of wall time
-===================================================== ==================
-
-The CPU time of a test run on the instrumented binary was not compared
-with a run of the same test on the plain binary.
+issues, gives the last complete run.
