@@ -10,8 +10,8 @@ TEST_BUILDS := large small
 
 VERILATOR ?= verilator
 VJOBS ?= 0
-# Compile the unit testbenches without optimization, because they are small
-# and their tests run in seconds.
+# Compile the unit testbenches without optimization, because most of their
+# tests take seconds and a slower compile would cost more than it saves.
 SIM_BASE_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                   --x-assign unique --x-initial unique -j $(VJOBS) \
                   -Irtl/include -Idv/include $(SIM_EXTRA_FLAGS)
