@@ -117,21 +117,27 @@ The specification is in `doc/` (start at `doc/index.rst`).
 
 CI runs `.ci/run`, and the test command is `make test`. `make test` builds
 each testbench once and runs the tests in parallel on every core (`JOBS=N`
-sets the count). `.ci/run` starts `make coverage` first, because the two
-instrumented builds and the large build's longest tests take the longest.
-Both instrumented tops are compiled at once, each with half of the cores,
+sets the count) and prints the run time of each. `.ci/run` starts `make
+coverage` first, because the two instrumented builds and the large build's
+longest tests take the longest. The top-level testbench is compiled at
+`-O1`, except for the file of its test coroutine, which stays at `-O0`,
+and the unit testbenches at `-O0`. Both instrumented tops are compiled at
+once, each with half of the cores,
 and the tests of a build start as soon as its binary is ready, those listed
 in `dv/coverage/long_tests.list` first. `make lint` and `make elab` run
 beside the builds. `make formal` then starts with a slot for every core but
 two, and `make mutants-equiv` runs beside it. Once the instrumented builds
-are done, `make mutants` runs and `make test-build` compiles the unit
-testbenches that `make mutants` did not build unmutated. The proofs run at
+are done, `make mutants` runs, and `make test-build` compiles the large
+build's unit testbenches beside it, because `make mutants` builds only the
+small build's ones unmutated. The proofs run at
 the priority of the simulations (`NICE=0`), because their limits are
 wall-clock times. `make test REUSE_COVERAGE=1 REUSE_MUTANTS=1` comes last.
 It takes each top-level verdict from the coverage run, so every top-level
 test runs once, and it runs the small build's unit tests on the unmutated
 binaries of `make mutants`, which are compiled with `--output-groups 0
--fno-dfg`. Nothing is kept from one run to the next.
+-fno-dfg`. Nothing is kept from one run to the next. The run ends with the
+CPU time of every step it waited for, from which you can estimate its
+length on fewer cores.
 
 `make formal` keeps one queue of jobs and starts the first job whose
 preparation is done, so a proof never waits for a shorter one. The queue
