@@ -1397,9 +1397,11 @@ evaluation of the design, and the line and toggle counters of the
 instrumented binary add to that part, so the optimization pays most there.
 The unit testbenches stay at ``-O0``. The figures below were measured one
 job at a time on the shared 8-core machine under a load of 8 to 10, for
-the large build. Each test time is the CPU time that Verilator reports for
-``random_all`` on seed 1, once with ``+WINDOWS=2`` and once with its
-default of 8 windows.
+the large build, with ``make build/top_large/Vtb`` and ``make
+build/cov_large/Vtb`` (``VJOBS=1``) on commit bc2a789 for ``-O1`` and on
+its parent ef2566e for ``-O0``. Each test time is the CPU time that
+Verilator reports for ``random_all`` on seed 1, once with ``+WINDOWS=2``
+and once with its default of 8 windows.
 
 ============================================= ========== ==========
 Step                                          ``-O0``    ``-O1``
