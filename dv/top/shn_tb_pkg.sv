@@ -293,6 +293,7 @@ package shn_tb_pkg;
     bit started = 1'b0;
     bit done = 1'b0;
     bit is_err = 1'b0;
+    bit inactive_src = 1'b0;
     int htxn = -1;
     longint t_req;
 
@@ -560,6 +561,7 @@ package shn_tb_pkg;
     // request presented at a slice
     function automatic void on_req(int slice, req_flit_t f);
       tb_txn t;
+      bit [NumCaching-1:0] act;
       t = new();
       t.id = next_id++;
       t.slice = slice;
@@ -569,6 +571,8 @@ package shn_tb_pkg;
       t.t_req = cycle;
       if (!f.allow_retry) resends++;
       t.is_err = is_error_request(slice, f);
+      act = active_in(slice);
+      t.inactive_src = is_caching(f.src) && !act[int'(f.src)];
       if (!f.allow_retry && t.src <= NumCaching) begin
         if (grant_out[slice][t.src][f.qos] > 0) grant_out[slice][t.src][f.qos]--;
         else t.is_err = 1'b1;
@@ -859,6 +863,7 @@ package shn_tb_pkg;
           fail($sformatf("RetryAck to %s carries class %0d", t.name(), f.qos));
         if (t.src == offb_agent && t.t_req > offb_since)
           fail($sformatf("RetryAck to %s during its agent's offboarding", t.name()));
+        if (t.inactive_src) fail($sformatf("RetryAck to %s from an inactive agent", t.name()));
         t.status = StRetried;
         retries++;
         if (slice_pending[slice][t.src][t.req.qos] == 0)

@@ -827,6 +827,7 @@ initial begin
       if (!found) run_closure_tests(test_name, found);
       if (!found) run_stress_tests(test_name, found);
       if (!found) run_ports_tests(test_name, found);
+      if (!found) run_grant_tests(test_name, found);
       if (!found) run_io_test(test_name);
     end
   endcase

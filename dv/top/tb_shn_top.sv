@@ -297,5 +297,6 @@ module tb_shn_top;
   `include "tb_shn_tests_closure.svh"
   `include "tb_shn_tests_stress.svh"
   `include "tb_shn_tests_ports.svh"
+  `include "tb_shn_tests_grant.svh"
 
 endmodule
