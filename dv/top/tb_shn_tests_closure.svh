@@ -36,6 +36,41 @@ task automatic flush_under_traffic(int slice, int set, int way, string what);
   apb_write(slice, RegIrqStatus, 32'(1) << 10);
 endtask
 
+// requests that are never retried, mixed into random_all
+bit mix_no_retry = 1'b0;
+bit mix_on = 1'b0;
+int mix_ungranted = 0;
+int mix_inactive = 0;
+int mix_departing = 0;
+
+// Send resends without a grant into slice 0 at random, at most two at a time. The agent takes
+// no other part in the traffic, so it never holds a grant that one of them could use.
+task automatic inject_ungranted(int agent);
+  req_op_e op;
+  while (mix_on) begin
+    @(posedge clk);
+    if (env.ag[agent].outstanding() >= 2 || !percent(1)) continue;
+    op = percent(50) ? ReqReadShared : ReqReadUnique;
+    void'(send_ungranted(agent, op, fresh_line(0), qos_t'($urandom_range(NumQos - 1, 0))));
+    mix_ungranted++;
+  end
+endtask
+
+// The departing agent gives up two of its lines and sends a read after its SHN_OFFBOARD writes.
+// None of them may be retried, and only the read gets the error flag.
+task automatic departing_requests(int agent);
+  line_t line;
+  for (int i = 0; i < 2; i++) begin
+    if (!env.ag[agent].pick_cached(line, 1)) break;
+    env.ag[agent].evict(line, 0);
+    mix_departing++;
+  end
+  void'(env.ag[agent].issue(
+      ReqReadShared, fresh_line(0), qos_t'($urandom_range(NumQos - 1, 0)), -1, 1
+  ));
+  mix_departing++;
+endtask
+
 // offboard an agent whose own traffic has just stopped, then bring it back into the traffic
 task automatic offboard_under_traffic(int agent, string what);
   int n;
@@ -59,6 +94,7 @@ task automatic offboard_under_traffic(int agent, string what);
   wait_cycles(8);
   offboard_all(agent, what);
   env.req_paused = 0;
+  if (mix_no_retry) departing_requests(agent);
   offboard_finish(agent, what);
 
   // wait for the agent's own writebacks and evictions before it returns
@@ -74,6 +110,23 @@ task automatic offboard_under_traffic(int agent, string what);
          agent,
          env.ag[agent].outstanding()
          ));
+
+  // reads from the agent while it is inactive get the error flag and never RetryAck
+  if (mix_no_retry) begin
+    for (int i = 0; i < 3; i++) begin
+      void'(env.ag[agent].issue(ReqReadShared, fresh_line(0), qos_t'(i), -1, 1));
+      mix_inactive++;
+    end
+    n = 0;
+    while (env.ag[agent].outstanding() > 0 && n < 40000) begin
+      @(posedge clk);
+      n++;
+    end
+    if (env.ag[agent].outstanding() > 0)
+      fail($sformatf("%s: reads of inactive agent %0d never answered", what, agent));
+    else
+      note($sformatf("%s: inactive agent %0d answered %0d cycles after its reads", what, agent, n));
+  end
 
   // set the active bit in every slice before the agent sends again
   for (int s = 0; s < Slices; s++) apb_write(s, agent < 32 ? RegActiveLo : RegActiveHi, '1);
@@ -107,9 +160,13 @@ task automatic test_random_all();
   line_t spread1[$];
   line_t l;
   string missing;
+  int streamers[$];
+  int injector;
+  int stream_depth;
 
-  agents  = (NumCaching > 16) ? 16 : NumCaching;
+  agents = (NumCaching > 16) ? 16 : NumCaching;
   windows = 8;
+  mix_no_retry = $test$plusargs("NO_RETRY_MIX") || test_name == "random_all_no_retry";
   void'($value$plusargs("WINDOWS=%d", windows));
 
   // In the large build the departing agent owns none of the preloaded entries, because sweeping
@@ -160,6 +217,38 @@ task automatic test_random_all();
   env.cfg.lines = {set0, set1, spread0, spread1};
   env.cfg.traffic = 1;
   env.cfg.req_pct = 10;
+  // Keep every tracker of slice 0 busy with streaming reads so that reads are retried, and send
+  // requests that are never retried into that load. The small build gives two of its traffic
+  // agents to this.
+  if (mix_no_retry) begin
+    if (NumCaching > 16) begin
+      streamers = '{16, 17, 18, 19};
+      injector  = 20;
+    end else begin
+      agents    = NumCaching - 2;
+      streamers = '{NumCaching - 2};
+      injector  = NumCaching - 1;
+    end
+    stream_depth = (4 * NumTrk / 3) / streamers.size();
+    foreach (streamers[k]) begin
+      env.ag[streamers[k]].stream = 1;
+      env.ag[streamers[k]].stream_slice = 0;
+      env.ag[streamers[k]].stream_max = stream_depth;
+      env.ag[streamers[k]].stream_qos = qos_t'(k % NumQos);
+      env.ag[streamers[k]].enabled = 1;
+    end
+    note($sformatf(
+         "random_all: %0d agents stream %0d reads each into slice 0, agent %0d sends resends without a grant",
+         streamers.size(),
+         stream_depth,
+         injector
+         ));
+    mix_on = 1;
+    fork
+      inject_ungranted(injector);
+    join_none
+  end
+
   for (int a = 0; a < agents; a++) env.ag[a].enabled = 1;
   env.io.enabled = 1;
   note($sformatf(
@@ -204,6 +293,7 @@ task automatic test_random_all();
   end
 
   // drain, with the stalls still on
+  mix_on = 0;
   env.stop_traffic();
   env.io.enabled = 0;
   wait_quiet(60000);
@@ -258,6 +348,17 @@ task automatic test_random_all();
        bresp,
        env.ref_model.retries
        ));
+
+  if (mix_no_retry) begin
+    note($sformatf(
+         "random_all: %0d resends without a grant, %0d requests of the departing agent, %0d of the inactive agent",
+         mix_ungranted,
+         mix_departing,
+         mix_inactive
+         ));
+    if (mix_ungranted == 0 || mix_departing == 0 || mix_inactive == 0 || env.ref_model.retries == 0)
+      fail("random_all: no retry, or a kind of request that is never retried was not sent");
+  end
 
   // every feature took part
   if (full_done == 0 || partial_done == 0)
@@ -427,6 +528,7 @@ task automatic run_closure_tests(string name, output bit found);
   found = 1;
   case (name)
     "random_all": test_random_all();
+    "random_all_no_retry": test_random_all();
     "hammer_retry": test_hammer_retry();
     default: found = 0;
   endcase
