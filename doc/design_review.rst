@@ -233,6 +233,40 @@ requester's CompAck, and one lane caps the stream at 50%, as measured
 before the change. An owner that still holds the line answers on DAT, and
 the two lanes serve both cases.
 
+Retry and grant review
+----------------------
+
+A review of the retry and grant rules found the case below. The rules that
+replace the tracker bound to a grant are given in :doc:`protocol` (Retry and
+credit grant).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 38 8 30 17
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-17
+     - Every tracker of a slice was busy and more retries waited than
+       trackers were busy. A request that is never retried (a resend
+       without a grant, or a request from an inactive agent or from the
+       agent being offboarded) reached the head of the REQ buffer ahead of
+       the resends. It could take only a tracker that no grant held, every
+       tracker that became grantable was bound to a grant, and the resends
+       waited behind it, so the slice hung.
+     - high
+     - A grant counts on an available tracker of a pool and names none. A
+       request that is never retried takes any free tracker that it may
+       use when it reaches the REQ head, even one that a grant counts on,
+       and no grant is made from that pool until it is no longer
+       over-promised. A resend takes a free tracker of its grant's pool at
+       the head and waits there for one. Every busy tracker completes
+       without a further request, so the head always gets a tracker.
+     - ``head_block_nogrant``, ``head_block_inactive``,
+       ``head_block_offboard`` (small, large), ``random_all_no_retry``
 
 Protocol model
 --------------

@@ -427,8 +427,52 @@ Test                         What it shows
                              and WritePartial in the cycle of both sharers' SnpResps. Every
                              tracker completes, the line is served again with its latest
                              data, and nothing is logged.
+``head_block_nogrant``       Every tracker of slice 0 waits on memory and more reads are
+                             retried than trackers are busy, in every class. Memory then
+                             returns every read at once, and two resends without a grant
+                             reach the head of the REQ buffer ahead of the resends of the
+                             granted retries, described below.
+``head_block_inactive``      As ``head_block_nogrant``, with a ReadShared and a ReadUnique
+                             from an agent whose active bit is clear.
+``head_block_offboard``      As ``head_block_nogrant``, with a WriteBack of a dirty line and
+                             a ReadShared from an agent whose offboarding started while every
+                             tracker was busy.
+``random_all_no_retry``      ``random_all`` with streaming reads that keep every tracker of
+                             slice 0 busy, resends without a grant, and requests from the
+                             departing agent during and after its offboarding, described
+                             below.
 ``case:<name>``              A case file of ``dv/tests/cases/``, described below.
 ============================ ================================================================
+
+In the ``head_block`` tests each class's reserved tracker and every shared
+tracker of slice 0 hold a read whose R beat the memory keeps back. Then
+``NumTrk + 4`` more reads are retried, two in each of classes 0 to 2 and
+the rest in class 3, so that more retries wait in every pool than it has
+trackers. The memory then makes every held read due at once and returns
+one R beat a cycle in random order. The requests that are never retried
+are sent between 16 cycles before and 6 cycles after that release, at an
+offset drawn from the seed, so that they reach the REQ port before the
+first resend. The test fails unless every request completes, each request
+that is never retried gets its answer (the error flag for the reads and
+resends, ``ErrReqAgent`` counted once each, and a WriteBack served and its
+line read back by another agent) and reached the port ahead of the first
+resend, no RetryAck is sent after the fill, each retry gets one CreditGrant
+and one resend, and no grant is left over. Afterwards the fill is repeated,
+and every shared tracker and each reserved tracker must be taken again. A
+hang is reported by the cycle watchdog, which these tests set to 100,000
+cycles. On RTL that keeps a tracker bound to each grant, every variant
+hangs.
+
+In ``random_all_no_retry`` four agents of the large build (16 to 19), and
+one agent of the small build, stream ``4 x NumTrk / 3`` reads between them
+into slice 0, one class per agent, so that reads of every class are
+retried. One more agent (20 large, 7 small) sends ReadShared and
+ReadUnique with ``allow_retry`` clear and no grant, at random and at most
+two at a time, and each must get the error flag. The departing agent gives
+up two of its lines and sends a ReadShared after its ``SHN_OFFBOARD``
+writes, and sends three reads after its offboarding has ended, before its
+active bit is set again. None of these may get RetryAck. The small build
+runs six agents in the random traffic instead of eight.
 
 In ``perf_stream_full`` the testbench writes every set of slice 0 through
 the filter backdoor after the initialization sweep. Each way holds an entry
@@ -1309,6 +1353,13 @@ in part before.
      - A tracker that owes only CompAck is released in the next cycle and
        can be allocated again in the cycle its release is shown, so the
        hold of a streaming read keeps its length.
+   * - DR-17
+     - ``head_block_nogrant``, ``head_block_inactive``,
+       ``head_block_offboard`` (small, large), ``random_all_no_retry``
+       (small, large)
+     - Requests that are never retried reach the REQ head ahead of the
+       resends while every tracker is granted, and every request completes
+       with its answer.
    * - Model counterexamples M-1, M-2, M-3 and P-1
      - ``case:owner_wb_written``, ``case:ack_before_snpresp``,
        ``case:stale_wb_late_data``, ``case:evict_buffer_full_wake``
