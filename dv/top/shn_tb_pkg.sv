@@ -328,6 +328,9 @@ package shn_tb_pkg;
     data_t wdata;
     bit err_seen = 1'b0;
 
+    // the order leaves free whether the request is served or refused with the error flag
+    bit err_allowed = 1'b0;
+
     // I/O writes and atomics
     be_t wbe;
     bit recall_seen = 1'b0;
@@ -905,6 +908,19 @@ package shn_tb_pkg;
       route(ev);
     endfunction
 
+    // take a request out of its line's order once the home has refused it
+    function automatic void refuse(tb_txn t);
+      t.is_err = 1'b1;
+      t.ack_due = is_caching(t.req.src) &&
+          (t.req.op == ReqReadShared || t.req.op == ReqReadUnique || t.req.op == ReqCleanUnique);
+      foreach (lineq[t.line][i])
+      if (lineq[t.line][i] == t) begin
+        lineq[t.line].delete(i);
+        break;
+      end
+      advance(t.line);
+    endfunction
+
     function automatic void check_err_resp(tb_txn t, logic err, int htxn, int slice);
       if (t.got_resp) fail($sformatf("second response to erroneous %s", t.name()));
       if (!err) fail($sformatf("erroneous %s answered without the error flag", t.name()));
@@ -968,6 +984,7 @@ package shn_tb_pkg;
         return;
       end
       t = by_key[k];
+      if (!t.is_err && t.err_allowed && !t.started && f.hdr.err && f.hdr.state == CsI) refuse(t);
       if (t.is_err) begin
         if (!(t.req.op inside {ReqReadShared, ReqReadUnique, ReqReadOnce, ReqAtomic}))
           fail($sformatf("erroneous %s answered by CompData, expected Comp", t.name()));

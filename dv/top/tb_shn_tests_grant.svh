@@ -312,12 +312,313 @@ task automatic head_block(int variant, string what);
   env.cfg.mem_fixed = 0;
 endtask
 
+// a class 0 read from the inactive agent, or a resend without a grant
+function automatic int send_never_retried(bit inactive);
+  if (inactive) return env.ag[HeadAgent].issue(ReqReadShared, fresh_line(0), qos_t'(0), -1, 1);
+  return send_ungranted(HeadAgent, ReqReadShared, fresh_line(0), qos_t'(0));
+endfunction
+
+// let the held read of one line return
+function automatic void release_line(int slice, line_t line);
+  foreach (env.mem[slice].rds[i])
+  if (env.mem[slice].rds[i].line == line) env.mem[slice].rds[i].due = cycle;
+endfunction
+
+// Only the reserved tracker of class 0 completes while every other tracker waits on memory. A
+// request that is never retried takes it ahead of the class's first resend, and the class's
+// retries must then be served one after another through that tracker alone. With late_ack the
+// request comes from an inactive agent that sends its CompAck 2,000 cycles late, so the tracker
+// is reported grantable and promised long before it is free.
+task automatic head_block_reserved(string what, bit late_ack);
+  qos_req_t fill[$];
+  qos_req_t low[$];
+  qos_req_t high[$];
+  qos_req_t r;
+  head_req_t h;
+  int shared;
+  int offset;
+  int grants_at;
+  int n;
+  int busy;
+  line_t reserved_line;
+  tb_txn t;
+  string classes;
+  bit pending;
+  bit overgranted;
+  int taken;
+  line_t low_lines[$];
+
+  shared = NumTrk - NumQos;
+  offset = $urandom_range(6, 0) - 2;
+  if (!$test$plusargs("TIMEOUT")) timeout = 100000;
+  note($sformatf("%s: request that is never retried sent %0d cycles from the release", what, offset
+       ));
+  if (late_ack) set_active(HeadAgent, 0);
+
+  // hold every memory read
+  env.cfg.mem_fixed = 1;
+  env.cfg.mem_lat   = 1000000;
+  for (int a = 0; a < 6; a++) env.ag[a].drop_fills = 1;
+
+  // take every shared tracker and each class's reserved tracker
+  for (int i = 0; i <= shared; i++) begin
+    r.agent = i % 4;
+    r.txn   = env.ag[r.agent].issue(ReqReadShared, fresh_line(0), qos_t'(NumQos - 1));
+    fill.push_back(r);
+  end
+  for (int q = 0; q < NumQos - 1; q++) begin
+    r.agent = 4 + q % 2;
+    r.txn   = env.ag[r.agent].issue(ReqReadShared, fresh_line(0), qos_t'(q));
+    fill.push_back(r);
+  end
+  reserved_line = env.ag[fill[shared+1].agent].reqs[fill[shared+1].txn].line;
+  wait_cycles(fill.size() + 100);
+  foreach (fill[i])
+    if (!in_flight(fill[i]) || was_retried(fill[i]))
+      fail($sformatf("%s: read %0d of the fill was retried or finished with memory held", what, i));
+
+  // retry three reads of class 0 and two of class 3
+  for (int i = 0; i < 3; i++) begin
+    r.agent = i;
+    r.txn   = env.ag[r.agent].issue(ReqReadShared, fresh_line(0), qos_t'(0));
+    low.push_back(r);
+    low_lines.push_back(env.ag[r.agent].reqs[r.txn].line);
+  end
+  for (int i = 0; i < 2; i++) begin
+    r.agent = 3 + i;
+    r.txn   = env.ag[r.agent].issue(ReqReadShared, fresh_line(0), qos_t'(NumQos - 1));
+    high.push_back(r);
+  end
+  wait_cycles(100);
+  foreach (low[i])
+    if (!was_retried(low[i])) fail($sformatf("%s: class 0 read %0d not retried", what, i));
+  foreach (high[i])
+    if (!was_retried(high[i]))
+      fail($sformatf("%s: class %0d read %0d not retried", what, NumQos - 1, i));
+  note($sformatf(
+       "%s: %0d trackers wait on memory, 3 reads of class 0 and 2 of class %0d retried",
+       what,
+       fill.size(),
+       NumQos - 1
+       ));
+
+  // release the read on the reserved tracker of class 0, with the resend sent around it
+  grants_at = env.ref_model.grant_seq[0].size();
+  env.cfg.mem_lat = 80;
+  h = '{HeadAgent, 0, ReqReadShared, 1'b1};
+  if (late_ack) env.ag[HeadAgent].ack_delay = 2000;
+  if (offset < 0) begin
+    h.txn = send_never_retried(late_ack);
+    wait_cycles(-offset);
+    release_line(0, reserved_line);
+  end else begin
+    release_line(0, reserved_line);
+    wait_cycles(offset);
+    h.txn = send_never_retried(late_ack);
+  end
+
+  // The class's retries go through its reserved tracker alone. A hang here is reported and the
+  // rest of memory is released, so that the cycle watchdog ends the test if the slice stays stuck.
+  n = 0;
+  pending = 1;
+  overgranted = 0;
+  while (pending && n < 5000) begin
+    @(posedge clk);
+    n++;
+    pending = unfinished(low) > 0 || env.ag[HeadAgent].reqs.exists(h.txn);
+
+    // A reserved tracker is promised to one grant at a time, and the resend without a grant
+    // over-promises it, so a second grant must wait until the previous resend has its AR.
+    taken   = 0;
+    foreach (low_lines[i]) if (env.mem[0].ar_at.exists(low_lines[i])) taken++;
+    if (!overgranted && env.ref_model.grant_seq[0].size() - grants_at > taken + 1) begin
+      overgranted = 1;
+      fail($sformatf(
+           "%s: %0d CreditGrant to class 0 while %0d of its resends had a tracker",
+           what,
+           env.ref_model.grant_seq[0].size() - grants_at,
+           taken
+           ));
+    end
+  end
+  if (pending)
+    fail($sformatf(
+         "%s: %0d retries of class 0 or the request that is never retried still open after %0d cycles",
+         what,
+         unfinished(
+             low
+         ),
+         n
+         ));
+  else note($sformatf("%s: class 0 served through its reserved tracker in %0d cycles", what, n));
+  t = env.ref_model.by_key[env.ref_model.key(HeadAgent, h.txn)];
+  if (!t.err_seen) fail($sformatf("%s: %s was not answered with the error flag", what, t.name()));
+
+  // check that nothing else moved while the rest of memory was held
+  busy = 0;
+  foreach (fill[i]) if (in_flight(fill[i])) busy++;
+  if (busy != fill.size() - 1)
+    fail($sformatf("%s: %0d reads of the fill still held, expected %0d", what, busy, fill.size() - 1
+         ));
+  classes = "";
+  for (int i = grants_at; i < env.ref_model.grant_seq[0].size(); i++)
+    classes = {classes, $sformatf(" %0d", env.ref_model.grant_seq[0][i])};
+  if (env.ref_model.grant_seq[0].size() - grants_at != low.size() || unfinished(
+          high
+      ) != high.size())
+    fail(
+        $sformatf(
+        "%s: CreditGrant to classes%s with only the reserved tracker of class 0 free", what, classes
+        ));
+  else note($sformatf("%s: CreditGrant to classes%s", what, classes));
+
+  // release every other read
+  release_reads(0);
+  n = 0;
+  do begin
+    @(posedge clk);
+    n++;
+  end while (unfinished(
+      fill
+  ) + unfinished(
+      low
+  ) + unfinished(
+      high
+  ) > 0);
+  note($sformatf("%s: every request finished %0d cycles after the release", what, n));
+  wait_quiet(20000);
+  if (env.ref_model.grant_seq[0].size() - grants_at != low.size() + high.size())
+    fail($sformatf(
+         "%s: %0d CreditGrant for %0d retries",
+         what,
+         env.ref_model.grant_seq[0].size() - grants_at,
+         low.size() + high.size()
+         ));
+  for (int q = 0; q < NumQos; q++)
+    for (int a = 0; a <= NumCaching; a++)
+      if (env.ref_model.grant_out[0][a][q] != 0)
+        fail($sformatf("%s: class %0d grant to agent %0d never used", what, q, a));
+  expect_err_exact(7, 1);
+  if (late_ack) begin
+    env.ag[HeadAgent].ack_delay = 0;
+    set_active(HeadAgent, 1);
+  end
+
+  // take every tracker again, shared and reserved
+  env.cfg.mem_lat = 1500;
+  hold_trackers(NumQos - 1, 0, what);
+  for (int q = 0; q < NumQos - 1; q++) probe_reserved(q, what);
+  wait_quiet(20000);
+  env.cfg.mem_fixed = 0;
+endtask
+
+// A ReadUnique of the departing agent waits in the REQ buffer when its offboarding starts,
+// behind a resend that waits at the head for its reserved tracker and behind another agent's
+// ReadUnique of the same line. That read then holds the line on memory across the sweep. The home
+// may serve or refuse the departing agent's read, but must end the offboarding with the agent
+// holding nothing and recorded nowhere.
+task automatic test_offboard_buffered();
+  string what;
+  qos_req_t fill[$];
+  qos_req_t r;
+  qos_req_t retried;
+  qos_req_t other;
+  qos_req_t mine;
+  line_t target;
+  line_t reserved_line;
+  logic [31:0] v;
+  int shared;
+  int n;
+  tb_txn t;
+
+  what   = "offboard_buffered";
+  shared = NumTrk - NumQos;
+  if (!$test$plusargs("TIMEOUT")) timeout = 100000;
+
+  // pick a line of slice 0 in one of the first sets that the sweep reaches
+  target = line_t'(42'h5 << SetW);
+  while (home_slice(target) != 0) target++;
+  note($sformatf("%s: line %s in set %0d", what, hex_line(target), set_of(target)));
+
+  // hold every memory read and fill every tracker of slice 0
+  env.cfg.mem_fixed = 1;
+  env.cfg.mem_lat   = 1000000;
+  for (int a = 0; a < 6; a++) env.ag[a].drop_fills = 1;
+  for (int i = 0; i <= shared; i++) begin
+    r.agent = i % 4;
+    r.txn   = env.ag[r.agent].issue(ReqReadShared, fresh_line(0), qos_t'(NumQos - 1));
+    fill.push_back(r);
+  end
+  for (int q = 0; q < NumQos - 1; q++) begin
+    r.agent = 4 + q % 2;
+    r.txn   = env.ag[r.agent].issue(ReqReadShared, fresh_line(0), qos_t'(q));
+    fill.push_back(r);
+  end
+  reserved_line = env.ag[fill[shared+1].agent].reqs[fill[shared+1].txn].line;
+  wait_cycles(fill.size() + 100);
+
+  // Retry one read of class 0, then let only the read on class 0's reserved tracker return. Its
+  // CompAck comes 3,000 cycles late, so the class 0 resend waits at the REQ head for that tracker.
+  retried.agent = 2;
+  retried.txn   = env.ag[2].issue(ReqReadShared, fresh_line(0), qos_t'(0));
+  wait_cycles(60);
+  if (!was_retried(retried)) fail($sformatf("%s: the class 0 read was not retried", what));
+  env.ag[fill[shared+1].agent].ack_delay = 3000;
+  release_line(0, reserved_line);
+  wait_cycles(40);
+  env.ag[fill[shared+1].agent].ack_delay = 0;
+
+  // queue two ReadUnique of the line behind the resend
+  other.agent = 1;
+  other.txn = env.ag[1].issue(ReqReadUnique, target, qos_t'(1));
+  wait_cycles(2);
+  mine.agent = HeadDepart;
+  mine.txn   = env.ag[HeadDepart].issue(ReqReadUnique, target, qos_t'(2), -1, 1);
+  wait_cycles(20);
+  if (!in_flight(other) || !in_flight(mine) || was_retried(other) || was_retried(mine))
+    fail($sformatf("%s: the ReadUniques were answered while the head waited", what));
+  env.ref_model.by_key[env.ref_model.key(HeadDepart, mine.txn)].err_allowed = 1;
+
+  // offboard the agent while both wait in the buffer, and let the shared trackers finish
+  offboard_all(HeadDepart, what);
+  release_reads(0);
+
+  // keep the other agent's read on memory until the sweep has ended
+  n = 0;
+  do begin
+    apb_read(0, RegStatus, v);
+    n += 4;
+  end while (offb_step(
+      v
+  ) != 3 && !v[StOffbDone] && n < 40 * SfSets);
+  note($sformatf("%s: slice 0 status 0x%0h after about %0d cycles", what, v, n));
+  if (offb_step(v) != 3)
+    fail($sformatf("%s: offboarding never waited in its drain after the sweep", what));
+  if (!in_flight(other) || !env.mem[0].ar_at.exists(target))
+    fail($sformatf("%s: the other agent's ReadUnique did not hold the line across the sweep", what
+         ));
+  env.cfg.mem_lat = 80;
+  release_reads(0);
+
+  // the agent must end with nothing, whether its read was served or refused
+  offboard_finish(HeadDepart, what);
+  wait_quiet(20000);
+  t = env.ref_model.by_key[env.ref_model.key(HeadDepart, mine.txn)];
+  if (t.is_err) note($sformatf("%s: the departing agent's ReadUnique was refused", what));
+  else note($sformatf("%s: the departing agent's ReadUnique was served", what));
+  offboard_return(HeadDepart, fresh_line(1));
+  env.cfg.mem_fixed = 0;
+endtask
+
 task automatic run_grant_tests(string name, output bit found);
   found = 1;
   case (name)
     "head_block_nogrant": head_block(HeadNoGrant, name);
     "head_block_inactive": head_block(HeadInactive, name);
     "head_block_offboard": head_block(HeadOffboard, name);
+    "head_block_reserved": head_block_reserved(name, 0);
+    "head_block_late_ack": head_block_reserved(name, 1);
+    "offboard_buffered": test_offboard_buffered();
     default: found = 0;
   endcase
 endtask
