@@ -236,9 +236,9 @@ the two lanes serve both cases.
 Retry and grant review
 ----------------------
 
-A review of the retry and grant rules found the case below. The rules that
-replace the tracker bound to a grant are given in :doc:`protocol` (Retry and
-credit grant).
+A review of the retry and grant rules found DR-17, and a review of the
+counted grants that fix it found DR-18 to DR-23. The rules are given in
+:doc:`protocol` (Retry and credit grant).
 
 .. list-table::
    :header-rows: 1
@@ -266,7 +266,75 @@ credit grant).
        the head and waits there for one. Every busy tracker completes
        without a further request, so the head always gets a tracker.
      - ``head_block_nogrant``, ``head_block_inactive``,
-       ``head_block_offboard`` (small, large), ``random_all_no_retry``
+       ``head_block_offboard``, ``head_block_reserved`` (small, large),
+       ``random_all_no_retry``
+   * - DR-18
+     - The shared pool had no available tracker, and agents A and B waited
+       in class 0. Class 0's reserved tracker was granted to A, freed and
+       taken by a request that is never retried. When that request's
+       tracker was reported grantable, a rule that granted on the report
+       alone granted the tracker again, to B, while A's resend was on the
+       link, so one of the two reserved grants was lost.
+     - high
+     - A pool grants only when its available count plus the report of the
+       cycle is at least one, and no grant is made in a cycle in which a
+       request that is never retried takes a tracker. Each such request
+       over-promises its pool by one until the count is positive again.
+     - ``head_block_reserved``, ``head_block_late_ack`` (small, large)
+   * - DR-19
+     - A ReadUnique of the agent being offboarded was in the REQ buffer at
+       the ``SHN_OFFBOARD`` write, behind a stalled head and behind another
+       agent's ReadUnique of the same line. Checked as retryable on entry,
+       it took a tracker after step 2 and looked up after the sweep had
+       passed its set, so ``OFFB_DONE`` was set with the agent recorded as
+       owner.
+     - high
+     - A read of the departing agent is refused at the REQ head, also when
+       it entered the buffer before the write.
+     - ``offboard_buffered`` (small, large)
+   * - DR-20
+     - The progress argument assumed that an agent sends CompAck while its
+       own requests wait for REQ credits. An agent that queued CompAck
+       behind a REQ flit of its own hung a slice whose REQ buffer was full
+       behind a resend waiting at the head.
+     - medium
+     - Agent rule: CompAck, snoop responses and WriteData are sent without
+       waiting for a REQ credit or for a request of the agent's own.
+     - The testbench agents follow the rule by construction, because they
+       send RSP and DAT flits on their own links and credits.
+   * - DR-21
+     - An agent sent a read after its offboarding had ended and was powered
+       down after the CompData with the error flag, without its CompAck.
+       The reserved tracker that the read held never completed, and the
+       resend of a grant that counted on it waited at the head for good.
+     - medium
+     - An agent is powered down only when it has received every Comp and
+       CompData it waits for and has sent every CompAck it owes.
+     - ``head_block_late_ack`` (small, large) sends the CompAck of an
+       inactive agent's read 2,000 cycles late while a reserved grant
+       counts on its tracker. A CompAck that is never sent is not tested,
+       because the slice then cannot complete.
+   * - DR-22
+     - A tracker that owed only CompAck was reported grantable in the cycle
+       in which its release was decided, and ingress counted it for the
+       report and again for a release without a report, one available
+       tracker too many.
+     - minor
+     - A tracker is counted once per allocation, and a tracker whose
+       release is decided is not reported.
+     - Not covered by a top-level test, because that cycle cannot be
+       placed from the ports.
+   * - DR-23
+     - An agent that abandoned a reserved grant kept its class's reserved
+       tracker promised for good, and no rule placed the RetryAck of a
+       request before the CreditGrant that serves it.
+     - minor
+     - Agent rule: every CreditGrant is answered by exactly one resend of a
+       retried request of its class to that slice. The home sends the
+       RetryAck before the CreditGrant that serves it.
+     - The testbench agents resend one request for every CreditGrant and
+       fail one with nothing to resend, and the reference model fails a
+       CreditGrant to an agent with no retried request.
 
 Protocol model
 --------------

@@ -437,6 +437,29 @@ Test                         What it shows
 ``head_block_offboard``      As ``head_block_nogrant``, with a WriteBack of a dirty line and
                              a ReadShared from an agent whose offboarding started while every
                              tracker was busy.
+``head_block_reserved``      Every tracker of slice 0 waits on memory, three reads of class 0
+                             and two of class 3 are retried, and only the read on class 0's
+                             reserved tracker returns. A resend without a grant in class 0
+                             reaches the REQ head ahead of the class's first resend and takes
+                             that tracker. The three retries of class 0 must then be granted
+                             and served one after another through it within 5,000 cycles, no
+                             grant may come before the previous resend has its AR, class 3
+                             gets no grant and the other reads stay held.
+``head_block_late_ack``      As ``head_block_reserved``, with a ReadShared of class 0 from an
+                             agent whose active bit is clear in place of the resend. That
+                             agent sends its CompAck 2,000 cycles late, so class 0's reserved
+                             tracker is reported grantable and promised long before it is
+                             free.
+``offboard_buffered``        Every tracker of slice 0 waits on memory. A read of class 0 is
+                             retried and only the read on class 0's reserved tracker returns,
+                             with its CompAck 3,000 cycles late, so the class 0 resend waits
+                             at the REQ head for that tracker. Another agent's ReadUnique of a
+                             line in one of the first sets and then a ReadUnique of the same
+                             line from the departing agent queue behind it, and the
+                             offboarding starts. The other agent's read takes a tracker and is
+                             held on memory until the sweep has ended. The departing agent's
+                             read may be served or refused, and the offboarding must end with
+                             the agent holding no line and recorded in no filter entry.
 ``random_all_no_retry``      ``random_all`` with streaming reads that keep every tracker of
                              slice 0 busy, resends without a grant, and requests from the
                              departing agent during and after its offboarding, described
@@ -1355,11 +1378,19 @@ in part before.
        hold of a streaming read keeps its length.
    * - DR-17
      - ``head_block_nogrant``, ``head_block_inactive``,
-       ``head_block_offboard`` (small, large), ``random_all_no_retry``
-       (small, large)
+       ``head_block_offboard``, ``head_block_reserved``,
+       ``random_all_no_retry`` (small, large)
      - Requests that are never retried reach the REQ head ahead of the
        resends while every tracker is granted, and every request completes
        with its answer.
+   * - DR-18
+     - ``head_block_reserved``, ``head_block_late_ack`` (small, large)
+     - No second grant of a reserved tracker before the resend of the first
+       has its AR, while a request that is never retried over-promises it.
+   * - DR-19
+     - ``offboard_buffered`` (small, large)
+     - A read of the departing agent buffered at the ``SHN_OFFBOARD``
+       write leaves the agent recorded nowhere at ``OFFB_DONE``.
    * - Model counterexamples M-1, M-2, M-3 and P-1
      - ``case:owner_wb_written``, ``case:ack_before_snpresp``,
        ``case:stale_wb_late_data``, ``case:evict_buffer_full_wake``
