@@ -293,6 +293,7 @@ package shn_tb_pkg;
     bit started = 1'b0;
     bit done = 1'b0;
     bit is_err = 1'b0;
+    bit inactive_src = 1'b0;
     int htxn = -1;
     longint t_req;
 
@@ -326,6 +327,9 @@ package shn_tb_pkg;
     bit wdata_seen = 1'b0;
     data_t wdata;
     bit err_seen = 1'b0;
+
+    // the order leaves free whether the request is served or refused with the error flag
+    bit err_allowed = 1'b0;
 
     // I/O writes and atomics
     be_t wbe;
@@ -560,6 +564,7 @@ package shn_tb_pkg;
     // request presented at a slice
     function automatic void on_req(int slice, req_flit_t f);
       tb_txn t;
+      bit [NumCaching-1:0] act;
       t = new();
       t.id = next_id++;
       t.slice = slice;
@@ -569,6 +574,8 @@ package shn_tb_pkg;
       t.t_req = cycle;
       if (!f.allow_retry) resends++;
       t.is_err = is_error_request(slice, f);
+      act = active_in(slice);
+      t.inactive_src = is_caching(f.src) && !act[int'(f.src)];
       if (!f.allow_retry && t.src <= NumCaching) begin
         if (grant_out[slice][t.src][f.qos] > 0) grant_out[slice][t.src][f.qos]--;
         else t.is_err = 1'b1;
@@ -859,6 +866,7 @@ package shn_tb_pkg;
           fail($sformatf("RetryAck to %s carries class %0d", t.name(), f.qos));
         if (t.src == offb_agent && t.t_req > offb_since)
           fail($sformatf("RetryAck to %s during its agent's offboarding", t.name()));
+        if (t.inactive_src) fail($sformatf("RetryAck to %s from an inactive agent", t.name()));
         t.status = StRetried;
         retries++;
         if (slice_pending[slice][t.src][t.req.qos] == 0)
@@ -898,6 +906,19 @@ package shn_tb_pkg;
       ev.rsp   = f;
       ev.line  = t.line;
       route(ev);
+    endfunction
+
+    // take a request out of its line's order once the home has refused it
+    function automatic void refuse(tb_txn t);
+      t.is_err = 1'b1;
+      t.ack_due = is_caching(t.req.src) &&
+          (t.req.op == ReqReadShared || t.req.op == ReqReadUnique || t.req.op == ReqCleanUnique);
+      foreach (lineq[t.line][i])
+      if (lineq[t.line][i] == t) begin
+        lineq[t.line].delete(i);
+        break;
+      end
+      advance(t.line);
     endfunction
 
     function automatic void check_err_resp(tb_txn t, logic err, int htxn, int slice);
@@ -963,6 +984,7 @@ package shn_tb_pkg;
         return;
       end
       t = by_key[k];
+      if (!t.is_err && t.err_allowed && !t.started && f.hdr.err && f.hdr.state == CsI) refuse(t);
       if (t.is_err) begin
         if (!(t.req.op inside {ReqReadShared, ReqReadUnique, ReqReadOnce, ReqAtomic}))
           fail($sformatf("erroneous %s answered by CompData, expected Comp", t.name()));
