@@ -165,8 +165,8 @@ same cycle, so the three links run at one flit a cycle each. The credit for
 an inbound RSP or DAT flit therefore returns within 8 cycles of the flit,
 whatever the REQ channel, the other lane and the outbound credits are
 doing. The credit for a REQ flit can be held back,
-for example while a resend waits at the head of the buffer for its tracker
-or while a RetryAck waits for an outbound RSP credit.
+for example while a request waits at the head of the buffer for a free
+tracker or while a RetryAck waits for an outbound RSP credit.
 
 Responses in one cycle
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -458,6 +458,38 @@ own requester.
 Caching agents may send any request opcode. The I/O agent may send
 ReadOnce, WriteFull, WritePartial and Atomic only.
 
+Retry and grant
+~~~~~~~~~~~~~~~
+
+A request with ``allow_retry`` set either takes a tracker or receives
+RetryAck, and its agent must then wait for a CreditGrant of the same class
+before it resends the request with ``allow_retry`` clear. A CreditGrant names
+no tracker. It promises one tracker of a pool (the shared trackers, or the
+class's reserved tracker) that is free or will complete without any further
+request, so it can be sent before any tracker is free. The order and
+pools of the grants are given in :doc:`protocol` (Retry and credit grant).
+
+A request with ``allow_retry`` clear is a resend when its agent and class
+have a CreditGrant outstanding, and it uses up one of them. A resend is
+never retried. It waits at the head of the REQ buffer until a tracker of
+the pool that its grant counted on is free, and holds back the requests
+behind it meanwhile.
+
+A request that is not a resend can never be retried when it comes from a
+caching agent whose active bit is clear or from the agent being
+offboarded, or when it has ``allow_retry`` clear. It never receives
+RetryAck. It waits at the head of the REQ buffer until a
+tracker that it may use is free (a shared one, or its class's reserved one)
+and then takes it, even if a CreditGrant counts on that tracker. The resends
+behind it then wait until a tracker of their pool is free again.
+
+Every request at the head of the REQ buffer gets a tracker. A busy tracker
+completes without any further request, because its completion depends
+only on snoop responses, data, CompAck and memory, and none of them waits
+for a request (agent rules 1 and 6). A request that waits at the head for a
+free tracker therefore gets one once the busy trackers that it may use have
+completed, and no tracker is kept for a resend that is queued behind it.
+
 Writes
 ~~~~~~
 
@@ -726,10 +758,9 @@ any other opcode                            Comp with ``err``, state I
 An erroneous request gets no DataReq, and a caching requester still sends
 CompAck for ReadShared, ReadUnique and CleanUnique. A request with
 ``allow_retry`` set can receive RetryAck first when no tracker is free, and
-is checked again when it is resent. A request from a caching agent whose
-active bit is clear, or from the agent being offboarded, never receives
-RetryAck. It waits in the REQ buffer until a tracker is free instead. The
-request errors are checked in the order of the table below, and the first
+is checked again when it is resent. A request that can never be retried
+waits for a tracker instead, as given in Retry and grant. The request
+errors are checked in the order of the table below, and the first
 that applies is reported.
 
 .. list-table::
@@ -864,8 +895,13 @@ Where requests meet
      - The read takes the buffered full line or waits for B, and never
        reads memory past the write.
    * - one tracker
-     - A tracker is reused only after it has completed. A granted tracker
-       is kept for the resend.
+     - A tracker is reused only after it has completed. A grant names no
+       tracker, and a resend takes any free tracker of the pool that its
+       grant counted on.
+   * - a request that can never be retried and the resends queued behind it
+     - The request at the head takes the first free tracker that it may
+       use, even one that a grant counts on, and the resends wait until a
+       tracker of their pool is free again, as given in Retry and grant.
    * - trackers, within a QoS class
      - FIFO per class, as given in :doc:`protocol` (Retry and credit
        grant).

@@ -95,8 +95,8 @@ Allocation
 ~~~~~~~~~~
 
 ``shn_ingress`` registers every REQ flit before it checks or compares it,
-because the resend match compares the flit with every tracker and did not
-meet the clock straight from the port. The active-agent mask is registered
+because the slice hash and the resend match decode the flit, and an input
+port passes only a few gates before a flop. The active-agent mask is registered
 with the flit, so the checks see it as it was when the flit arrived. The
 checked entry goes into the REQ buffer in the next cycle, and
 ``alloc_valid`` is driven in the cycle after that, from registers only. Every consumer takes it in
@@ -104,8 +104,8 @@ that cycle. A request with ``err`` other than ``ReqOk`` still gets a tracker,
 which answers with the error flag and waits for CompAck where one is due,
 but the hazard unit and the filter pipeline ignore it.
 
-The REQ buffer keeps its flits in a register file, and the few bits that a
-release updates (the granted tracker and whether it is free) in flops. The
+The REQ buffer keeps its flits in a register file, each with the results
+of its checks (whether it is a resend, and the pool of its grant). The
 head and the entry behind it are also held in flops, and the register file
 is read two entries ahead of the head. Its read data is therefore loaded
 only into the register of the entry behind the head, and the head checks
@@ -136,8 +136,8 @@ that cycle and loads it into the release register (``release_valid[r]``,
 ``release_trk[r]``, ``NumRelease`` slots). The tracker is idle from the
 next cycle, in which the register is shown to ingress, the hazard unit and
 the maintenance block. Each of them acts on the register in that cycle
-without registering it again, so ingress can allocate or grant the tracker
-in the cycle its release is shown. Up to two trackers are released a
+without registering it again, so ingress can allocate the tracker in the
+cycle its release is shown. Up to two trackers are released a
 cycle. The release arbiter takes the first slot, one tracker a cycle, and
 CompAck releases fill the rest.
 
@@ -158,20 +158,77 @@ in the cycle of the compare, is ignored, both when a new tracker is linked
 and when an eviction entry is inserted. The entry's tracker may even be the
 one allocated in that cycle.
 
-``trk_grantable`` tells ingress that a tracker has sent its last data and
-waits only for CompAck, so ingress can grant it to a retried requester ahead
-of its release. A read whose memory data can bypass to DAT is reported in
-the cycle its R beat is in the AXI master's input register (``rd_arrive``),
-ahead of the one-a-cycle arbiter, and ingress can grant a tracker in the
-cycle it is reported grantable. A tracker that waits only for CompAck has
-its release decided in the cycle the CompAck is in the RSP input register,
-on either lane, so it is shown in the next cycle and never waits for the
-arbiter.
+A tracker that waits only for CompAck has its release decided in the cycle
+the CompAck is in the RSP input register, on either lane, so it is shown in
+the next cycle and never waits for the arbiter.
 
 The release register keeps the RSP input register and the CompAck match out
 of the free-tracker state of ingress and the hazard unit's wake-up logic.
 The combinational release that it replaces failed setup at 600 MHz by
 733.8 ps after detailed placement (``make pnr``, small slice).
+
+Retry and grant
+~~~~~~~~~~~~~~~
+
+``shn_ingress`` keeps the rules of :doc:`protocol` (Retry and credit grant)
+as counts. It never binds a tracker to a grant, so a grant needs no tracker
+index and a resend takes the lowest free tracker of its pool when it
+reaches the head of the REQ buffer. The grant state is held in the
+registers below.
+
+=========================== ===================================================
+Register                    Contents
+=========================== ===================================================
+``free_q``, ``busy_q``      free and busy trackers, one bit each
+``grantable_q``             busy trackers already reported grantable
+``avail_shared_q``          available shared trackers, signed
+``avail_reserved_q[k]``     available reserved tracker of class ``k`` (1, 0
+                            or -1)
+``grant_shared_q[k][a]``    shared grants to agent ``a`` in class ``k`` that
+                            no resend has used yet
+``grant_reserved_q[k]``     reserved grant of class ``k`` that no resend has
+                            used yet, with its agent (``reserved_agent_q``)
+``resend_count_q[a]``       resends of agent ``a`` in the REQ buffer
+``wait_*_q``                FIFO of waiting agents per class
+``retry_count_q[k][a]``     waiting retries of agent ``a`` in class ``k``
+=========================== ===================================================
+
+An available count rises when a tracker of its pool is reported grantable,
+or is released without having been reported. It falls by one for each grant
+from the pool and for each request other than a resend that takes a
+tracker of it. A resend leaves it unchanged, because it turns one promised
+tracker into one busy tracker. A request that is never retried can drive it
+to -1 or below, and the pool then makes no grant and takes no new request
+until it is positive again. A reserved tracker is promised to at most one
+grant, so each class has one reserved grant register.
+
+A request with ``allow_retry`` clear is matched in the cycle after it
+reaches the port, against the grant registers of its agent and class. It
+uses up the reserved grant if that is its agent's, else one shared grant,
+and the REQ buffer entry records the pool. The resend count of the agent
+lets ``offb_clear`` wait for the resends that have used their grant but
+have not yet taken a tracker.
+
+``trk_grantable`` tells ingress that a tracker has sent its last data and
+waits only for CompAck, so ingress can count it ahead of its release. A
+read whose memory data can bypass to DAT is reported in the cycle its R
+beat is in the AXI master's input register (``rd_arrive``), ahead of the
+one-a-cycle arbiter. The grant of that cycle then runs in one stage:
+
+1. The master's R register names the tracker, and the tracker table
+   selects that tracker's bypass conditions (a 128-way select in the large
+   build) into one report.
+2. Ingress turns the report into one bit per pool and makes a grant when a
+   pool with a waiting class has a positive count or that bit is set. Every
+   other input of the grant, the waiting classes, the head of each class
+   FIFO, the counts and the RSP queue fill, comes from ingress registers.
+3. The grant loads the class FIFO, the retry and grant counts, the
+   available count and the RSP queue.
+
+A grant with no report in its cycle starts from ingress registers alone.
+The bound tracker of the architecture needed the index of a grantable
+tracker at the grant, and the priority pick of that index over every
+tracker missed the clock (Departures from the architecture).
 
 Writes
 ~~~~~~
@@ -588,14 +645,15 @@ next cycle on.
 at the head of its buffer, so a request that was buffered before the
 command is also refused. A read from that agent, or any request from an
 inactive caching agent, is marked ``ReqErrAgent``, and such requests never
-get RetryAck. They take a free shared tracker, or their class's reserved
-one, ahead of the waiting classes, and no grant is made in that cycle.
-Waiting for the classes could deadlock, because their resends may be queued
-behind the request. A request sent with ``allow_retry`` clear and no grant
-outstanding to its agent and class takes the same path, because it must not
-be retried either. ``offb_clear`` tells the sequencer that the agent has no
-retry counted in any class and no grant outstanding. It is registered from
-the ingress state and therefore lags by one cycle.
+get RetryAck. They take a free tracker as given in :doc:`protocol` (Requests
+that are never retried), even one that a grant counts on, because the
+resends of the waiting classes may be queued behind the request. A request
+sent with ``allow_retry`` clear and no grant outstanding to its agent and
+class takes the same path, because it must not be retried either.
+``offb_clear`` tells the sequencer that the agent has no retry counted in
+any class, no grant that a resend has not used and no resend waiting in the
+REQ buffer. It is registered from the ingress state and therefore lags by
+one cycle.
 
 Each slice has ten error sources: ingress, three in the response receiver,
 three in the snoop unit, the filter pipeline, the AXI master and the tracker
@@ -785,11 +843,12 @@ total                                           100
 
 When every tracker is held, the next user of a tracker is a retried
 request. The tracker is grantable in the cycle after the R beat, when the
-beat is in the R input register. Its CreditGrant is on the RSP link one
-cycle later, and the resend reaches the REQ port 9 cycles after that. It
-passes the REQ input register and is allocated two cycles after it reaches
-the port, which is also the cycle in which the release register shows the
-tracker. Both round trips therefore end in the same cycle, and the hold is
+beat is in the R input register, and a grant counts on it in that cycle.
+The CreditGrant is on the RSP link one cycle later, and the resend reaches
+the REQ port 9 cycles after that. It passes the REQ input register and
+reaches the head two cycles after it reaches the port, which is also the
+cycle in which the release register shows the tracker. The resend takes
+that tracker, or any shared tracker that was freed earlier. Both round trips therefore end in the same cycle, and the hold is
 100 cycles. With one QoS class in use, 45 trackers of the small build and
 125 of the large build can be held at once. The small build therefore
 sustains 45 lines in 100 cycles, exactly its 45% target, and the large
@@ -806,6 +865,13 @@ full one, and the large build 100.0% with both (``make test``, top tests
 
 Departures from the architecture
 --------------------------------
+
+A CreditGrant counts on a pool of trackers instead of keeping one tracker
+for the resend, and a request that is never retried may take a tracker
+that a grant counts on. :doc:`protocol` (Retry and credit grant) gives the
+hang that a kept tracker allows. Counting also takes the tracker index out
+of the grant, so the grant stage no longer picks one tracker out of every
+grantable one.
 
 CompData of an Atomic carries the line as it was before the operation,
 not the old operand alone. The tracker sends it from the slot before the

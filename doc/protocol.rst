@@ -446,25 +446,33 @@ Retry and credit grant
 ----------------------
 
 A slice has ``NumTrk`` trackers. One is reserved for each of the four QoS
-classes and the rest are shared (124 large, 44 small).
-
-A request with ``allow_retry`` set takes a free shared tracker, else its
-class's reserved tracker if that is free, else it gets RetryAck and its
-class counts one waiting retry for its agent. While any class has a waiting
-retry, a new request takes no shared tracker, and while its own class has
-one it takes no reserved tracker either. Free trackers are kept for the
-grants in this way. A steady stream of new requests therefore cannot
-overtake the retried ones. The home keeps no copy of a retried request.
+classes and the rest are shared (124 large, 44 small). The home keeps no
+copy of a retried request, and a CreditGrant names no tracker. Instead the
+home counts its trackers in five pools, the shared pool and the reserved
+tracker of each class.
 
 A tracker becomes grantable once its transaction has sent its last data and
 waits only for CompAck, or when it is released without reaching that point.
 A read whose memory data can go straight to the requester becomes
 grantable in the cycle after its R beat, one cycle before the data is
-offered to the DAT link.
-A grantable tracker that is the reserved tracker of a class with a waiting
-retry goes to that class. A shared tracker goes to the highest class with a
-waiting retry (class 3 is the highest). A tracker that no class waits for
-is freed as usual.
+offered to the DAT link. A tracker is available when it is free, or busy
+and already grantable, and no grant counts on it. The available count of a
+pool is its free and grantable trackers less the grants that count on it.
+
+A request with ``allow_retry`` set takes a free shared tracker if the
+shared pool has an available tracker and no class has a waiting retry.
+Otherwise it takes its class's reserved tracker if that tracker is free and
+available and its own class has no waiting retry. Otherwise it gets
+RetryAck and its class counts one waiting retry for its agent. Free
+trackers are kept for the grants in this way, and a steady stream of new
+requests cannot overtake the retried ones.
+
+A grant takes one available tracker. While the shared pool has one, the
+highest class with a waiting retry (class 3 is the highest) gets a
+CreditGrant that counts on the shared pool. Otherwise the lowest waiting
+class whose reserved tracker is available gets a CreditGrant that counts
+on that tracker. One grant is made a cycle at most. A tracker that no class
+waits for stays available for new requests.
 
 Within a class, grants follow a FIFO of agents with a count of waiting
 retries for each. The agent at the head gets a CreditGrant for that class,
@@ -473,11 +481,45 @@ non-zero. An agent with one waiting retry is therefore granted in the order
 of its retry.
 
 On CreditGrant the agent resends one of its retried requests of that class,
-with ``allow_retry`` clear. The resend takes the granted tracker. If it
-arrives before that tracker has been released, it waits at the head of the
-REQ buffer until the release. A resend is never retried, and no request is
-retried twice. A resend without an outstanding grant to its agent and class
-is an error (``ErrReqAgent``).
+with ``allow_retry`` clear. A request with ``allow_retry`` clear is a
+resend when its agent and class have a grant outstanding, and it uses up
+one such grant when it reaches the REQ port. At the head of the REQ buffer
+the resend takes any free tracker of the pool that its grant counted on. If
+none is free, it waits at the head until one is. A resend is never retried,
+and no request is retried twice. A request with ``allow_retry`` clear and no
+grant outstanding to its agent and class is an error (``ErrReqAgent``).
+
+Requests that are never retried
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Besides a resend, three kinds of request never receive RetryAck: a request
+from a caching agent whose active bit is clear, a request from the agent
+being offboarded, and a request with ``allow_retry`` clear and no grant
+outstanding. A resend of the first two kinds is handled as a resend. At the
+head of the REQ buffer such a request takes any free tracker that it may
+use, which is a shared one or its class's reserved one, even a tracker that
+a grant counts on. It takes an available tracker first, a shared one before
+the reserved one. When it takes a tracker that a grant counts on, that pool
+is over-promised by one, and no grant is made from the pool until a tracker
+of it becomes available again. No grant is made in the cycle in which such a
+request takes a tracker. While no tracker that it may use is free, it waits
+at the head.
+
+Every request at the head of the REQ buffer gets a tracker in bounded time.
+A busy tracker completes without any further REQ flit, because its
+completion depends only on snoop responses, data, CompAck and memory. A
+request that waits at the head for a free tracker of a pool therefore gets
+one once the busy trackers of that pool have completed. No tracker is kept
+idle for a resend that is queued behind the head, so the resends behind a
+request that is never retried cannot hold it back.
+
+The counted grants depart from the architecture (Flow control and deadlock
+avoidance), which keeps the granted tracker for the resend of its agent.
+With bound trackers the slice hangs when every tracker is bound to a grant
+whose resend is queued behind a request that is never retried, because no
+tracker is then ever free for that request. Stopping the grants while such a
+request waits does not avoid this, since every tracker can already be bound
+when it arrives, with the resends still on the link behind it.
 
 Filter entry protection
 -----------------------
@@ -656,9 +698,11 @@ shows the step that waits.
 
 1. From the ``SHN_OFFBOARD`` write on, every ReadShared, ReadUnique,
    CleanUnique, ReadOnce and Atomic from A is answered with the error flag
-   (``ErrReqAgent``), a resend included, which frees its granted tracker.
-   WriteBack and Evict from A are still served. No request from A receives
-   RetryAck, and each waits in the REQ buffer for a tracker instead.
+   (``ErrReqAgent``), a resend included, which uses up its grant and takes
+   a tracker of the pool its grant counted on. WriteBack and Evict from A
+   are still served. No request from A receives RetryAck, and each takes a
+   tracker as given in Retry and credit grant (Requests that are never
+   retried).
 2. Wait until every tracker that was active when step 1 began has
    completed, A has no retried request waiting and no CreditGrant to A is
    outstanding (``OFFB_STEP`` 1). Because A's reads are refused from step
@@ -722,7 +766,8 @@ Offboarding and a resend
 
 A retried request of A that is still waiting when offboarding starts is
 granted in its turn, as every retry is (Retry and credit grant). The resend
-of a read is then answered with the error flag and frees its tracker, and a
-resent WriteBack or Evict is served. Step 2 therefore ends only once A has
-resent every retried request, so that no reserved tracker stays granted to
-an agent that has been powered down.
+of a read then takes a tracker, is answered with the error flag and frees
+the tracker again, and a resent WriteBack or Evict is served. Step 2 therefore ends only once A has
+resent every retried request and each resend has taken its tracker, so
+that no grant still counts on a tracker for an agent that has been powered
+down.
