@@ -59,6 +59,11 @@ module shn_ingress
 
   localparam trk_mask_t ReservedMask = trk_mask_t'((1 << NumQos) - 1);
   localparam trk_mask_t SharedMask = ~ReservedMask;
+  localparam int NumShared = NumTrk - NumQos;
+  localparam int AvailW = $clog2(NumTrk + 1) + 1;
+  localparam int ReleaseCountW = $clog2(NumRelease + 1);
+
+  typedef logic signed [AvailW-1:0] avail_t;
 
   // receive buffer entry, with its checks already made
   typedef struct packed {
@@ -68,25 +73,8 @@ module shn_ingress
     agent_idx_t agent;
     logic       queueable;
     logic       resend;
-    trk_t       trk;
-    logic       trk_freed;
+    logic       reserved;
   } entry_t;
-
-  // the part of an entry kept in the register file
-  typedef struct packed {
-    req_flit_t  flit;
-    req_err_e   err;
-    class_t     qos_class;
-    agent_idx_t agent;
-    logic       queueable;
-  } payload_t;
-
-  // the part kept in flops, because a release updates it in place
-  typedef struct packed {
-    logic resend;
-    trk_t trk;
-    logic trk_freed;
-  } ctrl_t;
 
   function automatic class_t class_of(input qos_t qos);
     if (int'(qos) >= NumQos) return class_t'(NumQos - 1);
@@ -131,13 +119,18 @@ module shn_ingress
     return wait_ptr_t'(sum);
   endfunction
 
+  // An over-promised pool turns available one cycle after it gets back to
+  // zero, which only delays its next grant or new request.
+  function automatic logic avail_ready(input avail_t count, input logic rise);
+    return count > 0 || (count == 0 && rise);
+  endfunction
+
   // ------------------------------------------------------------------
   // State
   // ------------------------------------------------------------------
 
-  ctrl_t [ReqBufDepth-1:0] ctrl_q;
-  payload_t head_q;
-  payload_t next_q;
+  entry_t head_q;
+  entry_t next_q;
   logic next_from_ram_q;
   logic [BufPtrW-1:0] buf_wr_q;
   logic [BufPtrW-1:0] buf_rd_q;
@@ -147,11 +140,13 @@ module shn_ingress
 
   trk_mask_t free_q;
   trk_mask_t busy_q;
-  trk_mask_t hold_q;
-  trk_mask_t claim_q;
   trk_mask_t grantable_q;
-  agent_idx_t hold_agent_q[NumTrk];
-  class_t hold_class_q[NumTrk];
+  avail_t avail_shared_q;
+  avail_t [NumQos-1:0] avail_reserved_q;
+  retry_count_t grant_shared_q[NumQos][NumAgents];
+  class_mask_t grant_reserved_q;
+  agent_idx_t [NumQos-1:0] reserved_agent_q;
+  logic [BufCountW-1:0] resend_count_q[NumAgents];
 
   agent_idx_t wait_mem_q[NumQos][NumAgents];
   agent_idx_t [NumQos-1:0] wait_head_q;
@@ -169,8 +164,8 @@ module shn_ingress
   err_evt_t err_q;
 
   // Trackers named by the release register are free in this cycle already.
-  // Allocation, grants and resends read them here rather than waiting for
-  // the state flops, so a release costs no cycle of tracker hold.
+  // Allocation and the counts read them here rather than waiting for the
+  // state flops, so a release costs no cycle of tracker hold.
   trk_mask_t released;
   trk_mask_t free_now;
   trk_mask_t busy_now;
@@ -180,17 +175,48 @@ module shn_ingress
     for (int r = 0; r < NumRelease; r++) begin
       if (trk_free_valid_i[r]) released[trk_free_i[r]] = 1'b1;
     end
-    free_now = free_q | (released & ~hold_q);
+    free_now = free_q | released;
     busy_now = busy_q & ~released;
+  end
+
+  // Count a tracker into its pool when it is reported grantable, or when it
+  // is released without having been reported.
+  logic report_shared;
+  class_mask_t report_reserved;
+  logic [ReleaseCountW-1:0] release_shared;
+  class_mask_t release_reserved;
+  logic shared_ready;
+  class_mask_t reserved_ready;
+
+  always_comb begin
+    report_shared = trk_grantable_valid_i && int'(trk_grantable_i) >= NumQos;
+    for (int k = 0; k < NumQos; k++) begin
+      report_reserved[k] = trk_grantable_valid_i && trk_grantable_i == trk_t'(k);
+    end
+
+    release_shared   = '0;
+    release_reserved = '0;
+    for (int r = 0; r < NumRelease; r++) begin
+      if (trk_free_valid_i[r] && !grantable_q[trk_free_i[r]]) begin
+        if (int'(trk_free_i[r]) >= NumQos) release_shared = release_shared + 1'b1;
+        else release_reserved[class_t'(trk_free_i[r])] = 1'b1;
+      end
+    end
+
+    shared_ready = avail_ready(avail_shared_q, report_shared || release_shared != '0);
+    for (int k = 0; k < NumQos; k++) begin
+      reserved_ready[k] =
+          avail_ready(avail_reserved_q[k], report_reserved[k] || release_reserved[k]);
+    end
   end
 
   // ------------------------------------------------------------------
   // Input register
   // ------------------------------------------------------------------
 
-  // Register the flit before any check. The resend match compares it with
-  // every tracker, which missed the clock straight from the port. The
-  // active mask is taken with it, so the checks see the cycle of arrival.
+  // Register the flit before any check, because the slice hash and the
+  // resend match decode it. The active mask is taken with it, so the checks
+  // see the cycle of arrival.
   logic in_valid_q;
   req_flit_t in_flit_q;
   agent_mask_t in_active_q;
@@ -216,11 +242,10 @@ module shn_ingress
   logic in_op_ok;
   class_t in_class;
   agent_idx_t in_agent;
-  trk_mask_t in_match;
-  trk_mask_t in_freed;
+  logic in_queueable;
+  logic in_shared_match;
+  logic in_reserved_match;
   logic in_resend;
-  trk_t in_trk;
-  logic in_trk_freed;
   entry_t in_entry;
 
   shn_slice_hash #(
@@ -236,6 +261,7 @@ module shn_ingress
     in_active = in_caching && in_active_q[in_flit_q.src[AgentW-1:0]];
     in_class = class_of(in_flit_q.qos);
     in_agent = in_flit_q.src[AgentIdxW-1:0];
+    in_queueable = in_caching || in_io;
 
     // classify the opcode
     unique case (in_flit_q.op)
@@ -246,26 +272,20 @@ module shn_ingress
       default: in_op_ok = 1'b0;
     endcase
 
-    // find a granted tracker for a resend
-    for (int t = 0; t < NumTrk; t++) begin
-      in_match[t] = hold_q[t] && !claim_q[t] && hold_agent_q[t] == in_agent &&
-                    hold_class_q[t] == in_class;
-    end
-    // prefer a granted tracker that has already been freed
-    in_freed = in_match & ~busy_now;
-    in_resend = !in_flit_q.allow_retry && (in_caching || in_io) && |in_match;
-    in_trk_freed = |in_freed;
-    in_trk = in_trk_freed ? lowest_trk(in_freed) : lowest_trk(in_match);
+    // match a resend to an unused grant, the reserved one first
+    in_reserved_match = in_queueable && grant_reserved_q[in_class] &&
+                        reserved_agent_q[in_class] == in_agent;
+    in_shared_match = in_queueable && grant_shared_q[in_class][in_agent] != '0;
+    in_resend = !in_flit_q.allow_retry && (in_reserved_match || in_shared_match);
 
     // build the entry
     in_entry = '0;
     in_entry.flit = in_flit_q;
     in_entry.qos_class = in_class;
     in_entry.agent = in_agent;
-    in_entry.queueable = in_caching || in_io;
+    in_entry.queueable = in_queueable;
     in_entry.resend = in_resend;
-    in_entry.trk = in_trk;
-    in_entry.trk_freed = in_trk_freed;
+    in_entry.reserved = in_reserved_match;
     if (int'(in_slice) != SliceId) in_entry.err = ReqErrSlice;
     else if (!in_op_ok) in_entry.err = ReqErrOpcode;
     else if (!(in_active || in_io) || (!in_flit_q.allow_retry && !in_resend))
@@ -282,8 +302,10 @@ module shn_ingress
   class_mask_t waiting;
   logic any_waiting;
   trk_mask_t shared_free;
-  logic shared_ok;
-  logic reserved_ok;
+  logic any_shared_free;
+  logic own_free;
+  logic own_ready;
+  logic take_shared;
   logic rsp_room_one;
   logic rsp_room_two;
   logic retry;
@@ -294,6 +316,9 @@ module shn_ingress
   logic head_refused;
   logic head_no_retry;
   logic no_retry_take;
+  logic new_take;
+
+  assign head = head_q;
 
   // Refuse an offboarding agent's reads. Never retry that agent, an inactive
   // agent or a request sent with allow_retry clear, which has no grant when
@@ -318,52 +343,54 @@ module shn_ingress
     rsp_room_one = int'(rsp_count_q) <= RspDepth - 1;
     rsp_room_two = int'(rsp_count_q) <= RspDepth - 2;
 
-    // A waiting class has first claim on every free tracker it may use, so a
-    // new request takes a shared tracker only while no class waits.
     shared_free = free_now & SharedMask;
-    shared_ok = |shared_free && !any_waiting;
-    reserved_ok = free_now[trk_t'(head.qos_class)] && !waiting[head.qos_class];
+    any_shared_free = |shared_free;
+    own_free = free_now[trk_t'(head.qos_class)];
+    own_ready = reserved_ready[head.qos_class];
 
     alloc_valid_o = 1'b0;
     alloc_o = '0;
     alloc_o.req = head.flit;
     alloc_o.err = head_refused ? ReqErrAgent : head.err;
+    take_shared = 1'b0;
     retry = 1'b0;
     no_retry_take = 1'b0;
     if (head_valid && head.resend) begin
-      alloc_valid_o = head.trk_freed;
-      alloc_o.trk   = head.trk;
+      // take any free tracker of the pool that the grant counted on
+      take_shared   = !head.reserved;
+      alloc_valid_o = head.reserved ? own_free : any_shared_free;
     end else if (head_valid && head_no_retry) begin
-      // Take a free tracker ahead of the waiting classes. Their resends may
-      // be queued behind this request, so waiting for them could deadlock.
-      alloc_valid_o = |shared_free || free_now[trk_t'(head.qos_class)];
-      alloc_o.trk   = (|shared_free) ? lowest_trk(shared_free) : trk_t'(head.qos_class);
+      // Take any free tracker, even one that a grant counts on, because the
+      // resends of the waiting classes may be queued behind this request.
+      // An available one goes first, so the pools are over-promised only
+      // when nothing else is free.
+      take_shared   = any_shared_free && (shared_ready || !(own_free && own_ready));
+      alloc_valid_o = any_shared_free || own_free;
       no_retry_take = alloc_valid_o;
     end else if (head_valid) begin
-      alloc_valid_o = shared_ok || reserved_ok;
-      alloc_o.trk = shared_ok ? lowest_trk(shared_free) : trk_t'(head.qos_class);
+      // A waiting class has first claim on every tracker it may use
+      take_shared = any_shared_free && shared_ready && !any_waiting;
+      alloc_valid_o = take_shared || (own_free && own_ready && !waiting[head.qos_class]);
       retry = !alloc_valid_o && rsp_room_two;
     end
+    alloc_o.trk = take_shared ? lowest_trk(shared_free) : trk_t'(head.qos_class);
+    new_take = alloc_valid_o && !head.resend;
     retry_queue = retry && head.queueable;
     pop = alloc_valid_o || retry;
   end
 
   // ------------------------------------------------------------------
-  // Grant of a tracker to a waiting class
+  // Grant to a waiting class
   // ------------------------------------------------------------------
 
-  trk_mask_t grantable_now;
-  trk_mask_t candidate;
-  trk_mask_t shared_candidate;
-  class_mask_t reserved_candidate;
+  class_mask_t reserved_pick;
   retry_count_t head_count[NumQos];
+  class_mask_t head_same;
   logic grant_valid;
-  trk_t grant_trk;
+  logic grant_shared;
   class_t grant_class;
   agent_idx_t grant_agent;
-  retry_count_t grant_count;
   logic grant_same;
-  logic grant_requeue;
   retry_count_t retry_old;
   logic retry_push;
   class_mask_t wait_pop;
@@ -371,47 +398,42 @@ module shn_ingress
   class_mask_t wait_push;
   wait_ptr_t retry_slot;
 
+  // A grant takes one available tracker and names none. Every input but the
+  // report of this cycle comes from registers.
   always_comb begin
-    // a tracker reported grantable in this cycle is a candidate at once
-    grantable_now = grantable_q;
-    if (trk_grantable_valid_i) grantable_now[trk_grantable_i] = 1'b1;
-    candidate = free_now | (busy_now & grantable_now & ~hold_q);
-    shared_candidate = candidate & SharedMask;
-    for (int k = 0; k < NumQos; k++) reserved_candidate[k] = candidate[k] && waiting[k];
+    reserved_pick = waiting & reserved_ready;
 
-    // pick a shared tracker for the top class, else a reserved one for its own
-    grant_valid = 1'b0;
-    grant_trk   = '0;
-    grant_class = '0;
+    // a shared tracker for the top class, else a reserved one for its own
+    grant_valid   = 1'b0;
+    grant_shared  = 1'b0;
+    grant_class   = '0;
     if (no_retry_take) begin
       grant_valid = 1'b0;
-    end else if (rsp_room_one && any_waiting && |shared_candidate) begin
+    end else if (rsp_room_one && any_waiting && shared_ready) begin
+      grant_valid  = 1'b1;
+      grant_shared = 1'b1;
+      grant_class  = highest_class(waiting);
+    end else if (rsp_room_one && |reserved_pick) begin
       grant_valid = 1'b1;
-      grant_trk   = lowest_trk(shared_candidate);
-      grant_class = highest_class(waiting);
-    end else if (rsp_room_one && |reserved_candidate) begin
-      grant_valid = 1'b1;
-      grant_class = lowest_class(reserved_candidate);
-      grant_trk   = trk_t'(grant_class);
+      grant_class = lowest_class(reserved_pick);
     end
-    for (int k = 0; k < NumQos; k++) head_count[k] = retry_count_q[k][wait_head_q[k]];
     grant_agent = wait_head_q[grant_class];
-    grant_count = head_count[grant_class];
+  end
 
-    // A retry of the agent just granted cancels the decrement, and the
-    // agent stays queued behind every other waiter of the class.
-    retry_old = retry_count_q[head.qos_class][head.agent];
-    grant_same = grant_valid && retry_queue && grant_class == head.qos_class &&
-                 grant_agent == head.agent;
-    grant_requeue = grant_valid && (grant_same || grant_count != retry_count_t'(1));
+  // Prepare the update of every class from registers, so that the grant
+  // only enables one of them. A retry of the agent just granted cancels the
+  // decrement, and the agent stays queued behind every other waiter.
+  always_comb begin
+    retry_old  = retry_count_q[head.qos_class][head.agent];
     retry_push = retry_queue && retry_old == '0;
-
-    // steer the queue updates to their class
     for (int k = 0; k < NumQos; k++) begin
+      head_count[k] = retry_count_q[k][wait_head_q[k]];
+      head_same[k] = retry_queue && head.qos_class == class_t'(k) && head.agent == wait_head_q[k];
       wait_pop[k] = grant_valid && grant_class == class_t'(k);
-      wait_requeue[k] = grant_requeue && grant_class == class_t'(k);
+      wait_requeue[k] = wait_pop[k] && (head_same[k] || head_count[k] != retry_count_t'(1));
       wait_push[k] = retry_push && head.qos_class == class_t'(k);
     end
+    grant_same = |(wait_pop & head_same);
     retry_slot = wait_ptr_add(wait_wr_q[head.qos_class], int'(wait_requeue[head.qos_class]));
   end
 
@@ -440,51 +462,30 @@ module shn_ingress
   // Keep the flits in a register file, with the head and the entry behind it
   // in flops. The register file is read two ahead of the head, so that its
   // read data feeds only the next-entry register and never the head checks.
-  payload_t in_payload;
-  payload_t ram_rdata;
-  payload_t next_payload;
-  logic head_takes_next;
-  logic head_takes_new;
-  logic next_takes_new;
-
-  assign in_payload = '{
-          flit: in_entry.flit,
-          err: in_entry.err,
-          qos_class: in_entry.qos_class,
-          agent: in_entry.agent,
-          queueable: in_entry.queueable
-      };
+  entry_t ram_rdata;
+  entry_t next_entry;
+  logic   head_takes_next;
+  logic   head_takes_new;
+  logic   next_takes_new;
 
   shn_ram_1r1w #(
-      .Width($bits(payload_t)),
+      .Width($bits(entry_t)),
       .Depth(ReqBufDepth)
   ) u_buf_ram (
       .clk_i  (clk_i),
       .we_i   (in_valid_q),
       .waddr_i(buf_wr_q),
-      .wdata_i(in_payload),
+      .wdata_i(in_entry),
       .wmask_i('1),
       .re_i   (int'(buf_count_q) >= 3),
       .raddr_i(buf_ptr_next(buf_ptr_next(buf_rd_q))),
       .rdata_o(ram_rdata)
   );
 
-  // assemble the head
-  always_comb begin
-    head.flit = head_q.flit;
-    head.err = head_q.err;
-    head.qos_class = head_q.qos_class;
-    head.agent = head_q.agent;
-    head.queueable = head_q.queueable;
-    head.resend = ctrl_q[buf_rd_q].resend;
-    head.trk = ctrl_q[buf_rd_q].trk;
-    head.trk_freed = ctrl_q[buf_rd_q].trk_freed || released[ctrl_q[buf_rd_q].trk];
-  end
-
   // Pick the next head and the entry behind it. Either can be the flit
   // arriving now, and the entry behind the head is the read data in the
   // cycle after a pop from three or more.
-  assign next_payload = next_from_ram_q ? ram_rdata : next_q;
+  assign next_entry = next_from_ram_q ? ram_rdata : next_q;
   assign head_takes_next = pop && int'(buf_count_q) >= 2;
   assign head_takes_new = in_valid_q && (buf_count_q == '0 || (pop && int'(buf_count_q) == 1));
   assign next_takes_new = in_valid_q && (pop ? int'(buf_count_q) == 2 : int'(buf_count_q) == 1);
@@ -497,23 +498,9 @@ module shn_ingress
   // Move the head on a pop or on the first flit. The entry behind it loads
   // in every cycle and is read only while the buffer holds that entry.
   always_ff @(posedge clk_i) begin
-    if (head_takes_next) head_q <= next_payload;
-    else if (head_takes_new) head_q <= in_payload;
-    next_q <= next_takes_new ? in_payload : next_payload;
-  end
-
-  // track the freeing of granted trackers
-  always_ff @(posedge clk_i) begin
-    for (int e = 0; e < ReqBufDepth; e++) begin
-      if (released[ctrl_q[e].trk]) ctrl_q[e].trk_freed <= 1'b1;
-    end
-    if (in_valid_q) begin
-      ctrl_q[buf_wr_q] <= '{
-          resend: in_entry.resend,
-          trk: in_entry.trk,
-          trk_freed: in_entry.trk_freed
-      };
-    end
+    if (head_takes_next) head_q <= next_entry;
+    else if (head_takes_new) head_q <= in_entry;
+    next_q <= next_takes_new ? in_entry : next_entry;
   end
 
   assign req_credit_o = credit_q;
@@ -522,56 +509,109 @@ module shn_ingress
   // Tracker states
   // ------------------------------------------------------------------
 
-  // Apply the release first, so that an allocation or grant of the same
-  // tracker in this cycle wins.
+  // Apply the release first, so that an allocation of the same tracker in
+  // this cycle wins.
   trk_mask_t free_d;
   trk_mask_t busy_d;
-  trk_mask_t hold_d;
-  trk_mask_t claim_d;
   trk_mask_t grantable_d;
 
   always_comb begin
     free_d = free_now;
     busy_d = busy_now;
-    hold_d = hold_q;
-    claim_d = claim_q;
     grantable_d = grantable_q & ~released;
     if (trk_grantable_valid_i) grantable_d[trk_grantable_i] = 1'b1;
-    if (grant_valid) begin
-      free_d[grant_trk] = 1'b0;
-      hold_d[grant_trk] = 1'b1;
-    end
     if (alloc_valid_o) begin
       free_d[alloc_o.trk] = 1'b0;
       busy_d[alloc_o.trk] = 1'b1;
-      hold_d[alloc_o.trk] = 1'b0;
-      claim_d[alloc_o.trk] = 1'b0;
-      grantable_d[alloc_o.trk] = 1'b0;
     end
-    if (in_valid_q && in_resend) claim_d[in_trk] = 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_q <= '1;
       busy_q <= '0;
-      hold_q <= '0;
-      claim_q <= '0;
       grantable_q <= '0;
     end else begin
       free_q <= free_d;
       busy_q <= busy_d;
-      hold_q <= hold_d;
-      claim_q <= claim_d;
       grantable_q <= grantable_d;
     end
   end
 
-  // record whom a held tracker is for
+  // ------------------------------------------------------------------
+  // Available trackers and unused grants
+  // ------------------------------------------------------------------
+
+  // A resend leaves its pool's count alone, because the tracker it takes
+  // was already counted off by its grant.
+  logic take_reserved;
+  logic claim_valid;
+  logic claim_reserved;
+  logic claim_same;
+  class_mask_t claim_hit;
+  retry_count_t shared_next[NumQos];
+  avail_t avail_shared_d;
+  avail_t [NumQos-1:0] avail_reserved_d;
+
+  always_comb begin
+    take_reserved = new_take && !take_shared;
+
+    avail_shared_d = avail_shared_q + avail_t'(report_shared) + avail_t'(release_shared) -
+                     avail_t'(grant_valid && grant_shared) - avail_t'(new_take && take_shared);
+    for (int k = 0; k < NumQos; k++) begin
+      avail_reserved_d[k] = avail_reserved_q[k] + avail_t'(report_reserved[k]) +
+                            avail_t'(release_reserved[k]) -
+                            avail_t'(wait_pop[k] && !grant_shared) -
+                            avail_t'(take_reserved && head.qos_class == class_t'(k));
+    end
+
+    // a resend uses up one grant of its agent and class on arrival
+    claim_valid = in_valid_q && in_resend;
+    claim_reserved = claim_valid && in_reserved_match;
+    for (int k = 0; k < NumQos; k++) begin
+      shared_next[k] = grant_shared_q[k][wait_head_q[k]] + 1'b1;
+      claim_hit[k] = claim_valid && !claim_reserved && in_class == class_t'(k) &&
+                     in_agent == wait_head_q[k];
+    end
+    claim_same = grant_shared && |(wait_pop & claim_hit);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      avail_shared_q <= avail_t'(NumShared);
+      for (int k = 0; k < NumQos; k++) avail_reserved_q[k] <= avail_t'(1);
+      grant_reserved_q <= '0;
+      for (int k = 0; k < NumQos; k++) begin
+        for (int a = 0; a < NumAgents; a++) grant_shared_q[k][a] <= '0;
+      end
+      for (int a = 0; a < NumAgents; a++) resend_count_q[a] <= '0;
+    end else begin
+      avail_shared_q   <= avail_shared_d;
+      avail_reserved_q <= avail_reserved_d;
+
+      // record a grant, then let a resend use one up
+      for (int k = 0; k < NumQos; k++) begin
+        if (wait_pop[k] && grant_shared && !claim_same)
+          grant_shared_q[k][wait_head_q[k]] <= shared_next[k];
+        if (wait_pop[k] && !grant_shared) grant_reserved_q[k] <= 1'b1;
+      end
+      if (claim_valid && !claim_reserved && !claim_same) begin
+        grant_shared_q[in_class][in_agent] <= grant_shared_q[in_class][in_agent] - 1'b1;
+      end
+      if (claim_reserved) grant_reserved_q[in_class] <= 1'b0;
+
+      // count resends between arrival and allocation
+      for (int a = 0; a < NumAgents; a++) begin
+        resend_count_q[a] <= resend_count_q[a] +
+            BufCountW'(claim_valid && in_agent == agent_idx_t'(a)) -
+            BufCountW'(alloc_valid_o && head.resend && head.agent == agent_idx_t'(a));
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (grant_valid) begin
-      hold_agent_q[grant_trk] <= grant_agent;
-      hold_class_q[grant_trk] <= grant_class;
+    for (int k = 0; k < NumQos; k++) begin
+      if (wait_pop[k] && !grant_shared) reserved_agent_q[k] <= wait_head_q[k];
     end
   end
 
@@ -596,7 +636,9 @@ module shn_ingress
       end
 
       // count retries still owed a grant
-      if (grant_valid && !grant_same) retry_count_q[grant_class][grant_agent] <= grant_count - 1'b1;
+      for (int k = 0; k < NumQos; k++) begin
+        if (wait_pop[k] && !head_same[k]) retry_count_q[k][wait_head_q[k]] <= head_count[k] - 1'b1;
+      end
       if (retry_queue && !grant_same) retry_count_q[head.qos_class][head.agent] <= retry_old + 1'b1;
     end
   end
@@ -608,11 +650,10 @@ module shn_ingress
       if (wait_pop[k] && int'(wait_count_q[k]) >= 2) begin
         wait_head_q[k] <= wait_mem_q[k][wait_ptr_add(wait_rd_q[k], 1)];
       end else if (wait_pop[k] || wait_count_q[k] == '0) begin
-        if (wait_requeue[k]) wait_head_q[k] <= grant_agent;
-        else if (wait_push[k]) wait_head_q[k] <= head.agent;
+        if (wait_push[k] && !wait_requeue[k]) wait_head_q[k] <= head.agent;
       end
+      if (wait_requeue[k]) wait_mem_q[k][wait_wr_q[k]] <= wait_head_q[k];
     end
-    if (grant_requeue) wait_mem_q[grant_class][wait_wr_q[grant_class]] <= grant_agent;
     if (retry_push) wait_mem_q[head.qos_class][retry_slot] <= head.agent;
   end
 
@@ -667,24 +708,26 @@ module shn_ingress
   // Offboarding agent's retries and grants
   // ------------------------------------------------------------------
 
+  agent_idx_t offb_agent;
   logic offb_retry_any;
-  logic offb_hold_any;
+  logic offb_grant_any;
   logic offb_clear_q;
 
+  // A grant stays outstanding until its resend has taken a tracker
   always_comb begin
+    offb_agent = agent_idx_t'(offb_agent_i);
     offb_retry_any = 1'b0;
-    offb_hold_any  = 1'b0;
+    offb_grant_any = resend_count_q[offb_agent] != '0;
     for (int k = 0; k < NumQos; k++) begin
-      if (retry_count_q[k][agent_idx_t'(offb_agent_i)] != '0) offb_retry_any = 1'b1;
-    end
-    for (int t = 0; t < NumTrk; t++) begin
-      if (hold_q[t] && hold_agent_q[t] == agent_idx_t'(offb_agent_i)) offb_hold_any = 1'b1;
+      if (retry_count_q[k][offb_agent] != '0) offb_retry_any = 1'b1;
+      if (grant_shared_q[k][offb_agent] != '0) offb_grant_any = 1'b1;
+      if (grant_reserved_q[k] && reserved_agent_q[k] == offb_agent) offb_grant_any = 1'b1;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) offb_clear_q <= 1'b0;
-    else offb_clear_q <= !offb_retry_any && !offb_hold_any;
+    else offb_clear_q <= !offb_retry_any && !offb_grant_any;
   end
 
   assign offb_clear_o = offb_clear_q;
@@ -725,14 +768,29 @@ module shn_ingress
 `ifndef SYNTHESIS
   // Credits held by the sender are counted here only to check the link.
   logic [BufCountW:0] sender_q;
-  logic head_holds_trk;
-
-  assign head_holds_trk = head.resend && hold_agent_q[alloc_o.trk] == head.agent &&
-                          hold_class_q[alloc_o.trk] == head.qos_class;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) sender_q <= '0;
     else sender_q <= sender_q + (BufCountW + 1)'(credit_q) - (BufCountW + 1)'(req_valid_i);
+  end
+
+  // Count the promises of each pool apart from the available counts, from
+  // the grants and the allocations of their resends.
+  int promised_shared_q;
+  int promised_reserved_q[NumQos];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      promised_shared_q <= 0;
+      for (int k = 0; k < NumQos; k++) promised_reserved_q[k] <= 0;
+    end else begin
+      promised_shared_q <= promised_shared_q + int'(grant_valid && grant_shared) -
+                           int'(alloc_valid_o && head.resend && take_shared);
+      for (int k = 0; k < NumQos; k++) begin
+        promised_reserved_q[k] <= promised_reserved_q[k] + int'(wait_pop[k] && !grant_shared) -
+            int'(alloc_valid_o && head.resend && !take_shared && head.qos_class == class_t'(k));
+      end
+    end
   end
 
   `SHN_ASSERT(req_with_credit_a, req_valid_i |-> sender_q != '0)
@@ -741,23 +799,34 @@ module shn_ingress
       credit_conserved_a,
       int'(sender_q) + int'(credit_q) + int'(in_valid_q) + int'(buf_count_q) + int'(owed_q) == ReqBufDepth)
   `SHN_ASSERT(buf_no_overflow_a, !(in_valid_q && int'(buf_count_q) == ReqBufDepth))
-  `SHN_ASSERT(alloc_not_busy_a, alloc_valid_o |-> !busy_now[alloc_o.trk])
-  `SHN_ASSERT(alloc_free_or_held_a, alloc_valid_o |-> free_now[alloc_o.trk] || hold_q[alloc_o.trk])
-  `SHN_ASSERT(alloc_held_owner_a, alloc_valid_o && hold_q[alloc_o.trk] |-> head_holds_trk)
+  `SHN_ASSERT(alloc_free_a, alloc_valid_o |-> free_now[alloc_o.trk])
   `SHN_ASSERT(reserved_own_class_a,
               alloc_valid_o && ReservedMask[alloc_o.trk] |-> alloc_o.trk == trk_t'(head.qos_class))
-  `SHN_ASSERT(grant_not_alloc_a, !(grant_valid && alloc_valid_o && grant_trk == alloc_o.trk))
-  `SHN_ASSERT(grant_has_waiter_a, grant_valid |-> waiting[grant_class] && grant_count != '0)
+  `SHN_ASSERT(resend_own_pool_a,
+              alloc_valid_o && head.resend |-> ReservedMask[alloc_o.trk] == head.reserved)
+  `SHN_ASSERT(new_take_available_a,
+              new_take && !head_no_retry |-> (take_shared ? shared_ready : own_ready))
+  `SHN_ASSERT(grant_has_waiter_a,
+              grant_valid |-> waiting[grant_class] && head_count[grant_class] != '0)
   `SHN_ASSERT(grant_head_a,
               grant_valid |-> grant_agent == wait_mem_q[grant_class][wait_rd_q[grant_class]])
+  `SHN_ASSERT(grant_available_a,
+              grant_valid |-> (grant_shared ? shared_ready : reserved_ready[grant_class]))
+  `SHN_ASSERT(reserved_grant_alone_a,
+              grant_valid && !grant_shared |-> promised_reserved_q[grant_class] == 0)
   `SHN_ASSERT(resend_never_retried_a, !(retry && head.resend))
   `SHN_ASSERT(offb_never_retried_a, !(retry && head_no_retry))
-  `SHN_ASSERT(free_busy_disjoint_a, (free_q & (busy_q | hold_q)) == '0)
-  `SHN_ASSERT(trk_count_a, $countones(free_q) + $countones(busy_q) + $countones(hold_q & ~busy_q)
-              == NumTrk)
+  `SHN_ASSERT(free_busy_disjoint_a, (free_q & busy_q) == '0 && (free_q | busy_q) == '1)
+  `SHN_ASSERT(grantable_busy_a, (grantable_q & ~busy_q) == '0)
+  `SHN_ASSERT(avail_shared_a, int'(avail_shared_q) == $countones(free_q & SharedMask) + $countones
+              (grantable_q & SharedMask) - promised_shared_q)
   `SHN_ASSERT(release_distinct_a, &trk_free_valid_i |-> trk_free_i[0] != trk_free_i[NumRelease-1])
-  `SHN_ASSERT(grantable_when_busy_a, trk_grantable_valid_i |-> busy_q[trk_grantable_i])
+  `SHN_ASSERT(grantable_when_busy_a,
+              trk_grantable_valid_i |-> busy_now[trk_grantable_i] && !grantable_q[trk_grantable_i])
   `SHN_ASSERT(retry_count_bound_a, !(retry_queue && !grant_same && retry_old == '1))
+  `SHN_ASSERT(grant_count_bound_a,
+              !(grant_valid && grant_shared && grant_shared_q[grant_class][grant_agent] == '1))
+  `SHN_ASSERT(resend_count_bound_a, !(claim_valid && int'(resend_count_q[in_agent]) == ReqBufDepth))
   `SHN_ASSERT(rsp_no_overflow_a, int'(rsp_count_q) <= RspDepth)
   `SHN_ASSERT_STABLE(rsp_stable_a, rsp_valid_o, rsp_ready_i, rsp_o)
   `SHN_ASSERT_KNOWN(alloc_valid_known_a, alloc_valid_o)
@@ -767,8 +836,12 @@ module shn_ingress
     `SHN_ASSERT(free_when_busy_a, trk_free_valid_i[r] |-> busy_q[trk_free_i[r]])
   end
 
-  for (genvar k = 0; k < NumQos; k++) begin : gen_wait_check
+  for (genvar k = 0; k < NumQos; k++) begin : gen_class_check
     `SHN_ASSERT(wait_no_overflow_a, int'(wait_count_q[k]) <= NumAgents)
+    `SHN_ASSERT(avail_reserved_a,
+                int'(avail_reserved_q[k]) == int'(free_q[k]) + int'(grantable_q[k]) -
+                promised_reserved_q[k])
+    `SHN_ASSERT(reserved_promise_a, promised_reserved_q[k] <= 1)
   end
 `endif
 

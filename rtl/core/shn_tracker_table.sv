@@ -544,16 +544,18 @@ module shn_tracker_table
   // Report a read grantable in the cycle its memory data reaches the AXI
   // master's R register, ahead of the arbiter, so that the CreditGrant round
   // trip overlaps the CompAck round trip. The arrival comes from registers
-  // in the master, so only the tracker select lies in this path. Should the
-  // data go through the slot instead, the resend waits at ingress a few
+  // in the master and ingress makes its grant from this one report, so the
+  // conditions are combined per tracker before the single select. Should
+  // the data go through the slot instead, the resend waits at ingress a few
   // cycles longer.
   logic bypass_grant;
+  logic [NumTrk-1:0] bypass_ready;
   logic [NumTrk-1:0] arb_grantable_sent;
   logic arb_grantable_valid;
   trk_t arb_grantable_trk;
 
-  assign bypass_grant = rd_arrive_valid_i && bypass_ok[rd_arrive_trk_i] &&
-                        bypass_grantable[rd_arrive_trk_i];
+  assign bypass_ready = bypass_ok & bypass_grantable;
+  assign bypass_grant = rd_arrive_valid_i && bypass_ready[rd_arrive_trk_i];
 
   // The arbiter's requests need no mask, because a tracker asks it only
   // once CompData is sent and is bypass-grantable only before.

@@ -198,6 +198,7 @@ module tb_shn_ingress;
   int life_max;
   int grantable_pct;
   int err_pct;
+  int resend_delay_min;
   int resend_delay_max;
   int active_flip_pct;
 
@@ -489,7 +490,8 @@ module tb_shn_ingress;
     again = retried[agent][cls].pop_front();
     again.allow_retry = 1'b0;
     grants_out[agent][cls]++;
-    resend_q.push_back('{again, cycle + longint'($urandom_range(resend_delay_max, 1))});
+    resend_q.push_back('{again, cycle + longint'($urandom_range(resend_delay_max, resend_delay_min))
+                       });
   endfunction
 
   function automatic void observe_rsp();
@@ -603,7 +605,8 @@ module tb_shn_ingress;
     end
     if (frees > 1) two_frees++;
     for (int r = 0; r < frees; r++) begin
-      if (!trk_busy[free_pick[r]]) fail($sformatf("testbench frees idle tracker %0d", free_pick[r]));
+      if (!trk_busy[free_pick[r]])
+        fail($sformatf("testbench frees idle tracker %0d", free_pick[r]));
       trk_busy[free_pick[r]] = 1'b0;
       trk_free_at[free_pick[r]] = -1;
       trk_grant_at[free_pick[r]] = -1;
@@ -660,6 +663,7 @@ module tb_shn_ingress;
     life_max = 40;
     grantable_pct = 0;
     err_pct = 0;
+    resend_delay_min = 1;
     resend_delay_max = 6;
     active_flip_pct = 0;
   endfunction
@@ -1005,6 +1009,199 @@ module tb_shn_ingress;
     drain();
   endtask
 
+  task automatic test_grant_and_release();
+    int reported;
+    int freed;
+    $display("[%0d] case: a grant and a release in the same cycle", cycle);
+    set_quiet();
+    resend_delay_min = 20;
+    resend_delay_max = 30;
+    fill_trackers();
+    rsp_log.delete();
+    send(make_req(4, ReqReadUnique, 2));
+    send(make_req(5, ReqReadShared, 2));
+    wait_rsps(2);
+    expect_rsp(0, RspRetryAck, 4, 2);
+    expect_rsp(1, RspRetryAck, 5, 2);
+
+    // one tracker turns grantable as another is released
+    reported = NumQos + 2;
+    freed = NumQos + 9;
+    alloc_log.delete();
+    trk_grant_at[reported] = cycle;
+    free_one(freed);
+    wait_rsps(4);
+    expect_rsp(2, RspCreditGrant, 4, 2);
+    expect_rsp(3, RspCreditGrant, 5, 2);
+    if (rsp_log[3].at != rsp_log[2].at + 1)
+      fail($sformatf("grants %0d cycles apart", rsp_log[3].at - rsp_log[2].at));
+
+    // the first resend takes the freed tracker, the second waits for the other
+    wait_allocs(1);
+    if (int'(alloc_log[0].trk) != freed)
+      fail($sformatf("first resend took tracker %0d, expected %0d", alloc_log[0].trk, freed));
+    step(40);
+    if (alloc_log.size() != 1) fail("second resend allocated before a shared tracker was free");
+    free_one(reported);
+    wait_allocs(2);
+    if (int'(alloc_log[1].trk) != reported)
+      fail($sformatf("second resend took tracker %0d, expected %0d", alloc_log[1].trk, reported));
+    drain();
+  endtask
+
+  task automatic test_resend_early();
+    int reported;
+    int freed;
+    longint freed_at;
+    $display("[%0d] case: a resend ahead of any free tracker of its pool", cycle);
+    set_quiet();
+    resend_delay_max = 3;
+    fill_trackers();
+    rsp_log.delete();
+    send(make_req(3, ReqReadShared, 1));
+    wait_rsps(1);
+    expect_rsp(0, RspRetryAck, 3, 1);
+
+    // the grant counts on a tracker that still waits for its CompAck
+    reported = NumQos + 11;
+    trk_grant_at[reported] = cycle;
+    wait_rsps(2);
+    expect_rsp(1, RspCreditGrant, 3, 1);
+
+    // the resend waits at the head and holds back the request behind it
+    alloc_log.delete();
+    step(10);
+    send(make_req(6, ReqReadShared, 0));
+    step(20);
+    if (alloc_log.size() != 0) fail("resend allocated while no shared tracker was free");
+    if (rsp_log.size() != 2) fail("request behind a waiting resend was answered");
+
+    // another shared tracker frees first and the resend takes it
+    freed = NumQos + 1;
+    free_one(freed);
+    step(1);
+    freed_at = cycle;
+    wait_allocs(1);
+    if (int'(alloc_log[0].trk) != freed || int'(alloc_log[0].flit.src) != 3)
+      fail($sformatf("tracker %0d went to node %0d", alloc_log[0].trk, alloc_log[0].flit.src));
+    if (alloc_log[0].at != freed_at + 1)
+      fail($sformatf("resend allocated %0d cycles after the free", alloc_log[0].at - freed_at));
+
+    // the grantable tracker is available again, so the next waiter is granted at once
+    wait_rsps(4);
+    expect_rsp(2, RspRetryAck, 6, 0);
+    expect_rsp(3, RspCreditGrant, 6, 0);
+    free_one(reported);
+    wait_allocs(2);
+    if (int'(alloc_log[1].trk) != reported)
+      fail($sformatf("second resend took tracker %0d, expected %0d", alloc_log[1].trk, reported));
+    drain();
+  endtask
+
+  task automatic test_no_retry_promised();
+    req_flit_t flit;
+    int granted_trk;
+    int first_report;
+    int second_report;
+    $display("[%0d] case: a request that is never retried takes a promised tracker", cycle);
+    set_quiet();
+    resend_delay_min = 40;
+    resend_delay_max = 50;
+    fill_trackers();
+    rsp_log.delete();
+    send(make_req(4, ReqReadUnique, 2));
+    send(make_req(6, ReqReadShared, 2));
+    wait_rsps(2);
+
+    // the grant counts on a free tracker
+    granted_trk = NumQos + 4;
+    free_one(granted_trk);
+    wait_rsps(3);
+    expect_rsp(2, RspCreditGrant, 4, 2);
+
+    // a request sent with allow_retry clear and no grant takes it first
+    alloc_log.delete();
+    flit = make_req(2, ReqReadShared, 0);
+    flit.allow_retry = 1'b0;
+    send(flit);
+    wait_allocs(1);
+    if (int'(alloc_log[0].trk) != granted_trk || int'(alloc_log[0].flit.src) != 2)
+      fail($sformatf("tracker %0d went to node %0d", alloc_log[0].trk, alloc_log[0].flit.src));
+
+    // the pool is over-promised, so one more grantable tracker makes no grant
+    first_report = NumQos + 6;
+    trk_grant_at[first_report] = cycle;
+    step(20);
+    if (rsp_log.size() != 3) fail("grant made from an over-promised pool");
+    second_report = NumQos + 7;
+    trk_grant_at[second_report] = cycle;
+    wait_rsps(4);
+    expect_rsp(3, RspCreditGrant, 6, 2);
+
+    // the resend waits until a tracker of its pool frees
+    step(60);
+    if (alloc_log.size() != 1) fail("resend allocated while no shared tracker was free");
+    free_one(first_report);
+    wait_allocs(2);
+    if (int'(alloc_log[1].trk) != first_report || int'(alloc_log[1].flit.src) != 4)
+      fail($sformatf("tracker %0d went to node %0d", alloc_log[1].trk, alloc_log[1].flit.src));
+    step(60);
+    if (alloc_log.size() != 2) fail("second resend allocated while no shared tracker was free");
+    free_one(second_report);
+    wait_allocs(3);
+    if (int'(alloc_log[2].trk) != second_report || int'(alloc_log[2].flit.src) != 6)
+      fail($sformatf("tracker %0d went to node %0d", alloc_log[2].trk, alloc_log[2].flit.src));
+    drain();
+  endtask
+
+  task automatic test_reserved_only_free();
+    req_flit_t flit;
+    $display("[%0d] case: a reserved tracker is the only free one", cycle);
+    set_quiet();
+    resend_delay_max = 2;
+    fill_trackers();
+    rsp_log.delete();
+
+    // only its own class may take it
+    alloc_log.delete();
+    free_one(2);
+    step(5);
+    if (rsp_log.size() != 0) fail("reserved tracker granted with no waiter");
+    send(make_req(5, ReqReadShared, 1));
+    send(make_req(6, ReqReadShared, 2));
+    wait_rsps(1);
+    expect_rsp(0, RspRetryAck, 5, 1);
+    wait_allocs(1);
+    if (int'(alloc_log[0].trk) != 2 || int'(alloc_log[0].flit.src) != 6)
+      fail($sformatf("tracker %0d went to node %0d", alloc_log[0].trk, alloc_log[0].flit.src));
+
+    // a request of another class that is never retried leaves it to the grant
+    send(make_req(4, ReqReadUnique, 2));
+    wait_rsps(2);
+    expect_rsp(1, RspRetryAck, 4, 2);
+    flit = make_req(2, ReqReadShared, 0);
+    flit.allow_retry = 1'b0;
+    send(flit);
+    step(10);
+    alloc_log.delete();
+    free_one(2);
+    wait_rsps(3);
+    expect_rsp(2, RspCreditGrant, 4, 2);
+    step(30);
+    if (alloc_log.size() != 0)
+      fail("allocated while only a reserved tracker of another class was free");
+
+    // a shared tracker goes to the waiting request, then the resend behind it takes its own
+    free_one(NumQos + 1);
+    wait_allocs(2);
+    if (int'(alloc_log[0].trk) != NumQos + 1 || int'(alloc_log[0].flit.src) != 2)
+      fail($sformatf("tracker %0d went to node %0d", alloc_log[0].trk, alloc_log[0].flit.src));
+    if (int'(alloc_log[1].trk) != 2 || int'(alloc_log[1].flit.src) != 4)
+      fail($sformatf("tracker %0d went to node %0d", alloc_log[1].trk, alloc_log[1].flit.src));
+    if (rsp_log.size() != 3) fail("shared tracker granted in the cycle a request took it");
+    drain();
+  endtask
+
   task automatic test_errors();
     req_flit_t flit;
     int seen_then[16];
@@ -1169,6 +1366,10 @@ module tb_shn_ingress;
     test_grant_order();
     test_no_overtake();
     test_grantable();
+    test_grant_and_release();
+    test_resend_early();
+    test_no_retry_promised();
+    test_reserved_only_free();
     test_errors();
     test_resend_without_grant();
     test_backpressure();
