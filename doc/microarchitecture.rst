@@ -105,7 +105,8 @@ which answers with the error flag and waits for CompAck where one is due,
 but the hazard unit and the filter pipeline ignore it.
 
 The REQ buffer keeps its flits in a register file, each with the results
-of its checks (whether it is a resend, and the pool of its grant). The
+of its checks (its error, whether it may be retried, whether it is a
+resend, and the pool of its grant). The
 head and the entry behind it are also held in flops, and the register file
 is read two entries ahead of the head. Its read data is therefore loaded
 only into the register of the entry behind the head, and the head checks
@@ -172,8 +173,10 @@ Retry and grant
 
 ``shn_ingress`` keeps the rules of :doc:`protocol` (Retry and credit grant)
 as counts. It never binds a tracker to a grant, so a grant needs no tracker
-index and a resend takes the lowest free tracker of its pool when it
-reaches the head of the REQ buffer. The grant state is held in the
+index and a resend takes a free tracker of its pool when it reaches the
+head of the REQ buffer. A shared tracker shown in the release register is
+taken first, else the lowest free one, so that the search over every
+tracker starts from the state flops. The grant state is held in the
 registers below.
 
 =========================== ===================================================
@@ -210,25 +213,23 @@ lets ``offb_clear`` wait for the resends that have used their grant but
 have not yet taken a tracker.
 
 ``trk_grantable`` tells ingress that a tracker has sent its last data and
-waits only for CompAck, so ingress can count it ahead of its release. A
-read whose memory data can bypass to DAT is reported in the cycle its R
-beat is in the AXI master's input register (``rd_arrive``), ahead of the
-one-a-cycle arbiter. The grant of that cycle then runs in one stage:
+waits only for CompAck, so ingress can count it ahead of its release. It
+comes from registers in the tracker table, one tracker a cycle. A read
+whose memory data can bypass to DAT is reported in the cycle its R beat is
+in the AXI master's input register, ahead of the one-a-cycle arbiter. The
+grant of that cycle runs in two stages:
 
-1. The master's R register names the tracker, and the tracker table
-   selects that tracker's bypass conditions (a 128-way select in the large
-   build) into one report.
-2. Ingress turns the report into one bit per pool and makes a grant when a
-   pool with a waiting class has a positive count or that bit is set. Every
-   other input of the grant, the waiting classes, the head of each class
-   FIFO, the counts and the RSP queue fill, comes from ingress registers.
-3. The grant loads the class FIFO, the retry and grant counts, the
-   available count and the RSP queue.
+1. As the beat enters the master's R register, the tracker table selects
+   the bypass conditions of the tracker that its ID names (a 128-way select
+   in the large build) and registers the report.
+2. In the next cycle ingress turns the report into one bit per pool and
+   makes a grant when a pool with a waiting class has a positive count or
+   that bit is set. Every other input of the grant comes from ingress
+   registers or the release register. The grant loads the class FIFO, the
+   retry and grant counts, the available count and the RSP queue.
 
-A grant with no report in its cycle starts from ingress registers alone.
-The bound tracker of the architecture needed the index of a grantable
-tracker at the grant, and the priority pick of that index over every
-tracker missed the clock (Departures from the architecture).
+The first stage is the one place where a slice input passes more than a
+few gates before a flop (Departures from the architecture).
 
 Writes
 ~~~~~~
@@ -506,9 +507,10 @@ register (ID, data and the error bit of RRESP) before anything decodes its
 ID, so the R inputs reach only flops. ``r_ready_o`` is high while that
 register is empty or its beat moves on in the same cycle, and it never
 depends on ``r_valid_i``. In the beat's first cycle in the register the
-master reports its tracker on ``rd_arrive``, from flops, and the tracker
-table reports the tracker grantable in that cycle when ``bypass_ok`` and
-the bypass grant condition hold. The beat moves on to the data stage once
+master reports its tracker on ``rd_arrive``, from flops. The tracker table
+reports the tracker grantable in the same cycle, from its own register,
+when ``bypass_ok`` and the bypass grant condition held as the beat entered
+the register. The beat moves on to the data stage once
 that stage is free and no forwarded line waits, and the master then asks
 for the tracker's CompData header (``hdr_req``, with ``hdr`` one cycle
 later). It bypasses only when ``hdr.bypass_ok`` is set and egress takes the
@@ -642,18 +644,19 @@ raised the bit of its transaction, and the fan-out skips the agent from the
 next cycle on.
 
 ``shn_ingress`` receives the agent being offboarded. It checks each request
-at the head of its buffer, so a request that was buffered before the
-command is also refused. A read from that agent, or any request from an
-inactive caching agent, is marked ``ReqErrAgent``, and such requests never
-get RetryAck. They take a free tracker as given in :doc:`protocol` (Requests
-that are never retried), even one that a grant counts on, because the
-resends of the waiting classes may be queued behind the request. A request
-sent with ``allow_retry`` clear and no grant outstanding to its agent and
-class takes the same path, because it must not be retried either.
-``offb_clear`` tells the sequencer that the agent has no retry counted in
-any class, no grant that a resend has not used and no resend waiting in the
-REQ buffer. It is registered from the ingress state and therefore lags by
-one cycle.
+as it enters the REQ buffer, so a request that was already buffered at the
+command is served by the rules it met on entry, as the interface allows. The
+head decision then reads no maintenance register. A read from that agent, or
+any request from an inactive caching agent, is marked ``ReqErrAgent``, and
+such requests never get RetryAck. They take a free tracker as given in
+:doc:`protocol` (Requests that are never retried), even one that a grant
+counts on, because the resends of the waiting classes may be queued behind
+the request. A request sent with ``allow_retry`` clear and no grant
+outstanding to its agent and class takes the same path, because it must not
+be retried either. ``offb_clear`` tells the sequencer that the agent has no
+retry counted in any class, no grant that a resend has not used and no
+resend waiting in the REQ buffer. It is registered from the ingress state
+and therefore lags by one cycle.
 
 Each slice has ten error sources: ingress, three in the response receiver,
 three in the snoop unit, the filter pipeline, the AXI master and the tracker
@@ -872,6 +875,14 @@ that a grant counts on. :doc:`protocol` (Retry and credit grant) gives the
 hang that a kept tracker allows. Counting also takes the tracker index out
 of the grant, so the grant stage no longer picks one tracker out of every
 grantable one.
+
+The ID of an AXI R beat passes the tracker select of the grantable report
+before it reaches a flop, although the architecture (Budgets) lets an input
+port pass only a few gates. Selecting the tracker from the R register
+instead would put the select and the grant into one cycle, which missed
+600 MHz, or add a cycle to the tracker hold of every retried read, which
+the small build's streams cannot spare. The select takes about half of the
+cycle after the 500 ps input delay of the constraints.
 
 CompData of an Atomic carries the line as it was before the operation,
 not the old operand alone. The tracker sends it from the slot before the

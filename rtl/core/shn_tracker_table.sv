@@ -59,6 +59,8 @@ module shn_tracker_table
     input  rd_done_t                       rd_done_i,
     input  logic                           wr_posted_valid_i,
     input  slot_t                          wr_posted_i,
+    input  logic                           rd_take_valid_i,
+    input  trk_t                           rd_take_trk_i,
     input  logic                           rd_arrive_valid_i,
     input  trk_t                           rd_arrive_trk_i,
     input  logic                           hdr_req_valid_i,
@@ -541,27 +543,39 @@ module shn_tracker_table
     dat_o.slot = trk_slot(dat_trk);
   end
 
-  // Report a read grantable in the cycle its memory data reaches the AXI
-  // master's R register, ahead of the arbiter, so that the CreditGrant round
-  // trip overlaps the CompAck round trip. The arrival comes from registers
-  // in the master and ingress makes its grant from this one report, so the
-  // conditions are combined per tracker before the single select. Should
-  // the data go through the slot instead, the resend waits at ingress a few
-  // cycles longer.
-  logic bypass_grant;
+  // Report a read grantable while its memory data is in the AXI master's R
+  // register, ahead of the arbiter, so that the CreditGrant round trip
+  // overlaps the CompAck round trip. The tracker is selected by the ID of the
+  // beat entering that register and the report is registered, so that the
+  // grant in ingress starts from flops. This select is a timing exception to
+  // the rule that port inputs reach only flops. Should the data go through
+  // the slot instead, the resend waits at ingress a few cycles longer.
+  logic bypass_take;
+  logic bypass_grant_q;
+  trk_t bypass_trk_q;
   logic [NumTrk-1:0] bypass_ready;
   logic [NumTrk-1:0] arb_grantable_sent;
   logic arb_grantable_valid;
   trk_t arb_grantable_trk;
 
   assign bypass_ready = bypass_ok & bypass_grantable;
-  assign bypass_grant = rd_arrive_valid_i && bypass_ready[rd_arrive_trk_i];
+  assign bypass_take  = rd_take_valid_i && bypass_ready[rd_take_trk_i];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bypass_grant_q <= 1'b0;
+      bypass_trk_q   <= '0;
+    end else begin
+      bypass_grant_q <= bypass_take;
+      bypass_trk_q   <= rd_take_trk_i;
+    end
+  end
 
   // The arbiter's requests need no mask, because a tracker asks it only
   // once CompData is sent and is bypass-grantable only before.
   always_comb begin
     grantable_sent = arb_grantable_sent;
-    if (bypass_grant) grantable_sent[rd_arrive_trk_i] = 1'b1;
+    if (bypass_take) grantable_sent[rd_take_trk_i] = 1'b1;
   end
 
   // grantable and release events, one tracker a cycle each
@@ -579,12 +593,12 @@ module shn_tracker_table
       .valid_o (arb_grantable_valid),
       .idx_o   (arb_grantable_trk),
       .info_o(unused_grantable_info),
-      .ready_i (!bypass_grant),
+      .ready_i (!bypass_grant_q),
       .sent_o  (arb_grantable_sent)
   );
 
-  assign trk_grantable_valid_o = bypass_grant || arb_grantable_valid;
-  assign trk_grantable_o = bypass_grant ? rd_arrive_trk_i : arb_grantable_trk;
+  assign trk_grantable_valid_o = bypass_grant_q || arb_grantable_valid;
+  assign trk_grantable_o = bypass_grant_q ? bypass_trk_q : arb_grantable_trk;
 
   // Decide the release of a tracker that waits only for its CompAck in the
   // cycle the CompAck leaves the RSP buffer, ahead of the arbiter, because
@@ -831,10 +845,12 @@ module shn_tracker_table
                 ack_release_now[l] |-> !(arb_release_valid && arb_release_trk == compack_trk_i[l]))
   end
 
-  `SHN_ASSERT(bypass_grant_busy_a, bypass_grant |-> busy[rd_arrive_trk_i])
+  `SHN_ASSERT(bypass_grant_busy_a, bypass_take |-> busy[rd_take_trk_i])
+  `SHN_ASSERT(bypass_grant_arrive_a,
+              bypass_grant_q |-> rd_arrive_valid_i && rd_arrive_trk_i == bypass_trk_q)
   `SHN_ASSERT(bypass_grant_alone_a,
-              bypass_grant |-> !(arb_grantable_valid && arb_grantable_trk == rd_arrive_trk_i))
+              bypass_grant_q |-> !(arb_grantable_valid && arb_grantable_trk == bypass_trk_q))
   `SHN_ASSERT(hdr_busy_a, hdr_req_valid_i |-> busy[hdr_req_trk_i])
-  `SHN_ASSERT(bypass_grant_apart_a, !bypass_grant || !grantable_req[rd_arrive_trk_i])
+  `SHN_ASSERT(bypass_grant_apart_a, !bypass_take || !grantable_req[rd_take_trk_i])
 
 endmodule

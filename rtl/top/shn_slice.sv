@@ -161,6 +161,8 @@ module shn_slice
   rd_done_t rd_done;
   logic wr_posted_valid;
   slot_t wr_posted;
+  logic rd_take_valid;
+  trk_t rd_take_trk;
   logic rd_arrive_valid;
   trk_t rd_arrive_trk;
   logic hdr_req_valid;
@@ -361,6 +363,10 @@ module shn_slice
       .wr_posted_i      (wr_posted)
   );
 
+  // the R beat entering the AXI master's input register
+  assign rd_take_valid = r_valid_i && r_ready_o;
+  assign rd_take_trk   = trk_t'(r_i.id);
+
   shn_tracker_table #(
       .SliceId(SliceId)
   ) u_tracker_table (
@@ -411,6 +417,8 @@ module shn_slice
       .rd_done_i            (rd_done),
       .wr_posted_valid_i    (wr_posted_valid),
       .wr_posted_i          (wr_posted),
+      .rd_take_valid_i      (rd_take_valid),
+      .rd_take_trk_i        (rd_take_trk),
       .rd_arrive_valid_i    (rd_arrive_valid),
       .rd_arrive_trk_i      (rd_arrive_trk),
       .hdr_req_valid_i      (hdr_req_valid),

@@ -73,6 +73,8 @@ module tb_shn_tracker_table;
   rd_done_t rd_done;
   logic wr_posted_valid;
   slot_t wr_posted;
+  logic rd_take_valid;
+  trk_t rd_take_trk;
   logic rd_arrive_valid;
   trk_t rd_arrive_trk;
   logic hdr_req_valid;
@@ -151,6 +153,8 @@ module tb_shn_tracker_table;
       .rd_done_i            (rd_done),
       .wr_posted_valid_i    (wr_posted_valid),
       .wr_posted_i          (wr_posted),
+      .rd_take_valid_i      (rd_take_valid),
+      .rd_take_trk_i        (rd_take_trk),
       .rd_arrive_valid_i    (rd_arrive_valid),
       .rd_arrive_trk_i      (rd_arrive_trk),
       .hdr_req_valid_i      (hdr_req_valid),
@@ -261,6 +265,8 @@ module tb_shn_tracker_table;
   // the memory read whose header was asked last cycle
   bit hdr_asked;
   trk_t hdr_asked_trk;
+  bit taken;
+  trk_t taken_trk;
   bit rd_done_next;
   rd_done_t rd_done_pending;
 
@@ -682,7 +688,10 @@ module tb_shn_tracker_table;
       end
     end
 
-    // memory data: announce it and ask for the header, then report the read done
+    // memory data: take it into the R register, announce it and ask for the
+    // header in the next cycle, then report the read done
+    rd_take_valid = 1'b0;
+    rd_take_trk = '0;
     rd_arrive_valid = 1'b0;
     rd_arrive_trk = '0;
     hdr_req_valid = 1'b0;
@@ -693,11 +702,17 @@ module tb_shn_tracker_table;
       rd_done_valid = 1'b1;
       rd_done = rd_done_pending;
       rd_done_next = 1'b0;
-    end else if (!hdr_asked && pop_due(mem_q, e)) begin
+    end else if (taken) begin
       hdr_req_valid = 1'b1;
-      hdr_req_trk   = e.trk;
+      hdr_req_trk = taken_trk;
       rd_arrive_valid = 1'b1;
-      rd_arrive_trk = e.trk;
+      rd_arrive_trk = taken_trk;
+      taken = 1'b0;
+    end else if (!hdr_asked && pop_due(mem_q, e)) begin
+      rd_take_valid = 1'b1;
+      rd_take_trk = e.trk;
+      taken = 1'b1;
+      taken_trk = e.trk;
     end
 
     wr_posted_valid = 1'b0;
@@ -1050,7 +1065,7 @@ module tb_shn_tracker_table;
           if (ack_owed(t) && !model[t].grantable)
             fail($sformatf("release of tracker %0d before it was reported grantable", t));
           if (ack_release_at[t] == cycle - 1) seen_ack_release++;
-          model[t].busy  = 1'b0;
+          model[t].busy = 1'b0;
           released_at[t] = cycle;
           ack_release_at[t] = -1;
           seen_releases++;
@@ -1145,6 +1160,8 @@ module tb_shn_tracker_table;
     rd_done = '0;
     wr_posted_valid = 1'b0;
     wr_posted = '0;
+    rd_take_valid = 1'b0;
+    rd_take_trk = '0;
     rd_arrive_valid = 1'b0;
     rd_arrive_trk = '0;
     hdr_req_valid = 1'b0;
@@ -1157,6 +1174,8 @@ module tb_shn_tracker_table;
     dat_ready = 1'b0;
     hdr_asked = 1'b0;
     hdr_asked_trk = '0;
+    taken = 1'b0;
+    taken_trk = '0;
     rd_done_next = 1'b0;
     rd_done_pending = '0;
     traffic_on = 1'b1;
