@@ -197,13 +197,15 @@ Register                    Contents
 =========================== ===================================================
 
 An available count rises when a tracker of its pool is reported grantable,
-or is released without having been reported. It falls by one for each grant
-from the pool and for each request other than a resend that takes a
-tracker of it. A resend leaves it unchanged, because it turns one promised
-tracker into one busy tracker. A request that is never retried can drive it
-to -1 or below, and the pool then makes no grant and takes no new request
-until it is positive again. A reserved tracker is promised to at most one
-grant, so each class has one reserved grant register.
+or is released without having been reported. A report counts in its own
+cycle and a release from the next, so that no decision waits for the lookup
+of the released tracker's report. A count falls by one for each grant from
+the pool and for each request other than a resend that takes a tracker of
+it. A resend leaves it unchanged, because it turns one promised tracker into
+one busy tracker. A request that is never retried can drive it to -1 or
+below, and the pool then makes no grant and takes no new request until it is
+positive again. A reserved tracker is promised to at most one grant, so each
+class has one reserved grant register.
 
 A request with ``allow_retry`` clear is matched in the cycle after it
 reaches the port, against the grant registers of its agent and class. It

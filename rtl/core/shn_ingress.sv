@@ -204,10 +204,11 @@ module shn_ingress
       end
     end
 
-    shared_ready = avail_ready(avail_shared_q, report_shared || release_shared != '0);
+    // A release counts from the next cycle, which keeps the lookup of the
+    // released tracker's report out of the decisions.
+    shared_ready = avail_ready(avail_shared_q, report_shared);
     for (int k = 0; k < NumQos; k++) begin
-      reserved_ready[k] =
-          avail_ready(avail_reserved_q[k], report_reserved[k] || release_reserved[k]);
+      reserved_ready[k] = avail_ready(avail_reserved_q[k], report_reserved[k]);
     end
   end
 
