@@ -883,8 +883,9 @@ before it reaches a flop, although the architecture (Budgets) lets an input
 port pass only a few gates. Selecting the tracker from the R register
 instead would put the select and the grant into one cycle, which missed
 600 MHz, or add a cycle to the tracker hold of every retried read, which
-the small build's streams cannot spare. The select takes about half of the
-cycle after the 500 ps input delay of the constraints.
+the small build's streams cannot spare. The select and the register of
+the report fit in the cycle that is left after the 500 ps input delay of
+the constraints, with about a quarter of the cycle to spare.
 
 CompData of an Atomic carries the line as it was before the operation,
 not the old operand alone. The tracker sends it from the slot before the
