@@ -105,8 +105,8 @@ which answers with the error flag and waits for CompAck where one is due,
 but the hazard unit and the filter pipeline ignore it.
 
 The REQ buffer keeps its flits in a register file, each with the results
-of its checks (its error, whether it may be retried, whether it is a
-resend, and the pool of its grant). The
+of its checks (its error, whether it is a resend, and the pool of its
+grant). The
 head and the entry behind it are also held in flops, and the register file
 is read two entries ahead of the head. Its read data is therefore loaded
 only into the register of the entry behind the head, and the head checks
@@ -227,7 +227,8 @@ grant of that cycle runs in two stages:
 2. In the next cycle ingress turns the report into one bit per pool and
    makes a grant when a pool with a waiting class has a positive count or
    that bit is set. Every other input of the grant comes from ingress
-   registers or the release register. The grant loads the class FIFO, the
+   registers, the release register and the active mask, which decide
+   whether the request at the head takes a tracker that blocks the grant. The grant loads the class FIFO, the
    retry and grant counts, the available count and the RSP queue.
 
 The first stage is the one place where a slice input passes more than a
@@ -646,19 +647,20 @@ raised the bit of its transaction, and the fan-out skips the agent from the
 next cycle on.
 
 ``shn_ingress`` receives the agent being offboarded. It checks each request
-as it enters the REQ buffer, so a request that was already buffered at the
-command is served by the rules it met on entry, as the interface allows. The
-head decision then reads no maintenance register. A read from that agent, or
-any request from an inactive caching agent, is marked ``ReqErrAgent``, and
-such requests never get RetryAck. They take a free tracker as given in
-:doc:`protocol` (Requests that are never retried), even one that a grant
-counts on, because the resends of the waiting classes may be queued behind
-the request. A request sent with ``allow_retry`` clear and no grant
-outstanding to its agent and class takes the same path, because it must not
-be retried either. ``offb_clear`` tells the sequencer that the agent has no
-retry counted in any class, no grant that a resend has not used and no
-resend waiting in the REQ buffer. It is registered from the ingress state
-and therefore lags by one cycle.
+at the head of its buffer, so a request that was buffered before the command
+is also refused. A check on entry alone would let such a read take a tracker
+after the command, which offboarding does not wait for, and give the agent a
+line that the sweep can miss. A read from that agent, or any request from an
+inactive caching agent, is marked ``ReqErrAgent``, and such requests never
+get RetryAck. They take a free tracker as given in :doc:`protocol` (Requests
+that are never retried), even one that a grant counts on, because the
+resends of the waiting classes may be queued behind the request. A request
+sent with ``allow_retry`` clear and no grant outstanding to its agent and
+class takes the same path, because it must not be retried either.
+``offb_clear`` tells the sequencer that the agent has no retry counted in
+any class, no grant that a resend has not used and no resend waiting in the
+REQ buffer. It is registered from the ingress state and therefore lags by
+one cycle.
 
 Each slice has ten error sources: ingress, three in the response receiver,
 three in the snoop unit, the filter pipeline, the AXI master and the tracker

@@ -74,7 +74,6 @@ module shn_ingress
     logic       queueable;
     logic       resend;
     logic       reserved;
-    logic       no_retry;
   } entry_t;
 
   function automatic class_t class_of(input qos_t qos);
@@ -218,8 +217,7 @@ module shn_ingress
 
   // Register the flit before any check, because the slice hash and the
   // resend match decode it. The active mask is taken with it, so the checks
-  // see the cycle of arrival. The checks are made once, as the flit enters
-  // the buffer, to keep the maintenance registers out of the head decision.
+  // see the cycle of arrival.
   logic in_valid_q;
   req_flit_t in_flit_q;
   agent_mask_t in_active_q;
@@ -242,8 +240,6 @@ module shn_ingress
   logic in_caching;
   logic in_io;
   logic in_active;
-  logic in_offb;
-  logic in_read;
   logic in_op_ok;
   class_t in_class;
   agent_idx_t in_agent;
@@ -264,9 +260,6 @@ module shn_ingress
     in_caching = is_caching(in_flit_q.src);
     in_io = in_flit_q.src == node_t'(IoNode);
     in_active = in_caching && in_active_q[in_flit_q.src[AgentW-1:0]];
-    in_offb = in_caching && offb_valid_i && agent_t'(in_flit_q.src) == offb_agent_i;
-    in_read = in_flit_q.op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique, ReqReadOnce,
-                                   ReqAtomic};
     in_class = class_of(in_flit_q.qos);
     in_agent = in_flit_q.src[AgentIdxW-1:0];
     in_queueable = in_caching || in_io;
@@ -294,12 +287,9 @@ module shn_ingress
     in_entry.queueable = in_queueable;
     in_entry.resend = in_resend;
     in_entry.reserved = in_reserved_match;
-    // never retry an inactive or offboarding agent, nor allow_retry clear
-    in_entry.no_retry = (in_caching && (in_offb || !in_active)) || !in_flit_q.allow_retry;
     if (int'(in_slice) != SliceId) in_entry.err = ReqErrSlice;
     else if (!in_op_ok) in_entry.err = ReqErrOpcode;
-    else if (!(in_active || in_io) || (in_offb && in_read) ||
-             (!in_flit_q.allow_retry && !in_resend))
+    else if (!(in_active || in_io) || (!in_flit_q.allow_retry && !in_resend))
       in_entry.err = ReqErrAgent;
     else in_entry.err = ReqOk;
   end
@@ -324,10 +314,29 @@ module shn_ingress
   logic retry;
   logic retry_queue;
   logic pop;
+  logic head_caching;
+  logic head_offb;
+  logic head_refused;
+  logic head_no_retry;
   logic no_retry_take;
   logic new_take;
 
   assign head = head_q;
+
+  // Refuse an offboarding agent's reads at the head, because the sequencer
+  // counts on no read of that agent taking a tracker after its command.
+  // Never retry that agent, an inactive agent or a request sent with
+  // allow_retry clear, which has no grant when it reaches this path.
+  always_comb begin
+    head_caching = is_caching(head.flit.src);
+    head_offb = head_caching && offb_valid_i && agent_t'(head.flit.src) == offb_agent_i;
+    head_refused = head_caching && head.err == ReqOk &&
+        (!active_i[agent_t'(head.flit.src)] ||
+         (head_offb && head.flit.op inside {ReqReadShared, ReqReadUnique,
+                                            ReqCleanUnique, ReqReadOnce, ReqAtomic}));
+    head_no_retry = (head_caching && (head_offb || !active_i[agent_t'(head.flit.src)])) ||
+        !head.flit.allow_retry;
+  end
 
   always_comb begin
     head_valid = buf_count_q != '0;
@@ -356,7 +365,7 @@ module shn_ingress
     alloc_valid_o = 1'b0;
     alloc_o = '0;
     alloc_o.req = head.flit;
-    alloc_o.err = head.err;
+    alloc_o.err = head_refused ? ReqErrAgent : head.err;
     take_shared = 1'b0;
     retry = 1'b0;
     no_retry_take = 1'b0;
@@ -364,7 +373,7 @@ module shn_ingress
       // take any free tracker of the pool that the grant counted on
       take_shared   = !head.reserved;
       alloc_valid_o = head.reserved ? own_free : any_shared_free;
-    end else if (head_valid && head.no_retry) begin
+    end else if (head_valid && head_no_retry) begin
       // Take any free tracker, even one that a grant counts on, because the
       // resends of the waiting classes may be queued behind this request.
       // An available one goes first, so the pools are over-promised only
@@ -810,7 +819,7 @@ module shn_ingress
   `SHN_ASSERT(resend_own_pool_a,
               alloc_valid_o && head.resend |-> ReservedMask[alloc_o.trk] == head.reserved)
   `SHN_ASSERT(new_take_available_a,
-              new_take && !head.no_retry |-> (take_shared ? shared_ready : own_ready))
+              new_take && !head_no_retry |-> (take_shared ? shared_ready : own_ready))
   `SHN_ASSERT(grant_has_waiter_a,
               grant_valid |-> waiting[grant_class] && head_count[grant_class] != '0)
   `SHN_ASSERT(grant_head_a,
@@ -820,7 +829,7 @@ module shn_ingress
   `SHN_ASSERT(reserved_grant_alone_a,
               grant_valid && !grant_shared |-> promised_reserved_q[grant_class] == 0)
   `SHN_ASSERT(resend_never_retried_a, !(retry && head.resend))
-  `SHN_ASSERT(offb_never_retried_a, !(retry && head.no_retry))
+  `SHN_ASSERT(offb_never_retried_a, !(retry && head_no_retry))
   `SHN_ASSERT(free_busy_disjoint_a, (free_q & busy_q) == '0 && (free_q | busy_q) == '1)
   `SHN_ASSERT(grantable_busy_a, (grantable_q & ~busy_q) == '0)
   `SHN_ASSERT(avail_shared_a, int'(avail_shared_q) == $countones(free_q & SharedMask) + $countones

@@ -395,6 +395,10 @@ module tb_shn_ingress;
     pending[index].done = 1'b1;
     cls = cls_of(entry.flit);
 
+    // the active bit is checked again when the request leaves the buffer
+    if (entry.err == ReqOk && int'(entry.flit.src) < NumCaching && !active[int'(entry.flit.src)])
+      entry.err = ReqErrAgent;
+
     // check the tracker and the error code
     if (alloc.err != entry.err)
       fail($sformatf("tracker %0d: err %s, expected %s", t, alloc.err.name(), entry.err.name()));
