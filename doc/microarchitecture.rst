@@ -209,10 +209,12 @@ class has one reserved grant register.
 
 A request with ``allow_retry`` clear is matched in the cycle after it
 reaches the port, against the grant registers of its agent and class. It
-uses up the reserved grant if that is its agent's, else one shared grant,
-and the REQ buffer entry records the pool. The resend count of the agent
-lets ``offb_clear`` wait for the resends that have used their grant but
-have not yet taken a tracker.
+uses up the oldest unused grant of its agent and class, and the REQ buffer
+entry records its pool. The reserved grant register keeps the number of the
+agent's shared grants made before it (``shared_ahead_q``) for this, because
+a resend must not use up a grant that is still on its way to the agent. The
+resend count of the agent lets ``offb_clear`` wait for the resends that have
+used their grant but have not yet taken a tracker.
 
 ``trk_grantable`` tells ingress that a tracker has sent its last data and
 waits only for CompAck, so ingress can count it ahead of its release. It

@@ -146,6 +146,7 @@ module shn_ingress
   retry_count_t grant_shared_q[NumQos][NumAgents];
   class_mask_t grant_reserved_q;
   agent_idx_t [NumQos-1:0] reserved_agent_q;
+  retry_count_t [NumQos-1:0] shared_ahead_q;
   logic [BufCountW-1:0] resend_count_q[NumAgents];
 
   agent_idx_t wait_mem_q[NumQos][NumAgents];
@@ -246,6 +247,7 @@ module shn_ingress
   logic in_queueable;
   logic in_shared_match;
   logic in_reserved_match;
+  logic in_reserved_first;
   logic in_resend;
   entry_t in_entry;
 
@@ -273,11 +275,12 @@ module shn_ingress
       default: in_op_ok = 1'b0;
     endcase
 
-    // match a resend to an unused grant, the reserved one first
+    // match a resend to the oldest unused grant of its agent and class
     in_reserved_match = in_queueable && grant_reserved_q[in_class] &&
                         reserved_agent_q[in_class] == in_agent;
     in_shared_match = in_queueable && grant_shared_q[in_class][in_agent] != '0;
     in_resend = !in_flit_q.allow_retry && (in_reserved_match || in_shared_match);
+    in_reserved_first = in_reserved_match && shared_ahead_q[in_class] == '0;
 
     // build the entry
     in_entry = '0;
@@ -286,7 +289,7 @@ module shn_ingress
     in_entry.agent = in_agent;
     in_entry.queueable = in_queueable;
     in_entry.resend = in_resend;
-    in_entry.reserved = in_reserved_match;
+    in_entry.reserved = in_reserved_first;
     if (int'(in_slice) != SliceId) in_entry.err = ReqErrSlice;
     else if (!in_op_ok) in_entry.err = ReqErrOpcode;
     else if (!(in_active || in_io) || (!in_flit_q.allow_retry && !in_resend))
@@ -581,7 +584,7 @@ module shn_ingress
 
     // a resend uses up one grant of its agent and class on arrival
     claim_valid = in_valid_q && in_resend;
-    claim_reserved = claim_valid && in_reserved_match;
+    claim_reserved = claim_valid && in_reserved_first;
     for (int k = 0; k < NumQos; k++) begin
       shared_next[k] = grant_shared_q[k][wait_head_q[k]] + 1'b1;
       claim_hit[k] = claim_valid && !claim_reserved && in_class == class_t'(k) &&
@@ -623,9 +626,17 @@ module shn_ingress
     end
   end
 
+  // Use an agent's grants in the order they were made, so that a resend
+  // never uses up a grant that is still on its way to the agent.
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < NumQos; k++) begin
-      if (wait_pop[k] && !grant_shared) reserved_agent_q[k] <= wait_head_q[k];
+      if (wait_pop[k] && !grant_shared) begin
+        reserved_agent_q[k] <= wait_head_q[k];
+        shared_ahead_q[k]   <= grant_shared_q[k][wait_head_q[k]] - retry_count_t'(claim_hit[k]);
+      end else if (claim_valid && in_reserved_match && !claim_reserved &&
+                   in_class == class_t'(k)) begin
+        shared_ahead_q[k] <= shared_ahead_q[k] - 1'b1;
+      end
     end
   end
 
