@@ -419,13 +419,14 @@ its owner.
 Agent rules
 ~~~~~~~~~~~
 
-The home relies on the agents to behave as follows. Rules 2, 5, 8 and 9
+The home relies on the agents to behave as follows. Rules 2, 5 and 8 to 12
 amend the architecture (Fabric interface). Rule 5 lets an agent drop a clean
 E line silently, because a mandatory Evict would cost a second request and a
 second filter operation per streaming read and hold R-channel use near 50%.
 Rule 8 closes a hole in which a copy dropped during an upgrade lost the only
 dirty data. Rule 9 is needed because a write or an Atomic never snoops its
-own requester.
+own requester. Rules 10 to 12 keep every busy tracker able to complete, on
+which the progress of the requests at the REQ head rests (Retry and grant).
 
 1. An agent answers every snoop exactly once, and never waits for one of
    its own requests to finish before it does.
@@ -454,6 +455,13 @@ own requester.
 9. A caching agent sends WriteFull, WritePartial or Atomic only for a line
    that it does not hold. It drops a clean copy silently first, and it
    writes a dirty one back first.
+10. An agent sends CompAck, snoop responses and WriteData without waiting
+    for a REQ credit or for any request of its own.
+11. An agent answers every CreditGrant with exactly one resend, to that
+    slice, of a retried request of the granted class. The home sends the
+    RetryAck of a request before the CreditGrant that serves it.
+12. An agent that has been offboarded powers down only once it has sent
+    every CompAck that it owes.
 
 Caching agents may send any request opcode. The I/O agent may send
 ReadOnce, WriteFull, WritePartial and Atomic only.
@@ -486,7 +494,7 @@ behind it then wait until a tracker of their pool is free again.
 Every request at the head of the REQ buffer gets a tracker. A busy tracker
 completes without any further request, because its completion depends
 only on snoop responses, data, CompAck and memory, and none of them waits
-for a request (agent rules 1 and 6). A request that waits at the head for a
+for a request (agent rules 1, 6 and 10). A request that waits at the head for a
 free tracker therefore gets one once the busy trackers that it may use have
 completed, and no tracker is kept for a resend that is queued behind it.
 

@@ -202,10 +202,10 @@ cycle and a release from the next, so that no decision waits for the lookup
 of the released tracker's report. A count falls by one for each grant from
 the pool and for each request other than a resend that takes a tracker of
 it. A resend leaves it unchanged, because it turns one promised tracker into
-one busy tracker. A request that is never retried can drive it to -1 or
-below, and the pool then makes no grant and takes no new request until it is
-positive again. A reserved tracker is promised to at most one grant, so each
-class has one reserved grant register.
+one busy tracker. A request that is never retried can drive it below zero,
+by one for each such request, and the pool then makes no grant and takes no
+new request until it is positive again. A reserved tracker is promised to at
+most one grant, so each class has one reserved grant register.
 
 A request with ``allow_retry`` clear is matched in the cycle after it
 reaches the port, against the grant registers of its agent and class. It
@@ -227,8 +227,9 @@ grant of that cycle runs in two stages:
    the bypass conditions of the tracker that its ID names (a 128-way select
    in the large build) and registers the report.
 2. In the next cycle ingress turns the report into one bit per pool and
-   makes a grant when a pool with a waiting class has a positive count or
-   that bit is set. Every other input of the grant comes from ingress
+   makes a grant when a pool with a waiting class has a count that is
+   positive, or zero with that bit set. No grant is made in a cycle in
+   which a request that is never retried takes a tracker. Every other input of the grant comes from ingress
    registers, the release register and the active mask, which decide
    whether the request at the head takes a tracker that blocks the grant. The grant loads the class FIFO, the
    retry and grant counts, the available count and the RSP queue.

@@ -453,11 +453,13 @@ tracker of each class.
 
 A tracker becomes grantable once its transaction has sent its last data and
 waits only for CompAck, or when it is released without reaching that point.
-A read whose memory data can go straight to the requester becomes
-grantable in the cycle after its R beat, one cycle before the data is
-offered to the DAT link. A tracker is available when it is free, or busy
-and already grantable, and no grant counts on it. The available count of a
-pool is its free and grantable trackers less the grants that count on it.
+A read whose memory data can go straight to the requester becomes grantable
+in the cycle after its R beat, one cycle before the data is offered to the
+DAT link. A tracker is reported grantable at least two cycles before its
+release, so that it is never counted twice. A tracker is available when it
+is free, or busy and already grantable, and no grant counts on it. The
+available count of a pool is its free and grantable trackers less the grants
+that count on it.
 
 A request with ``allow_retry`` set takes a free shared tracker if the
 shared pool has an available tracker and no class has a waiting retry.
@@ -500,18 +502,19 @@ head of the REQ buffer such a request takes any free tracker that it may
 use, which is a shared one or its class's reserved one, even a tracker that
 a grant counts on. It takes an available tracker first, a shared one before
 the reserved one. When it takes a tracker that a grant counts on, that pool
-is over-promised by one, and no grant is made from the pool until a tracker
-of it becomes available again. No grant is made in the cycle in which such a
-request takes a tracker. While no tracker that it may use is free, it waits
-at the head.
+is over-promised by one more, once for each such request, and no grant and
+no new request is served from the pool until its available count is positive
+again. No grant is made in the cycle in which such a request takes a
+tracker. While no tracker that it may use is free, it waits at the head.
 
 Every request at the head of the REQ buffer gets a tracker in bounded time.
 A busy tracker completes without any further REQ flit, because its
-completion depends only on snoop responses, data, CompAck and memory. A
-request that waits at the head for a free tracker of a pool therefore gets
-one once the busy trackers of that pool have completed. No tracker is kept
-idle for a resend that is queued behind the head, so the resends behind a
-request that is never retried cannot hold it back.
+completion depends only on snoop responses, data, CompAck and memory, which
+the agents send without waiting for a request of their own (agent rules 1, 6
+and 10). A request that waits at the head for a free tracker of a pool
+therefore gets one once the busy trackers of that pool have completed. No
+tracker is kept idle for a resend that is queued behind the head, so the
+resends behind a request that is never retried cannot hold it back.
 
 The counted grants depart from the architecture (Flow control and deadlock
 avoidance), which keeps the granted tracker for the resend of its agent.
