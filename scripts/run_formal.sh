@@ -455,7 +455,7 @@ run_comp_sim() {
   echo "formal: building the $name unit harness in Verilator"
   # shellcheck disable=SC2086
   if nice -n "$NICE" verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    --x-assign unique --x-initial unique -j 2 -CFLAGS -O1 -Irtl/include \
+    --x-assign unique --x-initial unique -j 2 -CFLAGS -O1 -Irtl/include -Iformal \
     -f rtl/shn_formal.f ${comp_files[$name]:-} "formal/shn_comp_$name.sv" "formal/tb_shn_comp_$name.sv" \
     --top-module "tb_shn_comp_$name" -Mdir "$dir" -o Vtb >"$dir.build.log" 2>&1; then
     line="passed on seeds $SEEDS"
