@@ -1,8 +1,12 @@
 [tasks]
+kind
 pdr
 cover
 
 [options]
+kind: mode prove
+kind: depth 6
+kind: timeout 1800
 pdr: mode prove
 pdr: timeout 600
 cover: mode cover
@@ -10,6 +14,7 @@ cover: depth 16
 cover: timeout 600
 
 [engines]
+kind: smtbmc yices
 pdr: abc pdr
 cover: smtbmc yices
 

@@ -347,6 +347,76 @@ module shn_comp_head
   logic k_alu_done;
   assign k_alu_done = !alu_done_valid_i || exec_open_q[alu_done_trk_i];
 
+  // ------------------------------------------------------------------
+  // Strengthening invariants
+  // ------------------------------------------------------------------
+
+  `include "shn_comp_table.svh"
+
+  // Record of the checker, by name
+  logic [NumTrk-1:0] head;
+  logic [NumTrk-1:0] displaced;
+  logic ins1;
+  trk_t ins1_trk;
+
+  assign head      = u_check.head_q;
+  assign displaced = u_check.displaced_q;
+  assign ins1      = u_check.ins1_q;
+  assign ins1_trk  = u_check.ins1_trk_q;
+
+  // The replay arbiter carries the repair flag that its tracker had when
+  // taken, and holds a first lookup only for a tracker whose place is known
+  // and that is at the head or was displaced from it
+  function automatic logic replay_held_bad(input logic held_valid, input trk_t held_trk,
+                                           input logic held_repair);
+    if (!held_valid) return 1'b0;
+    if (held_repair != state_looked[held_trk]) return 1'b1;
+    return !held_repair && !(known[held_trk] && (head[held_trk] || displaced[held_trk]));
+  endfunction
+
+  logic replay_bad;
+
+  assign replay_bad = replay_held_bad(
+      u_tracker_table.u_replay_arb.group_valid_q[0],
+      trk_t'(u_tracker_table.u_replay_arb.group_local_q[0]),
+      u_tracker_table.u_replay_arb.group_info_q[0][0]
+  ) || replay_held_bad(
+      u_tracker_table.u_replay_arb.out_valid_q,
+      trk_t'(u_tracker_table.u_replay_arb.out_idx_q),
+      u_tracker_table.u_replay_arb.out_info_q[0]
+  );
+
+  // Record of the checker and the harness against the tracker states, and
+  // the allocation in the two cycles before its result
+  logic [4:0] record_terms;
+
+  always_comb begin
+    record_terms[0] = (state_busy & ~busy) != '0 || (busy & ~state_busy) != released ||
+        (released & state_busy) != '0;
+    record_terms[1] = (state_busy & (state_err ^ ~live)) != '0 ||
+        (state_busy & ~state_err & (state_looked ^ looked)) != '0 ||
+        (looked & ~live) != '0 || (known & ~live) != '0;
+    record_terms[2] = pending_q != (state_busy & state_pending) || (pending_q & ~live) != '0 ||
+        rd_open_q != (state_busy & state_read_open) ||
+        job_open_q != (state_busy & state_job_open);
+    record_terms[3] = (state_busy & (state_head ^ head)) != '0 ||
+        (busy & (head | displaced) & ~known) != '0;
+    record_terms[4] = (state_busy & state_final & ~state_looked & ~state_err) != '0 ||
+        (state_busy & state_early) != '0 || state_job_bad != '0;
+    if (ins1 && !(live[ins1_trk] && !known[ins1_trk] && !looked[ins1_trk] &&
+                  !pending_q[ins1_trk] && !released[ins1_trk]))
+      record_terms[4] = 1'b1;
+    if (result_due && !(live[result_trk] && !known[result_trk] && !looked[result_trk] &&
+                        !released[result_trk] && !(ins1 && ins1_trk == result_trk)))
+      record_terms[4] = 1'b1;
+  end
+
+  logic record_bad;
+  logic arbiter_bad;
+
+  assign record_bad  = record_terms != '0;
+  assign arbiter_bad = arbiter_terms != '0 || replay_bad;
+
 `ifdef FORMAL
   // Start in reset for one cycle
   logic init_q = 1'b1;
@@ -371,6 +441,14 @@ module shn_comp_head
       k_write_posted_c : assume (k_write_posted);
       k_write_data_c : assume (k_write_data);
       k_alu_done_c : assume (k_alu_done);
+    end
+  end
+
+  // Assert the invariants that make the head checks inductive
+  always_comb begin
+    if (!init_q) begin
+      p_head_record : assert (!record_bad);
+      p_head_arbiter : assert (!arbiter_bad);
     end
   end
 

@@ -502,12 +502,6 @@ module shn_comp_line
     return index >= ReqBufDepth ? index - ReqBufDepth : index;
   endfunction
 
-  // Stop on a tracker count that needs a second arbiter group, because the
-  // arbiter checks below read group 0 alone
-  if (NumTrk > 16) begin : g_one_group
-    $error("the line harness reads one arbiter group");
-  end
-
   // Receive buffer and tracker states of ingress
   logic ingress_bad;
 
@@ -715,85 +709,10 @@ module shn_comp_line
   end
 
   // Tracker states and the arbiters that can complete a tracker
-  logic [NumTrk-1:0] state_busy;
-  logic [NumTrk-1:0] state_err;
-  logic [NumTrk-1:0] state_looked;
-  logic [NumTrk-1:0] state_pending;
-  logic [NumTrk-1:0] state_final;
-  logic [NumTrk-1:0] state_read_open;
-  logic [NumTrk-1:0] state_early;
-  logic [NumTrk-1:0] state_job_open;
-  logic [NumTrk-1:0] state_job_bad;
-  logic [NumTrk-1:0] state_settled;
-  logic [NumTrk-1:0] state_replay_ok;
-  logic [NumTrk-1:0] state_answer_due;
-  logic [NumTrk-1:0] state_release_ok;
+  `include "shn_comp_table.svh"
+
   logic [NumTrk-1:0] release_named;
   logic table_bad;
-
-  for (genvar t = 0; t < NumTrk; t++) begin : g_state
-    assign state_busy[t] = u_tracker_table.gen_trk[t].u_trk.state_q.busy;
-    assign state_err[t] = u_tracker_table.gen_trk[t].u_trk.state_q.err;
-    assign state_looked[t] = u_tracker_table.gen_trk[t].u_trk.state_q.lookup_done;
-    assign state_pending[t] = u_tracker_table.gen_trk[t].u_trk.state_q.lookup_pending;
-    assign state_final[t] = u_tracker_table.gen_trk[t].u_trk.state_q.final_sent;
-    assign state_read_open[t] = u_tracker_table.gen_trk[t].u_trk.state_q.rd_sent &&
-        !u_tracker_table.gen_trk[t].u_trk.state_q.rd_in;
-    // A read, a forward or a Comp before the lookup could end the tracker early
-    assign state_early[t] = !u_tracker_table.gen_trk[t].u_trk.state_q.lookup_done &&
-        (u_tracker_table.gen_trk[t].u_trk.state_q.rd_sent ||
-         u_tracker_table.gen_trk[t].u_trk.state_q.rd_need ||
-         u_tracker_table.gen_trk[t].u_trk.state_q.fwd ||
-         u_tracker_table.gen_trk[t].u_trk.state_q.snp_wait ||
-         u_tracker_table.gen_trk[t].u_trk.state_q.snp2 ||
-         u_tracker_table.gen_trk[t].u_trk.state_q.recall ||
-         u_tracker_table.gen_trk[t].u_trk.state_q.fwd_missing ||
-         u_tracker_table.gen_trk[t].u_trk.state_q.fwd_data ||
-         u_tracker_table.gen_trk[t].u_trk.state_q.repair);
-    assign state_job_open[t] = u_tracker_table.gen_trk[t].u_trk.job_outstanding;
-    assign state_settled[t] = u_tracker_table.gen_trk[t].u_trk.settled;
-    assign state_answer_due[t] = u_tracker_table.gen_trk[t].u_trk.datareq_req ||
-        (u_tracker_table.gen_trk[t].u_trk.final_req &&
-         !u_tracker_table.gen_trk[t].u_trk.state_q.send_data);
-    assign state_release_ok[t] = !u_tracker_table.gen_trk[t].u_trk.ack_owed ||
-        (u_tracker_table.gen_trk[t].u_trk.state_q.ack_in &&
-         u_tracker_table.gen_trk[t].u_trk.state_q.grantable_sent);
-    assign state_replay_ok[t] = !u_tracker_table.gen_trk[t].u_trk.state_q.lookup_done ||
-        (u_tracker_table.gen_trk[t].u_trk.state_q.repair &&
-         !u_tracker_table.gen_trk[t].u_trk.state_q.repair_done);
-    // Keep the snoop jobs, the memory read and the WriteData of a tracker in
-    // order
-    assign state_job_bad[t] = u_tracker_table.gen_trk[t].u_trk.state_q.busy &&
-        ((u_tracker_table.gen_trk[t].u_trk.state_q.first_sent &&
-          !u_tracker_table.gen_trk[t].u_trk.state_q.snp_wait) ||
-         (u_tracker_table.gen_trk[t].u_trk.state_q.first_done &&
-          !u_tracker_table.gen_trk[t].u_trk.state_q.first_sent) ||
-         (u_tracker_table.gen_trk[t].u_trk.state_q.second_sent &&
-          !(u_tracker_table.gen_trk[t].u_trk.state_q.first_done &&
-            u_tracker_table.gen_trk[t].u_trk.state_q.snp2)) ||
-         (u_tracker_table.gen_trk[t].u_trk.state_q.second_done &&
-          !u_tracker_table.gen_trk[t].u_trk.state_q.second_sent) ||
-         (u_tracker_table.gen_trk[t].u_trk.state_q.rd_in &&
-          !u_tracker_table.gen_trk[t].u_trk.state_q.rd_sent) ||
-         (u_tracker_table.gen_trk[t].u_trk.state_q.rd_sent &&
-          !u_tracker_table.gen_trk[t].u_trk.state_q.rd_need) ||
-         (u_tracker_table.gen_trk[t].u_trk.state_q.wdata_in &&
-          !u_tracker_table.gen_trk[t].u_trk.state_q.datareq_sent) ||
-         (u_tracker_table.gen_trk[t].u_trk.state_q.repair &&
-          !u_tracker_table.gen_trk[t].u_trk.jobs_done));
-  end
-
-  // Check that an arbiter holds only trackers that may still send
-  function automatic logic arb_bad(input logic [NumTrk-1:0] pending, input logic group_valid,
-                                   input trk_t group_trk, input logic out_valid,
-                                   input trk_t out_trk, input logic [NumTrk-1:0] allowed);
-    logic [NumTrk-1:0] held;
-    held = '0;
-    if (group_valid) held[group_trk] = 1'b1;
-    if (out_valid) held[out_trk] = 1'b1;
-    return held != pending || (group_valid && out_valid && group_trk == out_trk) ||
-        (pending & ~allowed) != '0;
-  endfunction
 
   always_comb begin
     release_named = '0;
@@ -802,7 +721,7 @@ module shn_comp_line
     end
   end
 
-  logic [13:0] table_terms;
+  logic [7:0] table_terms;
 
   always_comb begin
     table_terms[0] = (state_busy & ~busy_q) != '0 || (busy_q & ~state_busy) != release_named ||
@@ -813,9 +732,9 @@ module shn_comp_line
     table_terms[3] = pending_q != (state_busy & state_pending) || (pending_q & ~active_q) != '0;
     table_terms[4] = (state_busy & state_final & ~state_looked & ~state_err) != '0 ||
         (state_busy & state_early) != '0;
-    table_terms[10] = rd_open_q != (state_busy & state_read_open) ||
+    table_terms[6] = rd_open_q != (state_busy & state_read_open) ||
         job_open_q != (state_busy & state_job_open);
-    table_terms[13] = state_job_bad != '0;
+    table_terms[7] = state_job_bad != '0;
     table_terms[5] = 1'b0;
     for (int r = 0; r < NumRelease; r++) begin
       for (int q = r + 1; q < NumRelease; q++) begin
@@ -824,58 +743,9 @@ module shn_comp_line
         end
       end
     end
-
-    table_terms[6] = arb_bad(
-      u_tracker_table.u_release_arb.in_pipe,
-      u_tracker_table.u_release_arb.group_valid_q[0],
-      trk_t'(u_tracker_table.u_release_arb.group_local_q[0]),
-      u_tracker_table.u_release_arb.out_valid_q,
-      trk_t'(u_tracker_table.u_release_arb.out_idx_q),
-      state_busy & state_final & state_settled & state_release_ok
-    );
-    table_terms[7] = arb_bad(
-      u_tracker_table.u_rsp_arb.in_pipe,
-      u_tracker_table.u_rsp_arb.group_valid_q[0],
-      trk_t'(u_tracker_table.u_rsp_arb.group_local_q[0]),
-      u_tracker_table.u_rsp_arb.out_valid_q,
-      trk_t'(u_tracker_table.u_rsp_arb.out_idx_q),
-      state_answer_due
-    );
-    table_terms[8] = arb_bad(
-      u_tracker_table.u_dat_arb.in_pipe,
-      u_tracker_table.u_dat_arb.group_valid_q[0],
-      trk_t'(u_tracker_table.u_dat_arb.group_local_q[0]),
-      u_tracker_table.u_dat_arb.out_valid_q,
-      trk_t'(u_tracker_table.u_dat_arb.out_idx_q),
-      u_tracker_table.dat_req
-    );
-    table_terms[9] = arb_bad(
-      u_tracker_table.u_rd_arb.in_pipe,
-      u_tracker_table.u_rd_arb.group_valid_q[0],
-      trk_t'(u_tracker_table.u_rd_arb.group_local_q[0]),
-      u_tracker_table.u_rd_arb.out_valid_q,
-      trk_t'(u_tracker_table.u_rd_arb.out_idx_q),
-      u_tracker_table.rd_req & state_looked
-    );
-    table_terms[11] = arb_bad(
-      u_tracker_table.u_job_arb.in_pipe,
-      u_tracker_table.u_job_arb.group_valid_q[0],
-      trk_t'(u_tracker_table.u_job_arb.group_local_q[0]),
-      u_tracker_table.u_job_arb.out_valid_q,
-      trk_t'(u_tracker_table.u_job_arb.out_idx_q),
-      u_tracker_table.job_req & ~state_job_open
-    );
-    table_terms[12] = arb_bad(
-      u_tracker_table.u_replay_arb.in_pipe,
-      u_tracker_table.u_replay_arb.group_valid_q[0],
-      trk_t'(u_tracker_table.u_replay_arb.group_local_q[0]),
-      u_tracker_table.u_replay_arb.out_valid_q,
-      trk_t'(u_tracker_table.u_replay_arb.out_idx_q),
-      state_busy & ~state_err & ~state_pending & state_replay_ok
-    );
   end
 
-  assign table_bad = table_terms != '0;
+  assign table_bad = table_terms != '0 || arbiter_terms != '0;
 
   logic inv_bad;
   assign inv_bad = ingress_bad || hazard_bad || chain_bad || table_bad;
