@@ -502,7 +502,7 @@ module shn_comp_line
     return index >= ReqBufDepth ? index - ReqBufDepth : index;
   endfunction
 
-  // Receive buffer and tracker states of ingress
+  // Receive buffer, tracker states and pool counts of ingress
   logic ingress_bad;
 
   always_comb begin
@@ -512,25 +512,11 @@ module shn_comp_line
         int'(u_ingress.buf_wr_q) !=
         buf_index(int'(u_ingress.buf_rd_q) + int'(u_ingress.buf_count_q)) ||
         int'(u_ingress.buf_rd_q) >= ReqBufDepth || u_ingress.busy_q != busy_q ||
-        (u_ingress.free_q & (u_ingress.busy_q | u_ingress.hold_q)) != '0;
-    for (int i = 0; i < ReqBufDepth; i++) begin
-      int slot;
-      slot = buf_index(int'(u_ingress.buf_rd_q) + i);
-      if (i < int'(u_ingress.buf_count_q) && u_ingress.ctrl_q[slot].resend) begin
-        if (!u_ingress.hold_q[u_ingress.ctrl_q[slot].trk] ||
-            !u_ingress.claim_q[u_ingress.ctrl_q[slot].trk] ||
-            (u_ingress.ctrl_q[slot].trk_freed && busy_q[u_ingress.ctrl_q[slot].trk])) begin
-          ingress_bad = 1'b1;
-        end
-        for (int j = i + 1; j < ReqBufDepth; j++) begin
-          int other;
-          other = buf_index(int'(u_ingress.buf_rd_q) + j);
-          if (j < int'(u_ingress.buf_count_q) && u_ingress.ctrl_q[other].resend &&
-              u_ingress.ctrl_q[other].trk == u_ingress.ctrl_q[slot].trk) begin
-            ingress_bad = 1'b1;
-          end
-        end
-      end
+        u_ingress.free_q != ~u_ingress.busy_q ||
+        (u_ingress.grantable_q & ~u_ingress.busy_q) != '0 ||
+        u_ingress.avail_shared_q > u_ingress.NumShared;
+    for (int k = 0; k < NumQos; k++) begin
+      if (u_ingress.avail_reserved_q[k] > 1) ingress_bad = 1'b1;
     end
   end
 

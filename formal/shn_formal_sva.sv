@@ -43,17 +43,17 @@ module shn_formal_sva
     input logic req_in_sum_bad,
     input logic alloc_valid,
     input alloc_t alloc,
-    input logic [NumTrk-1:0] trk_busy_q,
-    input logic [NumTrk-1:0] trk_held_q,
     input logic [NumTrk-1:0] trk_free,
     input logic [NumQos-1:0] class_waiting,
-    input logic alloc_held_ok,
+    input logic shared_ready,
+    input logic [NumQos-1:0] reserved_ready,
+    input logic alloc_resend,
+    input logic alloc_grant_ok,
     input logic alloc_never_retried,
     input logic home_retry,
     input logic [ClassW-1:0] home_retry_class,
     input logic home_grant,
-    input trk_t home_grant_trk,
-    input logic [ClassW-1:0] home_grant_class,
+    input logic grant_pool_ok,
     input logic [ClassW-1:0] alloc_class,
     input logic [RspInLanes-1:0] rsp_in_sum_bad,
     input logic dat_in_sum_bad,
@@ -166,22 +166,21 @@ module shn_formal_sva
 
   `SHN_ASSERT(reserved_alloc_class_a,
               alloc_valid && ReservedMask[alloc.trk] |-> alloc.trk == trk_t'(alloc_class))
-  `SHN_ASSERT(
-      reserved_grant_class_a,
-      home_grant && ReservedMask[home_grant_trk] |-> home_grant_trk == trk_t'(home_grant_class))
-  `SHN_ASSERT(alloc_not_busy_a, alloc_valid |-> !trk_busy_q[alloc.trk] || trk_released[alloc.trk])
-  `SHN_ASSERT(alloc_held_resend_a, alloc_valid && trk_held_q[alloc.trk] |-> alloc_held_ok)
-  `SHN_ASSERT(grant_not_held_a, home_grant |-> !trk_held_q[home_grant_trk])
+  `SHN_ASSERT(alloc_not_busy_a, alloc_valid |-> trk_free[alloc.trk])
+  `SHN_ASSERT(resend_granted_pool_a, alloc_valid && alloc_resend |-> alloc_grant_ok)
+  `SHN_ASSERT(grant_available_a, home_grant |-> grant_pool_ok)
   `SHN_ASSERT(
       new_shared_no_waiter_a,
-      alloc_valid && alloc.req.allow_retry && !alloc_never_retried && !ReservedMask[alloc.trk] |-> class_waiting == '0)
+      alloc_valid && alloc.req.allow_retry && !alloc_never_retried && !ReservedMask[alloc.trk] |-> class_waiting == '0 && shared_ready)
   `SHN_ASSERT(
       new_reserved_no_waiter_a,
-      alloc_valid && alloc.req.allow_retry && !alloc_never_retried && ReservedMask[alloc.trk] |-> !class_waiting[alloc_class])
-  `SHN_ASSERT(retry_reserved_taken_a,
-              home_retry |-> !trk_free[home_retry_class] || class_waiting[home_retry_class])
-  `SHN_ASSERT(retry_shared_taken_a,
-              home_retry |-> (trk_free & ~ReservedMask) == '0 || class_waiting != '0)
+      alloc_valid && alloc.req.allow_retry && !alloc_never_retried && ReservedMask[alloc.trk] |-> !class_waiting[alloc_class] && reserved_ready[alloc_class])
+  `SHN_ASSERT(
+      retry_reserved_taken_a,
+      home_retry |-> !trk_free[home_retry_class] || !reserved_ready[home_retry_class] || class_waiting[home_retry_class])
+  `SHN_ASSERT(
+      retry_shared_taken_a,
+      home_retry |-> (trk_free & ~ReservedMask) == '0 || !shared_ready || class_waiting != '0)
 
   // Exactly one snoop response
   `SHN_ASSERT(snoop_target_caching_a, snp_valid |-> is_caching(snp_flit.tgt))

@@ -564,14 +564,16 @@ module shn_formal_top
                           (rsp_rx_started ? 8'(DatInDepth) : 8'd0);
 
   // ------------------------------------------------------------------
-  // Reserved trackers: busy and held trackers, retries waiting per class
+  // Tracker pools: busy and grantable trackers, grants and retries
   // ------------------------------------------------------------------
 
   localparam int ClassW = (NumQos > 1) ? $clog2(NumQos) : 1;
   localparam int WaitW = 4;
+  localparam int PoolW = $clog2(NumTrk + 1) + WaitW + 1;
   localparam logic [NumTrk-1:0] ReservedMask = NumTrk'((1 << NumQos) - 1);
 
   typedef logic [ClassW-1:0] class_t;
+  typedef logic signed [PoolW-1:0] pool_count_t;
 
   function automatic class_t class_of(input qos_t qos);
     if (int'(qos) >= NumQos) return class_t'(NumQos - 1);
@@ -583,46 +585,65 @@ module shn_formal_top
   logic   home_retry;
   class_t home_retry_class;
   logic   home_grant;
-  trk_t   home_grant_trk;
+  logic   home_grant_shared;
   class_t home_grant_class;
   node_t  home_grant_agent;
   class_t alloc_class;
+  logic   alloc_resend;
 
   assign home_retry = u_slice.u_ingress.retry && u_slice.u_ingress.head.queueable;
   assign home_retry_class = class_t'(u_slice.u_ingress.head.qos_class);
   assign home_grant = u_slice.u_ingress.grant_valid;
-  assign home_grant_trk = u_slice.u_ingress.grant_trk;
+  assign home_grant_shared = u_slice.u_ingress.grant_shared;
   assign home_grant_class = class_t'(u_slice.u_ingress.grant_class);
   assign home_grant_agent = node_t'(u_slice.u_ingress.grant_agent);
   assign alloc_class = class_of(alloc.req.qos);
 
+  // The agents clear allow_retry only on a resend
+  assign alloc_resend = !alloc.req.allow_retry;
+
   logic [NumTrk-1:0] trk_busy_q;
-  logic [NumTrk-1:0] trk_held_q;
-  node_t held_agent_q[NumTrk];
-  class_t held_class_q[NumTrk];
+  logic [NumTrk-1:0] trk_grantable_q;
   logic [NumQos-1:0][WaitW-1:0] class_wait_q;
+  logic [WaitW-1:0] shared_grants_q[NumQos][NumAgents];
+  logic [WaitW-1:0] reserved_grants_q[NumQos][NumAgents];
+  logic [NumTrk-1:0] trk_reported;
+
+  always_comb begin
+    trk_reported = '0;
+    if (u_slice.trk_grantable_valid) trk_reported[u_slice.trk_grantable] = 1'b1;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      trk_busy_q   <= '0;
-      trk_held_q   <= '0;
-      class_wait_q <= '0;
-      for (int t = 0; t < NumTrk; t++) begin
-        held_agent_q[t] <= '0;
-        held_class_q[t] <= '0;
+      trk_busy_q      <= '0;
+      trk_grantable_q <= '0;
+      class_wait_q    <= '0;
+      for (int k = 0; k < NumQos; k++) begin
+        for (int n = 0; n < NumAgents; n++) begin
+          shared_grants_q[k][n]   <= '0;
+          reserved_grants_q[k][n] <= '0;
+        end
       end
     end else begin
-      trk_busy_q <= trk_busy_q & ~trk_released;
-      if (home_grant) begin
-        trk_held_q[home_grant_trk]   <= 1'b1;
-        held_agent_q[home_grant_trk] <= home_grant_agent;
-        held_class_q[home_grant_trk] <= home_grant_class;
-      end
-      if (alloc_valid) begin
-        trk_busy_q[alloc.trk] <= 1'b1;
-        trk_held_q[alloc.trk] <= 1'b0;
-      end
+      trk_busy_q      <= trk_busy_q & ~trk_released;
+      trk_grantable_q <= (trk_grantable_q & ~trk_released) | trk_reported;
+      if (alloc_valid) trk_busy_q[alloc.trk] <= 1'b1;
+
+      // count each grant against its pool until its resend takes a tracker
       for (int k = 0; k < NumQos; k++) begin
+        for (int n = 0; n < NumAgents; n++) begin
+          shared_grants_q[k][n] <= shared_grants_q[k][n] +
+              WaitW'(home_grant && home_grant_shared && home_grant_class == class_t'(k) &&
+                     home_grant_agent == node_t'(n)) -
+              WaitW'(alloc_valid && alloc_resend && !ReservedMask[alloc.trk] &&
+                     alloc_class == class_t'(k) && alloc.req.src == node_t'(n));
+          reserved_grants_q[k][n] <= reserved_grants_q[k][n] +
+              WaitW'(home_grant && !home_grant_shared && home_grant_class == class_t'(k) &&
+                     home_grant_agent == node_t'(n)) -
+              WaitW'(alloc_valid && alloc_resend && ReservedMask[alloc.trk] &&
+                     alloc_class == class_t'(k) && alloc.req.src == node_t'(n));
+        end
         class_wait_q[k] <= class_wait_q[k] +
             WaitW'(home_retry && home_retry_class == class_t'(k)) -
             WaitW'(home_grant && home_grant_class == class_t'(k));
@@ -630,19 +651,53 @@ module shn_formal_top
     end
   end
 
+  // Count the available trackers of each pool: free or reported grantable,
+  // less the grants that count on the pool. A pool that a request that is
+  // never retried has over-promised turns available again only one cycle
+  // after its count is back at zero, as ingress does.
   logic [NumTrk-1:0] trk_free;
+  logic [NumTrk-1:0] trk_counted;
+  logic [NumTrk-1:0] trk_rise;
+  pool_count_t shared_count;
+  pool_count_t reserved_count[NumQos];
+  logic shared_ready;
+  logic [NumQos-1:0] reserved_ready;
+
+  always_comb begin
+    trk_free    = ~(trk_busy_q & ~trk_released);
+    trk_counted = ~trk_busy_q | trk_grantable_q;
+    trk_rise    = trk_reported | (trk_released & ~trk_grantable_q);
+    shared_count = '0;
+    for (int t = NumQos; t < NumTrk; t++) shared_count += pool_count_t'(trk_counted[t]);
+    for (int k = 0; k < NumQos; k++) begin
+      reserved_count[k] = pool_count_t'(trk_counted[k]);
+      for (int n = 0; n < NumAgents; n++) begin
+        shared_count      -= pool_count_t'(shared_grants_q[k][n]);
+        reserved_count[k] -= pool_count_t'(reserved_grants_q[k][n]);
+      end
+      reserved_ready[k] = reserved_count[k] > 0 || (reserved_count[k] == 0 && trk_rise[k]);
+    end
+    shared_ready = shared_count > 0 ||
+        (shared_count == 0 && (trk_rise & ~ReservedMask) != '0);
+  end
+
   logic [NumQos-1:0] class_waiting;
-  logic alloc_held_ok;
+  logic grant_pool_ok;
+  logic alloc_grant_ok;
   logic alloc_never_retried;
   logic reserved_bad;
   logic reserved_bad_q;
 
   always_comb begin
-    trk_free = ~(trk_busy_q & ~trk_released) & ~trk_held_q;
     for (int k = 0; k < NumQos; k++) class_waiting[k] = class_wait_q[k] != '0;
-    alloc_held_ok = !alloc.req.allow_retry && alloc.req.src == held_agent_q[alloc.trk] &&
-                    alloc_class == held_class_q[alloc.trk];
     reserved_bad = 1'b0;
+
+    // A grant takes an available tracker of its pool, and a resend takes a
+    // tracker of a pool that a grant to its agent and class counted on
+    grant_pool_ok = home_grant_shared ? shared_ready : reserved_ready[home_grant_class];
+    alloc_grant_ok = ReservedMask[alloc.trk] ?
+        reserved_grants_q[alloc_class][alloc.req.src] != '0 :
+        shared_grants_q[alloc_class][alloc.req.src] != '0;
 
     // A barred agent's request is never retried and waits for any free
     // tracker instead
@@ -651,26 +706,27 @@ module shn_formal_top
     // Reserved trackers serve their own class only
     if (alloc_valid && ReservedMask[alloc.trk] && alloc.trk != trk_t'(alloc_class))
       reserved_bad = 1'b1;
-    if (home_grant && ReservedMask[home_grant_trk] && home_grant_trk != trk_t'(home_grant_class))
-      reserved_bad = 1'b1;
 
-    // Allocate a free tracker, or a held one to its own resend
-    if (alloc_valid && trk_busy_q[alloc.trk] && !trk_released[alloc.trk]) reserved_bad = 1'b1;
-    if (alloc_valid && trk_held_q[alloc.trk] && !alloc_held_ok) reserved_bad = 1'b1;
-    if (home_grant && trk_held_q[home_grant_trk]) reserved_bad = 1'b1;
+    // Allocate a free tracker, to a resend only from its grant's pool
+    if (alloc_valid && !trk_free[alloc.trk]) reserved_bad = 1'b1;
+    if (alloc_valid && alloc_resend && !alloc_grant_ok) reserved_bad = 1'b1;
+    if (home_grant && !grant_pool_ok) reserved_bad = 1'b1;
 
-    // New requests keep off the trackers kept for waiting classes
+    // New requests keep off the trackers that the waiting classes may use,
+    // and take only available ones
     if (alloc_valid && alloc.req.allow_retry && !alloc_never_retried &&
-        !ReservedMask[alloc.trk] && |class_waiting)
+        !ReservedMask[alloc.trk] && (|class_waiting || !shared_ready))
       reserved_bad = 1'b1;
     if (alloc_valid && alloc.req.allow_retry && !alloc_never_retried &&
-        ReservedMask[alloc.trk] && class_waiting[alloc_class])
+        ReservedMask[alloc.trk] && (class_waiting[alloc_class] || !reserved_ready[alloc_class]))
       reserved_bad = 1'b1;
 
-    // Retry only when no tracker the request may take is free
-    if (home_retry && trk_free[home_retry_class] && !class_waiting[home_retry_class])
+    // Retry only when no available tracker that the request may take is free
+    if (home_retry && trk_free[home_retry_class] && reserved_ready[home_retry_class] &&
+        !class_waiting[home_retry_class])
       reserved_bad = 1'b1;
-    if (home_retry && |(trk_free & ~ReservedMask) && !(|class_waiting)) reserved_bad = 1'b1;
+    if (home_retry && |(trk_free & ~ReservedMask) && shared_ready && !(|class_waiting))
+      reserved_bad = 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
