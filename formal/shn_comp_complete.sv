@@ -40,8 +40,8 @@ module shn_comp_complete
     input rd_done_t rd_done_i,
     input logic     posted_go_i,
     input trk_t     posted_trk_i,
-    input logic     arrive_go_i,
-    input trk_t     arrive_trk_i,
+    input logic     take_go_i,
+    input trk_t     take_trk_i,
     input logic     hdr_go_i,
     input trk_t     hdr_trk_i,
 
@@ -148,7 +148,9 @@ module shn_comp_complete
   logic unused_outputs;
 
   logic alloc_valid;
-  logic arrive_valid;
+  logic take_valid;
+  logic arrive_valid_q;
+  trk_t arrive_trk_q;
   logic hdr_valid;
   logic spec_taken;
   trk_t spec_trk;
@@ -201,8 +203,10 @@ module shn_comp_complete
       .rd_done_i            (rd_done_i),
       .wr_posted_valid_i    (wr_posted_valid),
       .wr_posted_i          (wr_posted),
-      .rd_arrive_valid_i    (arrive_valid),
-      .rd_arrive_trk_i      (arrive_trk_i),
+      .rd_take_valid_i      (take_valid),
+      .rd_take_trk_i        (take_trk_i),
+      .rd_arrive_valid_i    (arrive_valid_q),
+      .rd_arrive_trk_i      (arrive_trk_q),
       .hdr_req_valid_i      (hdr_valid),
       .hdr_req_trk_i        (hdr_trk_i),
       .hdr_o                (hdr),
@@ -486,21 +490,25 @@ module shn_comp_complete
 
   assign snp_done_valid = done_go_i && job_open[done_trk_i];
   assign rd_done_valid = rd_done_go_i && read_open[rd_done_i.trk] &&
+      !(arrive_valid_q && arrive_trk_q == rd_done_i.trk) &&
       (!rd_done_i.bypassed || bypass_ok[rd_done_i.trk]);
   assign wr_posted_valid = posted_go_i && post_open[posted_trk_i];
   assign wr_posted = trk_slot(posted_trk_i);
   assign wdata_valid = wdata_go_i && wdata_exp[wdata_trk_i];
   assign alu_done_valid = alu_go_i && alu_open[alu_trk_i];
 
-  // Announce the R beat of a read at most once, while its data is due and
-  // before its header is asked for or its read ends. A read served from the write buffer
-  // has no R beat and is never announced.
-  assign arrive_valid = arrive_go_i && read_open[arrive_trk_i] && !arrived_q[arrive_trk_i] &&
-      !hdr_seen_q[arrive_trk_i] && !(hdr_valid && hdr_trk_i == arrive_trk_i) &&
-      !(rd_done_valid && rd_done_i.trk == arrive_trk_i);
+  // Take the R beat of a read at most once, while its data is due and
+  // before its header is asked for or its read ends, and announce it in the
+  // next cycle. A read served from the write buffer has no R beat and is
+  // never taken.
+  assign take_valid = take_go_i && read_open[take_trk_i] && !arrived_q[take_trk_i] &&
+      !hdr_seen_q[take_trk_i] && !(hdr_valid && hdr_trk_i == take_trk_i) &&
+      !(rd_done_valid && rd_done_i.trk == take_trk_i);
 
-  // Ask for the header of a read once, while its data is due
-  assign hdr_valid = hdr_go_i && read_open[hdr_trk_i] && !hdr_seen_q[hdr_trk_i];
+  // Ask for the header of a read once, while its data is due, never in the
+  // cycle its R beat is announced
+  assign hdr_valid = hdr_go_i && read_open[hdr_trk_i] && !hdr_seen_q[hdr_trk_i] &&
+      !(arrive_valid_q && arrive_trk_q == hdr_trk_i);
 
   // An agent sends each CompAck once, on one lane
   always_comb begin
@@ -528,6 +536,8 @@ module shn_comp_complete
       spec_q           <= '0;
       arrived_q        <= '0;
       hdr_seen_q       <= '0;
+      arrive_valid_q   <= 1'b0;
+      arrive_trk_q     <= '0;
       rereport_valid_q <= 1'b0;
       rereport_trk_q   <= '0;
       rereports_q      <= '0;
@@ -542,6 +552,8 @@ module shn_comp_complete
       result_trk_q     <= {result_trk_q[ResultDelay-2:0], alloc_i.trk};
       rereport_valid_q <= rereport_ok;
       if (rereport_ok) rereport_trk_q <= rereport_trk_i;
+      arrive_valid_q <= take_valid;
+      arrive_trk_q   <= take_trk_i;
 
       for (int t = 0; t < NumTrk; t++) begin
         if (alloc_valid && alloc_i.trk == trk_t'(t)) begin
@@ -572,7 +584,7 @@ module shn_comp_complete
             if (dec.retry && cancel[t]) cancels_q[t] <= cancels_q[t] + 2'd1;
             if (dec.retry && !cancel[t]) retries_q[t] <= retries_q[t] + 2'd1;
           end
-          if (arrive_valid && arrive_trk_i == trk_t'(t)) arrived_q[t] <= 1'b1;
+          if (take_valid && take_trk_i == trk_t'(t)) arrived_q[t] <= 1'b1;
           if (hdr_valid && hdr_trk_i == trk_t'(t)) hdr_seen_q[t] <= 1'b1;
           if (post_hold[t] || comp_hold[t] || release_hold[t]) holds_q[t] <= holds_q[t] + 2'd1;
         end
@@ -653,7 +665,7 @@ module shn_comp_complete
   };
   assign port_ready = {
     u_table.arb_release_ready,
-    !u_table.bypass_grant,
+    !u_table.bypass_grant_q,
     exec_ready_i,
     opnd_ready_i,
     dat_ready_i,
@@ -1045,12 +1057,13 @@ module shn_comp_complete
   end
 
   // The grantable and release arbiters stall at most 3 and 2 cycles. A
-  // grantable report bypasses the arbiter at most once for each R beat.
+  // grantable report bypasses the arbiter at most once for each R beat, and
+  // is decided when the beat is taken.
   logic bypass_bad;
 
   assign stall_bad = stall_q[PortGrantable] >= TimerW'(4) || stall_q[PortRelease] >= TimerW'(3);
-  assign bypass_bad = u_table.bypass_grant && !(busy[arrive_trk_i] && read_open[arrive_trk_i] &&
-      ack_owed[arrive_trk_i] && !view[arrive_trk_i].grantable_sent);
+  assign bypass_bad = u_table.bypass_take && !(busy[take_trk_i] && read_open[take_trk_i] &&
+      ack_owed[take_trk_i] && !view[take_trk_i].grantable_sent);
 
 `ifdef FORMAL
   // Start in reset for one cycle

@@ -43,8 +43,8 @@ module shn_comp_head
     input rd_done_t rd_done_i,
     input logic     wr_posted_valid_i,
     input slot_t    wr_posted_i,
-    input logic     rd_arrive_valid_i,
-    input trk_t     rd_arrive_trk_i,
+    input logic     rd_take_valid_i,
+    input trk_t     rd_take_trk_i,
     input logic     hdr_req_valid_i,
     input trk_t     hdr_req_trk_i,
 
@@ -67,6 +67,8 @@ module shn_comp_head
 
   logic [NumRelease-1:0] release_valid;
   trk_t [NumRelease-1:0] release_trk;
+  logic rd_arrive_valid_q;
+  trk_t rd_arrive_trk_q;
   logic post_valid;
   trk_t post_trk;
   logic comp_valid;
@@ -148,8 +150,10 @@ module shn_comp_head
       .rd_done_i            (rd_done_i),
       .wr_posted_valid_i    (wr_posted_valid_i),
       .wr_posted_i          (wr_posted_i),
-      .rd_arrive_valid_i    (rd_arrive_valid_i),
-      .rd_arrive_trk_i      (rd_arrive_trk_i),
+      .rd_take_valid_i      (rd_take_valid_i),
+      .rd_take_trk_i        (rd_take_trk_i),
+      .rd_arrive_valid_i    (rd_arrive_valid_q),
+      .rd_arrive_trk_i      (rd_arrive_trk_q),
       .hdr_req_valid_i      (hdr_req_valid_i),
       .hdr_req_trk_i        (hdr_req_trk_i),
       .hdr_o                (hdr),
@@ -272,7 +276,7 @@ module shn_comp_head
       end
       if (snp_done_valid_i && !snp_done_i.htxn[HtxnW-1]) job_open_q[done_trk] <= 1'b0;
       if (rd_done_valid_i) rd_open_q[rd_done_i.trk] <= 1'b0;
-      if (rd_arrive_valid_i) rd_arrived_q[rd_arrive_trk_i] <= 1'b1;
+      if (rd_take_valid_i) rd_arrived_q[rd_take_trk_i] <= 1'b1;
       if (wr_posted_valid_i) wr_open_q[posted_trk] <= 1'b0;
       if (exec_valid && exec_ready_i) exec_open_q[exec_trk] <= 1'b1;
       if (alu_done_valid_i) exec_open_q[alu_done_trk_i] <= 1'b0;
@@ -327,15 +331,29 @@ module shn_comp_head
   logic k_snoop_done;
   assign k_snoop_done = !snp_done_valid_i || snp_done_i.htxn[HtxnW-1] || job_open_q[done_trk];
 
+  // Announce each R beat in the cycle after the AXI master takes it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_arrive_valid_q <= 1'b0;
+      rd_arrive_trk_q   <= '0;
+    end else begin
+      rd_arrive_valid_q <= rd_take_valid_i;
+      rd_arrive_trk_q   <= rd_take_trk_i;
+    end
+  end
+
   // The AXI master completes only a read that is open and posts only a write
-  // that it has taken, and it announces the R beat of an open read once.
+  // that it has taken. It takes the R beat of an open read once, and the
+  // read ends neither in that cycle nor in the next, when the beat is
+  // announced.
   logic k_read_done;
-  logic k_read_arrive;
+  logic k_read_take;
   logic k_write_posted;
-  assign k_read_done = !rd_done_valid_i || rd_open_q[rd_done_i.trk];
-  assign k_read_arrive = !rd_arrive_valid_i ||
-      (rd_open_q[rd_arrive_trk_i] && !rd_arrived_q[rd_arrive_trk_i] &&
-       !(rd_done_valid_i && rd_done_i.trk == rd_arrive_trk_i));
+  assign k_read_done = !rd_done_valid_i || (rd_open_q[rd_done_i.trk] &&
+      !(rd_arrive_valid_q && rd_arrive_trk_q == rd_done_i.trk));
+  assign k_read_take = !rd_take_valid_i ||
+      (rd_open_q[rd_take_trk_i] && !rd_arrived_q[rd_take_trk_i] &&
+       !(rd_done_valid_i && rd_done_i.trk == rd_take_trk_i));
   assign k_write_posted = !wr_posted_valid_i ||
       (int'(wr_posted_i) < NumTrk && wr_open_q[posted_trk]);
 
@@ -437,7 +455,7 @@ module shn_comp_head
       k_decision_c : assume (k_decision);
       k_snoop_done_c : assume (k_snoop_done);
       k_read_done_c : assume (k_read_done);
-      k_read_arrive_c : assume (k_read_arrive);
+      k_read_take_c : assume (k_read_take);
       k_write_posted_c : assume (k_write_posted);
       k_write_data_c : assume (k_write_data);
       k_alu_done_c : assume (k_alu_done);

@@ -40,8 +40,8 @@ module shn_comp_line
     input rd_done_t                   rd_done_i,
     input logic                       wr_posted_valid_i,
     input slot_t                      wr_posted_i,
-    input logic                       rd_arrive_go_i,
-    input trk_t                       rd_arrive_trk_i,
+    input logic                       rd_take_go_i,
+    input trk_t                       rd_take_trk_i,
     input logic                       hdr_req_valid_i,
     input trk_t                       hdr_req_trk_i,
     input logic      [RspInLanes-1:0] compack_valid_i,
@@ -173,7 +173,9 @@ module shn_comp_line
   logic rd_req_valid;
   rd_req_t rd_req;
   logic rd_done_valid;
-  logic rd_arrive_valid;
+  logic rd_take_valid;
+  logic rd_arrive_valid_q;
+  trk_t rd_arrive_trk_q;
   logic done_trk;
   trk_t done_trk_idx;
   logic snp_done_valid;
@@ -247,8 +249,10 @@ module shn_comp_line
       .rd_done_i            (rd_done),
       .wr_posted_valid_i    (wr_posted_valid_i),
       .wr_posted_i          (wr_posted_i),
-      .rd_arrive_valid_i    (rd_arrive_valid),
-      .rd_arrive_trk_i      (rd_arrive_trk_i),
+      .rd_take_valid_i      (rd_take_valid),
+      .rd_take_trk_i        (rd_take_trk_i),
+      .rd_arrive_valid_i    (rd_arrive_valid_q),
+      .rd_arrive_trk_i      (rd_arrive_trk_q),
       .hdr_req_valid_i      (hdr_req_valid_i),
       .hdr_req_trk_i        (hdr_req_trk_i),
       .hdr_o                (hdr),
@@ -349,13 +353,16 @@ module shn_comp_line
       (dec_i.retry || (spec_op_q[dec_i.trk] ? !hz_chained[dec_i.trk] :
                        !stale_q[dec_i.trk] && !hz_waiting[dec_i.trk]));
 
-  // Complete only a memory read that the tracker has sent, and pass its
-  // data straight to the requester only where the tracker allows it
-  assign rd_done_valid = rd_done_go_i && rd_open_q[rd_done_i.trk];
+  // Complete only a memory read that the tracker has sent, never in the
+  // cycle its R beat is announced, and pass its data straight to the
+  // requester only where the tracker allows it
+  assign rd_done_valid = rd_done_go_i && rd_open_q[rd_done_i.trk] &&
+      !(rd_arrive_valid_q && rd_arrive_trk_q == rd_done_i.trk);
 
-  // Announce the R beat of an open read at most once, before the read ends
-  assign rd_arrive_valid = rd_arrive_go_i && rd_open_q[rd_arrive_trk_i] &&
-      !rd_arrived_q[rd_arrive_trk_i] && !(rd_done_valid && rd_done_i.trk == rd_arrive_trk_i);
+  // Take the R beat of an open read at most once, before the read ends, and
+  // announce it in the next cycle
+  assign rd_take_valid = rd_take_go_i && rd_open_q[rd_take_trk_i] &&
+      !rd_arrived_q[rd_take_trk_i] && !(rd_done_valid && rd_done_i.trk == rd_take_trk_i);
 
   always_comb begin
     rd_done = rd_done_i;
@@ -381,6 +388,8 @@ module shn_comp_line
       stale_q               <= '0;
       rd_open_q             <= '0;
       rd_arrived_q          <= '0;
+      rd_arrive_valid_q     <= 1'b0;
+      rd_arrive_trk_q       <= '0;
       job_open_q            <= '0;
       addr_q                <= '0;
       spec_ok_q             <= 1'b0;
@@ -412,7 +421,9 @@ module shn_comp_line
       end
       if (rd_req_valid && rd_req_ready_i) rd_open_q[rd_req.trk] <= 1'b1;
       if (rd_done_valid) rd_open_q[rd_done_i.trk] <= 1'b0;
-      if (rd_arrive_valid) rd_arrived_q[rd_arrive_trk_i] <= 1'b1;
+      if (rd_take_valid) rd_arrived_q[rd_take_trk_i] <= 1'b1;
+      rd_arrive_valid_q <= rd_take_valid;
+      rd_arrive_trk_q   <= rd_take_trk_i;
       if (job_valid && job_ready_i) job_open_q[trk_t'(job.htxn)] <= 1'b1;
       if (snp_done_valid && done_trk) job_open_q[done_trk_idx] <= 1'b0;
       if (dec_valid) begin
@@ -511,9 +522,8 @@ module shn_comp_line
         int'(u_ingress.buf_count_q) > ReqBufDepth ||
         int'(u_ingress.buf_wr_q) !=
         buf_index(int'(u_ingress.buf_rd_q) + int'(u_ingress.buf_count_q)) ||
-        int'(u_ingress.buf_rd_q) >= ReqBufDepth || u_ingress.busy_q != busy_q ||
-        u_ingress.free_q != ~u_ingress.busy_q ||
-        (u_ingress.grantable_q & ~u_ingress.busy_q) != '0 ||
+        int'(u_ingress.buf_rd_q) >= ReqBufDepth || u_ingress.busy_q != busy_q || u_ingress.free_q !=
+        ~u_ingress.busy_q || (u_ingress.grantable_q & ~u_ingress.busy_q) != '0 ||
         u_ingress.avail_shared_q > u_ingress.NumShared;
     for (int k = 0; k < NumQos; k++) begin
       if (u_ingress.avail_reserved_q[k] > 1) ingress_bad = 1'b1;

@@ -34,8 +34,8 @@ module tb_shn_comp_complete
   rd_done_t rd_done;
   logic posted_go;
   trk_t posted_trk;
-  logic arrive_go;
-  trk_t arrive_trk;
+  logic take_go;
+  trk_t take_trk;
   logic hdr_go;
   trk_t hdr_trk;
   logic [RspInLanes-1:0] ack_go;
@@ -83,8 +83,8 @@ module tb_shn_comp_complete
       .rd_done_i     (rd_done),
       .posted_go_i   (posted_go),
       .posted_trk_i  (posted_trk),
-      .arrive_go_i   (arrive_go),
-      .arrive_trk_i  (arrive_trk),
+      .take_go_i     (take_go),
+      .take_trk_i    (take_trk),
       .hdr_go_i      (hdr_go),
       .hdr_trk_i     (hdr_trk),
       .ack_go_i      (ack_go),
@@ -213,9 +213,9 @@ module tb_shn_comp_complete
     ack_go[1] = due || ($urandom % 2) == 0;
 
     // Aim most R beats at a read that is still open
-    arrive_go = ($urandom % 2) == 0;
-    arrive_trk = trk_t'($urandom);
-    for (int k = 0; k < 4 && !u_harness.read_open[arrive_trk]; k++) arrive_trk = trk_t'($urandom);
+    take_go = ($urandom % 2) == 0;
+    take_trk = trk_t'($urandom);
+    for (int k = 0; k < 4 && !u_harness.read_open[take_trk]; k++) take_trk = trk_t'($urandom);
     hdr_go = ($urandom % 3) == 0;
     hdr_trk = trk_t'($urandom);
 

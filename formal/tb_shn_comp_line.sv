@@ -36,8 +36,8 @@ module tb_shn_comp_line
   rd_done_t rd_done;
   logic wr_posted_valid;
   slot_t wr_posted;
-  logic rd_arrive_go;
-  trk_t rd_arrive_trk;
+  logic rd_take_go;
+  trk_t rd_take_trk;
   logic hdr_req_valid;
   trk_t hdr_req_trk;
   logic [RspInLanes-1:0] compack_valid;
@@ -81,8 +81,8 @@ module tb_shn_comp_line
       .rd_done_i          (rd_done),
       .wr_posted_valid_i  (wr_posted_valid),
       .wr_posted_i        (wr_posted),
-      .rd_arrive_go_i     (rd_arrive_go),
-      .rd_arrive_trk_i    (rd_arrive_trk),
+      .rd_take_go_i       (rd_take_go),
+      .rd_take_trk_i      (rd_take_trk),
       .hdr_req_valid_i    (hdr_req_valid),
       .hdr_req_trk_i      (hdr_req_trk),
       .compack_valid_i    (compack_valid),
@@ -185,8 +185,8 @@ module tb_shn_comp_line
     rd_done.bypassed = 1'b0;
     wr_posted_valid = write_sent_q;
     wr_posted = write_slot_q;
-    rd_arrive_go = side_draw() % 2 == 0;
-    rd_arrive_trk = trk_t'(side_draw());
+    rd_take_go = side_draw() % 2 == 0;
+    rd_take_trk = trk_t'(side_draw());
     hdr_req_trk = trk_t'($urandom);
     hdr_req_valid = 1'($urandom) && u_harness.state_busy[hdr_req_trk];
     ack_expected = u_harness.ack_exp;
