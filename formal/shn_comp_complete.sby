@@ -5,7 +5,7 @@ cover
 
 [options]
 kind: mode prove
-kind: depth 4
+kind: depth 5
 kind: timeout 2700
 bmc: mode bmc
 bmc: depth 30

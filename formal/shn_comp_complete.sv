@@ -497,14 +497,6 @@ module shn_comp_complete
   assign wdata_valid = wdata_go_i && wdata_exp[wdata_trk_i];
   assign alu_done_valid = alu_go_i && alu_open[alu_trk_i];
 
-  // Take the R beat of a read at most once, while its data is due and
-  // before its header is asked for or its read ends, and announce it in the
-  // next cycle. A read served from the write buffer has no R beat and is
-  // never taken.
-  assign take_valid = take_go_i && read_open[take_trk_i] && !arrived_q[take_trk_i] &&
-      !hdr_seen_q[take_trk_i] && !(hdr_valid && hdr_trk_i == take_trk_i) &&
-      !(rd_done_valid && rd_done_i.trk == take_trk_i);
-
   // Ask for the header of a read once, while its data is due, never in the
   // cycle its R beat is announced
   assign hdr_valid = hdr_go_i && read_open[hdr_trk_i] && !hdr_seen_q[hdr_trk_i] &&
@@ -628,6 +620,16 @@ module shn_comp_complete
   logic [NumPorts-1:0] port_ready;
   logic [NumPorts-1:0][TimerW-1:0] stall_q;
   logic [NumTrk-1:0][AgeW-1:0] age_q;
+
+  // Take the R beat of a read at most once, while its data is due and
+  // before its header is asked for or its read ends, and announce it in the
+  // next cycle. The read ends neither in that cycle nor in the next, so the
+  // beat is taken at the latest two cycles before the read's bound. A read
+  // served from the write buffer has no R beat and is never taken.
+  assign take_valid = take_go_i && read_open[take_trk_i] && !arrived_q[take_trk_i] &&
+      read_q[take_trk_i] < TimerW'(ReadBound - 2) &&
+      !hdr_seen_q[take_trk_i] && !(hdr_valid && hdr_trk_i == take_trk_i) &&
+      !(rd_done_valid && rd_done_i.trk == take_trk_i);
 
   assign port_req[PortReplay] = u_table.replay_req;
   assign port_req[PortJob] = u_table.job_req;

@@ -182,7 +182,9 @@ module tb_shn_comp_complete
     done_go = due || ($urandom % 3) == 0;
     done = snp_done_t'($urandom);
 
+    // A read never ends in the cycle its R beat is announced
     open = u_harness.read_open;
+    if (u_harness.arrive_valid_q) open[u_harness.arrive_trk_q] = 1'b0;
     timer = u_harness.read_q;
     rd_done.trk = pick(open, timer, due, u_harness.ReadBound);
     rd_done_go = due || ($urandom % 3) == 0;
