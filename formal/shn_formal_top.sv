@@ -652,12 +652,12 @@ module shn_formal_top
   end
 
   // Count the available trackers of each pool: free or reported grantable,
-  // less the grants that count on the pool. A pool that a request that is
-  // never retried has over-promised turns available again only one cycle
-  // after its count is back at zero, as ingress does.
+  // less the grants that count on the pool. A report counts in its own
+  // cycle and a release from the next, as ingress does, so a pool that a
+  // request that is never retried has over-promised turns available again
+  // only one cycle after its count is back at zero.
   logic [NumTrk-1:0] trk_free;
   logic [NumTrk-1:0] trk_counted;
-  logic [NumTrk-1:0] trk_rise;
   pool_count_t shared_count;
   pool_count_t reserved_count[NumQos];
   logic shared_ready;
@@ -666,7 +666,6 @@ module shn_formal_top
   always_comb begin
     trk_free    = ~(trk_busy_q & ~trk_released);
     trk_counted = ~trk_busy_q | trk_grantable_q;
-    trk_rise    = trk_reported | (trk_released & ~trk_grantable_q);
     shared_count = '0;
     for (int t = NumQos; t < NumTrk; t++) shared_count += pool_count_t'(trk_counted[t]);
     for (int k = 0; k < NumQos; k++) begin
@@ -675,10 +674,10 @@ module shn_formal_top
         shared_count      -= pool_count_t'(shared_grants_q[k][n]);
         reserved_count[k] -= pool_count_t'(reserved_grants_q[k][n]);
       end
-      reserved_ready[k] = reserved_count[k] > 0 || (reserved_count[k] == 0 && trk_rise[k]);
+      reserved_ready[k] = reserved_count[k] > 0 || (reserved_count[k] == 0 && trk_reported[k]);
     end
     shared_ready = shared_count > 0 ||
-        (shared_count == 0 && (trk_rise & ~ReservedMask) != '0);
+        (shared_count == 0 && (trk_reported & ~ReservedMask) != '0);
   end
 
   logic [NumQos-1:0] class_waiting;
