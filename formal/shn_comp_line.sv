@@ -40,8 +40,8 @@ module shn_comp_line
     input rd_done_t                   rd_done_i,
     input logic                       wr_posted_valid_i,
     input slot_t                      wr_posted_i,
-    input logic                       rd_arrive_go_i,
-    input trk_t                       rd_arrive_trk_i,
+    input logic                       rd_take_go_i,
+    input trk_t                       rd_take_trk_i,
     input logic                       hdr_req_valid_i,
     input trk_t                       hdr_req_trk_i,
     input logic      [RspInLanes-1:0] compack_valid_i,
@@ -173,7 +173,9 @@ module shn_comp_line
   logic rd_req_valid;
   rd_req_t rd_req;
   logic rd_done_valid;
-  logic rd_arrive_valid;
+  logic rd_take_valid;
+  logic rd_arrive_valid_q;
+  trk_t rd_arrive_trk_q;
   logic done_trk;
   trk_t done_trk_idx;
   logic snp_done_valid;
@@ -247,8 +249,10 @@ module shn_comp_line
       .rd_done_i            (rd_done),
       .wr_posted_valid_i    (wr_posted_valid_i),
       .wr_posted_i          (wr_posted_i),
-      .rd_arrive_valid_i    (rd_arrive_valid),
-      .rd_arrive_trk_i      (rd_arrive_trk_i),
+      .rd_take_valid_i      (rd_take_valid),
+      .rd_take_trk_i        (rd_take_trk_i),
+      .rd_arrive_valid_i    (rd_arrive_valid_q),
+      .rd_arrive_trk_i      (rd_arrive_trk_q),
       .hdr_req_valid_i      (hdr_req_valid_i),
       .hdr_req_trk_i        (hdr_req_trk_i),
       .hdr_o                (hdr),
@@ -349,13 +353,16 @@ module shn_comp_line
       (dec_i.retry || (spec_op_q[dec_i.trk] ? !hz_chained[dec_i.trk] :
                        !stale_q[dec_i.trk] && !hz_waiting[dec_i.trk]));
 
-  // Complete only a memory read that the tracker has sent, and pass its
-  // data straight to the requester only where the tracker allows it
-  assign rd_done_valid = rd_done_go_i && rd_open_q[rd_done_i.trk];
+  // Complete only a memory read that the tracker has sent, never in the
+  // cycle its R beat is announced, and pass its data straight to the
+  // requester only where the tracker allows it
+  assign rd_done_valid = rd_done_go_i && rd_open_q[rd_done_i.trk] &&
+      !(rd_arrive_valid_q && rd_arrive_trk_q == rd_done_i.trk);
 
-  // Announce the R beat of an open read at most once, before the read ends
-  assign rd_arrive_valid = rd_arrive_go_i && rd_open_q[rd_arrive_trk_i] &&
-      !rd_arrived_q[rd_arrive_trk_i] && !(rd_done_valid && rd_done_i.trk == rd_arrive_trk_i);
+  // Take the R beat of an open read at most once, before the read ends, and
+  // announce it in the next cycle
+  assign rd_take_valid = rd_take_go_i && rd_open_q[rd_take_trk_i] &&
+      !rd_arrived_q[rd_take_trk_i] && !(rd_done_valid && rd_done_i.trk == rd_take_trk_i);
 
   always_comb begin
     rd_done = rd_done_i;
@@ -381,6 +388,8 @@ module shn_comp_line
       stale_q               <= '0;
       rd_open_q             <= '0;
       rd_arrived_q          <= '0;
+      rd_arrive_valid_q     <= 1'b0;
+      rd_arrive_trk_q       <= '0;
       job_open_q            <= '0;
       addr_q                <= '0;
       spec_ok_q             <= 1'b0;
@@ -412,7 +421,9 @@ module shn_comp_line
       end
       if (rd_req_valid && rd_req_ready_i) rd_open_q[rd_req.trk] <= 1'b1;
       if (rd_done_valid) rd_open_q[rd_done_i.trk] <= 1'b0;
-      if (rd_arrive_valid) rd_arrived_q[rd_arrive_trk_i] <= 1'b1;
+      if (rd_take_valid) rd_arrived_q[rd_take_trk_i] <= 1'b1;
+      rd_arrive_valid_q <= rd_take_valid;
+      rd_arrive_trk_q   <= rd_take_trk_i;
       if (job_valid && job_ready_i) job_open_q[trk_t'(job.htxn)] <= 1'b1;
       if (snp_done_valid && done_trk) job_open_q[done_trk_idx] <= 1'b0;
       if (dec_valid) begin
@@ -502,13 +513,7 @@ module shn_comp_line
     return index >= ReqBufDepth ? index - ReqBufDepth : index;
   endfunction
 
-  // Stop on a tracker count that needs a second arbiter group, because the
-  // arbiter checks below read group 0 alone
-  if (NumTrk > 16) begin : g_one_group
-    $error("the line harness reads one arbiter group");
-  end
-
-  // Receive buffer and tracker states of ingress
+  // Receive buffer, tracker states and pool counts of ingress
   logic ingress_bad;
 
   always_comb begin
@@ -517,26 +522,11 @@ module shn_comp_line
         int'(u_ingress.buf_count_q) > ReqBufDepth ||
         int'(u_ingress.buf_wr_q) !=
         buf_index(int'(u_ingress.buf_rd_q) + int'(u_ingress.buf_count_q)) ||
-        int'(u_ingress.buf_rd_q) >= ReqBufDepth || u_ingress.busy_q != busy_q ||
-        (u_ingress.free_q & (u_ingress.busy_q | u_ingress.hold_q)) != '0;
-    for (int i = 0; i < ReqBufDepth; i++) begin
-      int slot;
-      slot = buf_index(int'(u_ingress.buf_rd_q) + i);
-      if (i < int'(u_ingress.buf_count_q) && u_ingress.ctrl_q[slot].resend) begin
-        if (!u_ingress.hold_q[u_ingress.ctrl_q[slot].trk] ||
-            !u_ingress.claim_q[u_ingress.ctrl_q[slot].trk] ||
-            (u_ingress.ctrl_q[slot].trk_freed && busy_q[u_ingress.ctrl_q[slot].trk])) begin
-          ingress_bad = 1'b1;
-        end
-        for (int j = i + 1; j < ReqBufDepth; j++) begin
-          int other;
-          other = buf_index(int'(u_ingress.buf_rd_q) + j);
-          if (j < int'(u_ingress.buf_count_q) && u_ingress.ctrl_q[other].resend &&
-              u_ingress.ctrl_q[other].trk == u_ingress.ctrl_q[slot].trk) begin
-            ingress_bad = 1'b1;
-          end
-        end
-      end
+        int'(u_ingress.buf_rd_q) >= ReqBufDepth || u_ingress.busy_q != busy_q || u_ingress.free_q !=
+        ~u_ingress.busy_q || (u_ingress.grantable_q & ~u_ingress.busy_q) != '0 ||
+        u_ingress.avail_shared_q > u_ingress.NumShared;
+    for (int k = 0; k < NumQos; k++) begin
+      if (u_ingress.avail_reserved_q[k] > 1) ingress_bad = 1'b1;
     end
   end
 
@@ -715,85 +705,10 @@ module shn_comp_line
   end
 
   // Tracker states and the arbiters that can complete a tracker
-  logic [NumTrk-1:0] state_busy;
-  logic [NumTrk-1:0] state_err;
-  logic [NumTrk-1:0] state_looked;
-  logic [NumTrk-1:0] state_pending;
-  logic [NumTrk-1:0] state_final;
-  logic [NumTrk-1:0] state_read_open;
-  logic [NumTrk-1:0] state_early;
-  logic [NumTrk-1:0] state_job_open;
-  logic [NumTrk-1:0] state_job_bad;
-  logic [NumTrk-1:0] state_settled;
-  logic [NumTrk-1:0] state_replay_ok;
-  logic [NumTrk-1:0] state_answer_due;
-  logic [NumTrk-1:0] state_release_ok;
+  `include "shn_comp_table.svh"
+
   logic [NumTrk-1:0] release_named;
   logic table_bad;
-
-  for (genvar t = 0; t < NumTrk; t++) begin : g_state
-    assign state_busy[t] = u_tracker_table.gen_trk[t].u_trk.state_q.busy;
-    assign state_err[t] = u_tracker_table.gen_trk[t].u_trk.state_q.err;
-    assign state_looked[t] = u_tracker_table.gen_trk[t].u_trk.state_q.lookup_done;
-    assign state_pending[t] = u_tracker_table.gen_trk[t].u_trk.state_q.lookup_pending;
-    assign state_final[t] = u_tracker_table.gen_trk[t].u_trk.state_q.final_sent;
-    assign state_read_open[t] = u_tracker_table.gen_trk[t].u_trk.state_q.rd_sent &&
-        !u_tracker_table.gen_trk[t].u_trk.state_q.rd_in;
-    // A read, a forward or a Comp before the lookup could end the tracker early
-    assign state_early[t] = !u_tracker_table.gen_trk[t].u_trk.state_q.lookup_done &&
-        (u_tracker_table.gen_trk[t].u_trk.state_q.rd_sent ||
-         u_tracker_table.gen_trk[t].u_trk.state_q.rd_need ||
-         u_tracker_table.gen_trk[t].u_trk.state_q.fwd ||
-         u_tracker_table.gen_trk[t].u_trk.state_q.snp_wait ||
-         u_tracker_table.gen_trk[t].u_trk.state_q.snp2 ||
-         u_tracker_table.gen_trk[t].u_trk.state_q.recall ||
-         u_tracker_table.gen_trk[t].u_trk.state_q.fwd_missing ||
-         u_tracker_table.gen_trk[t].u_trk.state_q.fwd_data ||
-         u_tracker_table.gen_trk[t].u_trk.state_q.repair);
-    assign state_job_open[t] = u_tracker_table.gen_trk[t].u_trk.job_outstanding;
-    assign state_settled[t] = u_tracker_table.gen_trk[t].u_trk.settled;
-    assign state_answer_due[t] = u_tracker_table.gen_trk[t].u_trk.datareq_req ||
-        (u_tracker_table.gen_trk[t].u_trk.final_req &&
-         !u_tracker_table.gen_trk[t].u_trk.state_q.send_data);
-    assign state_release_ok[t] = !u_tracker_table.gen_trk[t].u_trk.ack_owed ||
-        (u_tracker_table.gen_trk[t].u_trk.state_q.ack_in &&
-         u_tracker_table.gen_trk[t].u_trk.state_q.grantable_sent);
-    assign state_replay_ok[t] = !u_tracker_table.gen_trk[t].u_trk.state_q.lookup_done ||
-        (u_tracker_table.gen_trk[t].u_trk.state_q.repair &&
-         !u_tracker_table.gen_trk[t].u_trk.state_q.repair_done);
-    // Keep the snoop jobs, the memory read and the WriteData of a tracker in
-    // order
-    assign state_job_bad[t] = u_tracker_table.gen_trk[t].u_trk.state_q.busy &&
-        ((u_tracker_table.gen_trk[t].u_trk.state_q.first_sent &&
-          !u_tracker_table.gen_trk[t].u_trk.state_q.snp_wait) ||
-         (u_tracker_table.gen_trk[t].u_trk.state_q.first_done &&
-          !u_tracker_table.gen_trk[t].u_trk.state_q.first_sent) ||
-         (u_tracker_table.gen_trk[t].u_trk.state_q.second_sent &&
-          !(u_tracker_table.gen_trk[t].u_trk.state_q.first_done &&
-            u_tracker_table.gen_trk[t].u_trk.state_q.snp2)) ||
-         (u_tracker_table.gen_trk[t].u_trk.state_q.second_done &&
-          !u_tracker_table.gen_trk[t].u_trk.state_q.second_sent) ||
-         (u_tracker_table.gen_trk[t].u_trk.state_q.rd_in &&
-          !u_tracker_table.gen_trk[t].u_trk.state_q.rd_sent) ||
-         (u_tracker_table.gen_trk[t].u_trk.state_q.rd_sent &&
-          !u_tracker_table.gen_trk[t].u_trk.state_q.rd_need) ||
-         (u_tracker_table.gen_trk[t].u_trk.state_q.wdata_in &&
-          !u_tracker_table.gen_trk[t].u_trk.state_q.datareq_sent) ||
-         (u_tracker_table.gen_trk[t].u_trk.state_q.repair &&
-          !u_tracker_table.gen_trk[t].u_trk.jobs_done));
-  end
-
-  // Check that an arbiter holds only trackers that may still send
-  function automatic logic arb_bad(input logic [NumTrk-1:0] pending, input logic group_valid,
-                                   input trk_t group_trk, input logic out_valid,
-                                   input trk_t out_trk, input logic [NumTrk-1:0] allowed);
-    logic [NumTrk-1:0] held;
-    held = '0;
-    if (group_valid) held[group_trk] = 1'b1;
-    if (out_valid) held[out_trk] = 1'b1;
-    return held != pending || (group_valid && out_valid && group_trk == out_trk) ||
-        (pending & ~allowed) != '0;
-  endfunction
 
   always_comb begin
     release_named = '0;
@@ -802,7 +717,7 @@ module shn_comp_line
     end
   end
 
-  logic [13:0] table_terms;
+  logic [7:0] table_terms;
 
   always_comb begin
     table_terms[0] = (state_busy & ~busy_q) != '0 || (busy_q & ~state_busy) != release_named ||
@@ -813,9 +728,9 @@ module shn_comp_line
     table_terms[3] = pending_q != (state_busy & state_pending) || (pending_q & ~active_q) != '0;
     table_terms[4] = (state_busy & state_final & ~state_looked & ~state_err) != '0 ||
         (state_busy & state_early) != '0;
-    table_terms[10] = rd_open_q != (state_busy & state_read_open) ||
+    table_terms[6] = rd_open_q != (state_busy & state_read_open) ||
         job_open_q != (state_busy & state_job_open);
-    table_terms[13] = state_job_bad != '0;
+    table_terms[7] = state_job_bad != '0;
     table_terms[5] = 1'b0;
     for (int r = 0; r < NumRelease; r++) begin
       for (int q = r + 1; q < NumRelease; q++) begin
@@ -824,58 +739,9 @@ module shn_comp_line
         end
       end
     end
-
-    table_terms[6] = arb_bad(
-      u_tracker_table.u_release_arb.in_pipe,
-      u_tracker_table.u_release_arb.group_valid_q[0],
-      trk_t'(u_tracker_table.u_release_arb.group_local_q[0]),
-      u_tracker_table.u_release_arb.out_valid_q,
-      trk_t'(u_tracker_table.u_release_arb.out_idx_q),
-      state_busy & state_final & state_settled & state_release_ok
-    );
-    table_terms[7] = arb_bad(
-      u_tracker_table.u_rsp_arb.in_pipe,
-      u_tracker_table.u_rsp_arb.group_valid_q[0],
-      trk_t'(u_tracker_table.u_rsp_arb.group_local_q[0]),
-      u_tracker_table.u_rsp_arb.out_valid_q,
-      trk_t'(u_tracker_table.u_rsp_arb.out_idx_q),
-      state_answer_due
-    );
-    table_terms[8] = arb_bad(
-      u_tracker_table.u_dat_arb.in_pipe,
-      u_tracker_table.u_dat_arb.group_valid_q[0],
-      trk_t'(u_tracker_table.u_dat_arb.group_local_q[0]),
-      u_tracker_table.u_dat_arb.out_valid_q,
-      trk_t'(u_tracker_table.u_dat_arb.out_idx_q),
-      u_tracker_table.dat_req
-    );
-    table_terms[9] = arb_bad(
-      u_tracker_table.u_rd_arb.in_pipe,
-      u_tracker_table.u_rd_arb.group_valid_q[0],
-      trk_t'(u_tracker_table.u_rd_arb.group_local_q[0]),
-      u_tracker_table.u_rd_arb.out_valid_q,
-      trk_t'(u_tracker_table.u_rd_arb.out_idx_q),
-      u_tracker_table.rd_req & state_looked
-    );
-    table_terms[11] = arb_bad(
-      u_tracker_table.u_job_arb.in_pipe,
-      u_tracker_table.u_job_arb.group_valid_q[0],
-      trk_t'(u_tracker_table.u_job_arb.group_local_q[0]),
-      u_tracker_table.u_job_arb.out_valid_q,
-      trk_t'(u_tracker_table.u_job_arb.out_idx_q),
-      u_tracker_table.job_req & ~state_job_open
-    );
-    table_terms[12] = arb_bad(
-      u_tracker_table.u_replay_arb.in_pipe,
-      u_tracker_table.u_replay_arb.group_valid_q[0],
-      trk_t'(u_tracker_table.u_replay_arb.group_local_q[0]),
-      u_tracker_table.u_replay_arb.out_valid_q,
-      trk_t'(u_tracker_table.u_replay_arb.out_idx_q),
-      state_busy & ~state_err & ~state_pending & state_replay_ok
-    );
   end
 
-  assign table_bad = table_terms != '0;
+  assign table_bad = table_terms != '0 || arbiter_terms != '0;
 
   logic inv_bad;
   assign inv_bad = ingress_bad || hazard_bad || chain_bad || table_bad;
