@@ -268,6 +268,102 @@ credit grant).
      - ``head_block_nogrant``, ``head_block_inactive``,
        ``head_block_offboard`` (small, large), ``random_all_no_retry``
 
+Counted grant review
+--------------------
+
+The counted grants were reviewed from the specification alone, with cases
+that meet a never-retried request, a release, a report or an offboarding in
+the same window. The fixes below are those that :doc:`protocol` and
+:doc:`microarchitecture` state for the counted grants. Where a row says the
+fix is open, the specification does not yet state one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 38 8 30 17
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-18
+     - The shared pool had no available tracker and class 0 waited with
+       agents A and B. A got the reserved grant of class 0, the reserved
+       tracker completed, and a class 0 request that is never retried took
+       it, leaving the count at -1. When that request was answered the
+       tracker was reported grantable, and a grant stage that grants on a
+       positive count or a set report bit gave B a second grant on it while
+       A's resend was on the link. One reserved grant register per class
+       then loses one of the two grants, and A's resend can be refused.
+     - high
+     - A pool that a never-retried request has over-promised makes no grant
+       until it is available again, and no grant is made in the cycle in
+       which such a request takes a tracker. A reserved tracker is promised
+       to at most one grant.
+     - ``grant_overpromise`` (small, large)
+   * - DR-19
+     - At the ``SHN_OFFBOARD`` write the REQ buffer held a stalled head,
+       another agent's ReadUnique of line L and a ReadUnique of L from the
+       departing agent, accepted as retryable on entry. Step 2 counts only
+       the departing agent's retries, grants and resends, so it ended, the
+       sweep passed L's set while the other ReadUnique held it, and the
+       departing agent then became the owner of L. ``OFFB_DONE`` was set with
+       the agent still recorded.
+     - high
+     - Open. Ingress checks a request once as it enters the REQ buffer, so a
+       read buffered at the command is served by the rules it met on entry.
+     - ``offboard_buffered`` (small, large)
+   * - DR-20
+     - Every shared tracker waited for a CompAck while a resend waited at
+       the head and the REQ buffer filled. A requester that queues its
+       CompAck behind a REQ flit of its own, in one ordered outbound queue,
+       then never sends it, and the slice hangs. No agent rule covers
+       CompAck or forbids waiting for a REQ credit.
+     - medium
+     - Open. The progress argument needs an agent rule that CompAck, snoop
+       responses and WriteData are sent without waiting for a REQ credit or
+       for any request of the agent.
+     - The testbench agents send CompAck, snoop responses and WriteData
+       without waiting for REQ credits. No test can break this without
+       breaking the rule.
+   * - DR-21
+     - After ``OFFB_DONE`` a still powered agent sent a ReadShared, which
+       took the reserved tracker of its class and was answered with the
+       error flag. The interface lets the agent power down once every
+       request has its Comp or CompData, so it left without its CompAck.
+       The tracker was reported grantable, a reserved grant counted on it,
+       and that resend waited at the head for good.
+     - medium
+     - Open. The agent may power down only once every CompAck it owes has
+       been sent as well.
+     - ``grant_late_ack`` (small, large), with the CompAck sent late. An
+       agent that never sends it breaks the rule of the fix, so no test
+       can cover that case.
+   * - DR-22
+     - A tracker that waited only for CompAck was picked by the
+       one-a-cycle report in the cycle in which its CompAck decided its
+       release. The report reached ingress with the release, and both
+       raised the available count, which stayed one too high.
+     - low
+     - An available count rises on a report, or on a release of a tracker
+       that was not reported. A report counts in its own cycle and a
+       release from the next.
+     - The available count assertions of ingress, which run in the unit
+       and top-level tests.
+   * - DR-23
+     - An agent that received the reserved grant for a retried prefetch
+       and dropped the prefetch left the reserved tracker promised for
+       good. Its class got no further reserved grant, and the agent's
+       offboarding never left step 1. No rule orders the RetryAck ahead
+       of the CreditGrant that serves it.
+     - low
+     - Open. Every CreditGrant must be answered by exactly one resend of a
+       retried request of its class to that slice, and the home sends the
+       RetryAck before the CreditGrant that serves it.
+     - The testbench agents resend once for every CreditGrant and check
+       that a retried request is waiting. No test can break this without
+       breaking the rule.
+
 Protocol model
 --------------
 

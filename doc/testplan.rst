@@ -441,6 +441,31 @@ Test                         What it shows
                              slice 0 busy, resends without a grant, and requests from the
                              departing agent during and after its offboarding, described
                              below.
+``offboard_buffered``        Every tracker of slice 0 waits on memory and a read of an
+                             inactive agent holds the REQ head. Another agent's ReadUnique
+                             of a line, then a ReadUnique of the same line and a ReadShared
+                             from agent 6 wait behind it when agent 6's offboarding starts.
+                             Both reads of agent 6 must be answered with the error flag
+                             (``ErrReqAgent`` counted three times in all), the other
+                             agent's ReadUnique completes, the dirty line of agent 6 is
+                             written back, no snoop reaches agent 6 after ``OFFB_DONE``,
+                             and at ``OFFB_DONE`` the filter records agent 6 for none of
+                             the lines.
+``grant_overpromise``        The shared trackers and class 0's reserved tracker wait on
+                             memory, and agents 0 and 1 are retried in class 0. A class 0
+                             read of an inactive agent waits at the REQ head while the
+                             reserved tracker completes, its grant goes to agent 0, and the
+                             inactive read then takes it ahead of agent 0's resend. The
+                             second class 0 grant must not come before agent 0's resend
+                             has taken the tracker (seen as its AR), both resends are
+                             served without the error flag, only the inactive read is
+                             refused and no grant is left over.
+``grant_late_ack``           The shared trackers wait on memory, and a class 0 read of an
+                             inactive agent takes the free reserved tracker and is refused.
+                             Its CompAck is held back for 3,000 cycles. Agent 0 is retried
+                             in class 0 and must get the reserved grant while the CompAck
+                             is owed, and its resend must finish only after the CompAck is
+                             sent, without the error flag.
 ``case:<name>``              A case file of ``dv/tests/cases/``, described below.
 ============================ ================================================================
 
