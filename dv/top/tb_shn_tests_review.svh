@@ -7,6 +7,7 @@ localparam int ReviewInactive = 7;
 // offboarding began. It must still be pending, so the model has not started it on its line.
 function automatic void refuse_in_model(int agent, int txn, string what);
   tb_txn t;
+  tb_txn kept[$];
   int k;
   k = env.ref_model.key(agent, txn);
   if (!env.ref_model.by_key.exists(k)) begin
@@ -20,11 +21,12 @@ function automatic void refuse_in_model(int agent, int txn, string what);
   end
   t.is_err  = 1'b1;
   t.ack_due = t.req.op inside {ReqReadShared, ReqReadUnique, ReqCleanUnique};
+
+  // Rebuild the line's queue, because Verilator cannot delete from a queue held in an
+  // associative array of a class member.
   foreach (env.ref_model.lineq[t.line][i])
-  if (env.ref_model.lineq[t.line][i] == t) begin
-    env.ref_model.lineq[t.line].delete(i);
-    break;
-  end
+  if (env.ref_model.lineq[t.line][i] != t) kept.push_back(env.ref_model.lineq[t.line][i]);
+  env.ref_model.lineq[t.line] = kept;
 endfunction
 
 // let the memory read of one line return now
