@@ -280,6 +280,10 @@ task automatic test_grant_overpromise();
   if (in_flight(first) || in_flight(second))
     fail($sformatf("%s: a class 0 resend did not finish within %0d cycles", what, n));
 
+  // release the shared pool and drain
+  release_reads(0);
+  wait_quiet(20000);
+
   // check that both resends were served and only the inactive read refused
   resends = '{first, second};
   foreach (resends[i]) begin
@@ -289,16 +293,16 @@ task automatic test_grant_overpromise();
   end
   t = env.ref_model.by_key[env.ref_model.key(ReviewInactive, head_txn)];
   if (!t.done || !t.err_seen) fail($sformatf("%s: %s was not refused", what, t.name()));
-
-  // release the shared pool and drain
-  release_reads(0);
-  wait_quiet(20000);
   expect_err_exact(7, 1);
   check_retry_drained(what);
-  env.cfg.mem_fixed = 0;
   set_active(ReviewInactive, 1);
+
+  // check that the reserved tracker of class 0 is free again
+  env.cfg.mem_lat = 1500;
+  hold_trackers(NumQos - 1, 0, what);
   probe_reserved(0, what);
   wait_quiet(20000);
+  env.cfg.mem_fixed = 0;
 endtask
 
 // An inactive agent's class 0 read takes the free reserved tracker while the shared pool is
@@ -358,7 +362,7 @@ task automatic test_grant_late_ack();
     if (acked_at < 0 && env.ag[ReviewInactive].ack_wait.size() == 0) acked_at = cycle;
   end
   if (in_flight(waiter))
-    fail($sformatf("%s: the resend did not finish %0d cycles after the release", what, n));
+    fail($sformatf("%s: the resend did not finish within %0d cycles", what, n));
   else if (acked_at < 0)
     fail($sformatf("%s: the resend finished before the held CompAck was sent", what));
   else
@@ -368,20 +372,26 @@ task automatic test_grant_late_ack();
          acked_at,
          cycle - acked_at
          ));
-  t = env.ref_model.by_key[env.ref_model.key(waiter.agent, waiter.txn)];
-  if (t.req.allow_retry || !t.done || t.err_seen)
-    fail($sformatf("%s: resend %s was not served", what, t.name()));
 
   // release the shared pool and drain
   env.ag[ReviewInactive].ack_delay = 0;
   release_reads(0);
   wait_quiet(20000);
+
+  // check the resend and the error count
+  t = env.ref_model.by_key[env.ref_model.key(waiter.agent, waiter.txn)];
+  if (t.req.allow_retry || !t.done || t.err_seen)
+    fail($sformatf("%s: resend %s was not served", what, t.name()));
   expect_err_exact(7, 1);
   check_retry_drained(what);
-  env.cfg.mem_fixed = 0;
   set_active(ReviewInactive, 1);
+
+  // check that the reserved tracker of class 0 is free again
+  env.cfg.mem_lat = 1500;
+  hold_trackers(NumQos - 1, 0, what);
   probe_reserved(0, what);
   wait_quiet(20000);
+  env.cfg.mem_fixed = 0;
 endtask
 
 task automatic run_review_tests(string name, output bit found);
