@@ -197,6 +197,7 @@ task automatic test_grant_overpromise();
   int class0;
   int n;
   longint grant_at[$];
+  longint refused_at;
   bit early;
   tb_txn t;
 
@@ -241,6 +242,7 @@ task automatic test_grant_overpromise();
   release_line(0, holder_line);
   note($sformatf("%s: reserved tracker's read released", what));
   early = 0;
+  refused_at = -1;
   n = 0;
   while (n < 20000 && (in_flight(
       first
@@ -249,6 +251,7 @@ task automatic test_grant_overpromise();
   ))) begin
     @(posedge clk);
     n++;
+    if (refused_at < 0 && !env.ag[ReviewInactive].reqs.exists(head_txn)) refused_at = cycle;
     while (seen < env.ref_model.grant_seq[0].size()) begin
       if (env.ref_model.grant_seq[0][seen] == 0) begin
         grant_at.push_back(cycle);
@@ -260,6 +263,11 @@ task automatic test_grant_overpromise();
 
   // check the grants against the resend of agent 0
   class0 = grant_at.size();
+  if (refused_at < 0 || !env.mem[0].ar_at.exists(
+          first_line
+      ) || refused_at > env.mem[0].ar_at[first_line])
+    fail($sformatf(
+         "%s: the inactive read did not take the reserved tracker ahead of the resend", what));
   if (early)
     fail($sformatf(
          "%s: second class 0 grant in cycle %0d, before agent 0's resend took the reserved tracker",
@@ -269,10 +277,11 @@ task automatic test_grant_overpromise();
   if (class0 != 2) fail($sformatf("%s: %0d class 0 grants for 2 retries", what, class0));
   else
     note($sformatf(
-         "%s: class 0 grants in cycles %0d and %0d, agent 0's resend read memory in cycle %0d",
+         "%s: class 0 grants in cycles %0d and %0d, inactive read refused in %0d, resend AR in %0d",
          what,
          grant_at[0],
          grant_at[1],
+         refused_at,
          env.mem[0].ar_at.exists(
              first_line
          ) ? env.mem[0].ar_at[first_line] : -1
