@@ -456,10 +456,10 @@ Test                         What it shows
                              read of an inactive agent waits at the REQ head while the
                              reserved tracker completes, its grant goes to agent 0, and the
                              inactive read then takes it ahead of agent 0's resend. The
-                             second class 0 grant must not come before agent 0's resend
-                             has taken the tracker (seen as its AR), both resends are
-                             served without the error flag, only the inactive read is
-                             refused and no grant is left over.
+                             inactive read must be refused before that resend reads memory,
+                             and the second class 0 grant must not come before that read
+                             (its AR). Both resends are served without the error flag, only
+                             the inactive read is refused and no grant is left over.
 ``grant_late_ack``           The shared trackers wait on memory, and a class 0 read of an
                              inactive agent takes the free reserved tracker and is refused.
                              Its CompAck is held back for 3,000 cycles. Agent 0 is retried
