@@ -310,8 +310,9 @@ fix is open, the specification does not yet state one.
        departing agent then became the owner of L. ``OFFB_DONE`` was set with
        the agent still recorded.
      - high
-     - Open. Ingress checks a request once as it enters the REQ buffer, so a
-       read buffered at the command is served by the rules it met on entry.
+     - Ingress checks the active mask and the agent being offboarded at the
+       head of the REQ buffer, so a read buffered before the command is
+       refused as well.
      - ``offboard_buffered`` (small, large)
    * - DR-20
      - Every shared tracker waited for a CompAck while a resend waited at
