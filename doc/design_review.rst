@@ -273,9 +273,9 @@ Counted grant review
 
 The counted grants were reviewed from the specification alone, with cases
 that meet a never-retried request, a release, a report or an offboarding in
-the same window. The fixes below are those that :doc:`protocol` and
-:doc:`microarchitecture` state for the counted grants. Where a row says the
-fix is open, the specification does not yet state one.
+the same window. The fixes below are those that :doc:`protocol`,
+:doc:`microarchitecture` and :doc:`interface` (Agent rules) state for the
+counted grants.
 
 .. list-table::
    :header-rows: 1
@@ -296,8 +296,10 @@ fix is open, the specification does not yet state one.
        A's resend was on the link. One reserved grant register per class
        then loses one of the two grants, and A's resend can be refused.
      - high
-     - A pool that a never-retried request has over-promised makes no grant
-       until it is available again, and no grant is made in the cycle in
+     - A pool is over-promised by one for each never-retried request that
+       takes a promised tracker, and makes no grant until its count is
+       positive again. A grant needs a count that is positive, or zero with
+       the report bit of the cycle set, and no grant is made in a cycle in
        which such a request takes a tracker. A reserved tracker is promised
        to at most one grant.
      - ``grant_overpromise`` (small, large)
@@ -321,9 +323,9 @@ fix is open, the specification does not yet state one.
        then never sends it, and the slice hangs. No agent rule covers
        CompAck or forbids waiting for a REQ credit.
      - medium
-     - Open. The progress argument needs an agent rule that CompAck, snoop
-       responses and WriteData are sent without waiting for a REQ credit or
-       for any request of the agent.
+     - Agent rule 10: an agent sends CompAck, snoop responses and
+       WriteData without waiting for a REQ credit or for any request of its
+       own. The progress argument cites it.
      - The testbench agents send CompAck, snoop responses and WriteData
        without waiting for REQ credits. No test can break this without
        breaking the rule.
@@ -335,8 +337,8 @@ fix is open, the specification does not yet state one.
        The tracker was reported grantable, a reserved grant counted on it,
        and that resend waited at the head for good.
      - medium
-     - Open. The agent may power down only once every CompAck it owes has
-       been sent as well.
+     - Agent rule 12: an offboarded agent powers down only once it has sent
+       every CompAck that it owes.
      - ``grant_late_ack`` (small, large), with the CompAck sent late. An
        agent that never sends it breaks the rule of the fix, so no test
        can cover that case.
@@ -346,9 +348,9 @@ fix is open, the specification does not yet state one.
        release. The report reached ingress with the release, and both
        raised the available count, which stayed one too high.
      - low
-     - An available count rises on a report, or on a release of a tracker
-       that was not reported. A report counts in its own cycle and a
-       release from the next.
+     - A tracker is reported grantable at least two cycles before its
+       release, so it is counted once. A report counts in its own cycle and
+       a release of a tracker that was not reported counts from the next.
      - The available count assertions of ingress, which run in the unit
        and top-level tests.
    * - DR-23
@@ -358,9 +360,10 @@ fix is open, the specification does not yet state one.
        offboarding never left step 1. No rule orders the RetryAck ahead
        of the CreditGrant that serves it.
      - low
-     - Open. Every CreditGrant must be answered by exactly one resend of a
-       retried request of its class to that slice, and the home sends the
-       RetryAck before the CreditGrant that serves it.
+     - Agent rule 11: every CreditGrant is answered by exactly one resend,
+       to that slice, of a retried request of the granted class. The home
+       sends the RetryAck of a request before the CreditGrant that serves
+       it.
      - The testbench agents resend once for every CreditGrant and check
        that a retried request is waiting. No test can break this without
        breaking the rule.
