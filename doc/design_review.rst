@@ -315,7 +315,7 @@ counted grants.
      - Ingress checks the active mask and the agent being offboarded at the
        head of the REQ buffer, so a read buffered before the command is
        refused as well.
-     - ``offboard_buffered`` (small, large)
+     - ``offboard_buffered_pair`` (small, large)
    * - DR-20
      - Every shared tracker waited for a CompAck while a resend waited at
        the head and the REQ buffer filled. A requester that queues its

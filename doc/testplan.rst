@@ -441,7 +441,7 @@ Test                         What it shows
                              slice 0 busy, resends without a grant, and requests from the
                              departing agent during and after its offboarding, described
                              below.
-``offboard_buffered``        Every tracker of slice 0 waits on memory and a read of an
+``offboard_buffered_pair``   Every tracker of slice 0 waits on memory and a read of an
                              inactive agent holds the REQ head. Another agent's ReadUnique
                              of a line, then a ReadUnique of the same line and a ReadShared
                              from agent 6 wait behind it when agent 6's offboarding starts.

@@ -30,7 +30,7 @@ function automatic void refuse_in_model(int agent, int txn, string what);
 endfunction
 
 // let the memory read of one line return now
-function automatic void release_line(int slice, line_t line);
+function automatic void release_one_read(int slice, line_t line);
   foreach (env.mem[slice].rds[i])
   if (env.mem[slice].rds[i].line == line) env.mem[slice].rds[i].due = cycle;
 endfunction
@@ -64,7 +64,7 @@ endtask
 // The departing agent's ReadUnique and ReadShared wait in the REQ buffer behind a request of an
 // inactive agent, which holds the head while every tracker waits on memory. Another agent's
 // ReadUnique of the same line is queued just ahead of the departing one.
-task automatic test_offboard_buffered();
+task automatic test_offboard_buffered_pair();
   string what;
   line_t dirty_line;
   line_t shared_line;
@@ -82,7 +82,7 @@ task automatic test_offboard_buffered();
   line_t checked[$];
   tb_txn t;
 
-  what  = "offboard_buffered";
+  what  = "offboard_buffered_pair";
   other = 5;
   if (!$test$plusargs("TIMEOUT")) timeout = 100000;
 
@@ -239,7 +239,7 @@ task automatic test_grant_overpromise();
   grants_at = env.ref_model.grant_seq[0].size();
   seen = grants_at;
   env.cfg.mem_lat = 80;
-  release_line(0, holder_line);
+  release_one_read(0, holder_line);
   note($sformatf("%s: reserved tracker's read released", what));
   early = 0;
   refused_at = -1;
@@ -406,7 +406,7 @@ endtask
 task automatic run_review_tests(string name, output bit found);
   found = 1;
   case (name)
-    "offboard_buffered": test_offboard_buffered();
+    "offboard_buffered_pair": test_offboard_buffered_pair();
     "grant_overpromise": test_grant_overpromise();
     "grant_late_ack": test_grant_late_ack();
     default: found = 0;
