@@ -280,7 +280,8 @@ counted grants that fix it found DR-18 to DR-23. The rules are given in
        cycle is at least one, and no grant is made in a cycle in which a
        request that is never retried takes a tracker. Each such request
        over-promises its pool by one until the count is positive again.
-     - ``head_block_reserved``, ``head_block_late_ack`` (small, large)
+     - ``head_block_reserved``, ``head_block_late_ack``,
+       ``grant_overpromise`` (small, large)
    * - DR-19
      - A ReadUnique of the agent being offboarded was in the REQ buffer at
        the ``SHN_OFFBOARD`` write, behind a stalled head and behind another
@@ -291,7 +292,7 @@ counted grants that fix it found DR-18 to DR-23. The rules are given in
      - high
      - A read of the departing agent is refused at the REQ head, also when
        it entered the buffer before the write.
-     - ``offboard_buffered`` (small, large)
+     - ``offboard_buffered``, ``offboard_buffered_pair`` (small, large)
    * - DR-20
      - The progress argument assumed that an agent sends CompAck while its
        own requests wait for REQ credits. An agent that queued CompAck
@@ -310,9 +311,9 @@ counted grants that fix it found DR-18 to DR-23. The rules are given in
      - medium
      - An agent is powered down only when it has received every Comp and
        CompData it waits for and has sent every CompAck it owes.
-     - ``head_block_late_ack`` (small, large) sends the CompAck of an
-       inactive agent's read 2,000 cycles late while a reserved grant
-       counts on its tracker. A CompAck that is never sent is not tested,
+     - ``head_block_late_ack`` and ``grant_late_ack`` (small, large) send
+       the CompAck of an inactive agent's read 2,000 and 3,000 cycles late
+       while a reserved grant counts on its tracker. A CompAck that is never sent is not tested,
        because the slice then cannot complete.
    * - DR-22
      - A tracker that owed only CompAck was reported grantable in the cycle
@@ -320,10 +321,12 @@ counted grants that fix it found DR-18 to DR-23. The rules are given in
        report and again for a release without a report, one available
        tracker too many.
      - minor
-     - A tracker is counted once per allocation, and a tracker whose
-       release is decided is not reported.
-     - Not covered by a top-level test, because that cycle cannot be
-       placed from the ports.
+     - A tracker is reported grantable at least two cycles before its
+       release, so it is counted once. A report counts in its own cycle and
+       a release of a tracker that was not reported counts from the next.
+     - The available count assertions of ingress, which run in the unit
+       and top-level tests. No top-level test can place that cycle from
+       the ports.
    * - DR-23
      - An agent that abandoned a reserved grant kept its class's reserved
        tracker promised for good, and no rule placed the RetryAck of a
