@@ -496,6 +496,9 @@ package shn_tb_pkg;
     int back_agent = -1;
     longint back_since = 0;
 
+    // slices whose active bit of the offboarded agent is being set again
+    bit back_set[TbSlices];
+
     // coverage: request type by directory state found
     int cov_rows[9][4];
     int cov_fwd_missing = 0;
@@ -603,6 +606,7 @@ package shn_tb_pkg;
       bit [NumCaching-1:0] m;
       m = env.active;
       if (offb_agent >= 0 && offb_agent < NumCaching && offb_done[slice]) m[offb_agent] = 1'b0;
+      if (offb_agent >= 0 && offb_agent < NumCaching && back_set[slice]) m[offb_agent] = 1'b1;
       return m;
     endfunction
 
