@@ -557,6 +557,13 @@ the small build, seed 18 of its ``io_stream_order``, seeds 5 to 8 of the
 large build, and seed 4 of the large build's ``random_all`` and
 ``hammer_retry`` were not run.
 
+The reference model takes the returning agent as active in a slice from the
+start of its ``SHN_ACTIVE_LO`` or ``SHN_ACTIVE_HI`` write to that slice.
+A slice can snoop the agent for a coarse group bit as soon as its own bit is
+set, while the next slice is still being written, and seed 1 of the large
+build's ``random_all`` reaches that window. Every request sent before the
+last write ends is taken as sent before the return.
+
 Seeds 19 to 40 of the small build and 5 to 16 of the large build were
 started on commit f619b0b with the plain testbench, one or two runs at a
 time, while the machine's load average stood between 13 and 65. The wall
