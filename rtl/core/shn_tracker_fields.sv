@@ -4,7 +4,6 @@ module shn_tracker_fields
   import shn_cfg_pkg::*;
 (
     input  logic      clk_i,
-    input  logic      rst_ni,
     // writes
     input  logic      alloc_valid_i,
     input  trk_t      alloc_trk_i,
@@ -155,31 +154,14 @@ module shn_tracker_fields
       .rdata_o(dat_id)
   );
 
-  // Write the header copy a cycle after the allocation, because the
-  // allocation decision reaches this register file too late. A header is
-  // read only once memory or forwarded data is in, many cycles later.
-  logic hdr_we_q;
-  trk_t hdr_waddr_q;
-  logic [NameW-1:0] hdr_wdata_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) hdr_we_q <= 1'b0;
-    else hdr_we_q <= alloc_valid_i;
-  end
-
-  always_ff @(posedge clk_i) begin
-    hdr_waddr_q <= alloc_trk_i;
-    hdr_wdata_q <= name_wdata;
-  end
-
   shn_ram_1r1w #(
       .Width(NameW),
       .Depth(NumTrk)
   ) u_hdr_id_ram (
       .clk_i  (clk_i),
-      .we_i   (hdr_we_q),
-      .waddr_i(hdr_waddr_q),
-      .wdata_i(hdr_wdata_q),
+      .we_i   (alloc_valid_i),
+      .waddr_i(alloc_trk_i),
+      .wdata_i(name_wdata),
       .wmask_i('1),
       .re_i   (hdr_re_i),
       .raddr_i(hdr_trk_i),
@@ -194,7 +176,5 @@ module shn_tracker_fields
   `SHN_ASSERT(replay_after_write_a, !(replay_re_i && alloc_valid_i && replay_trk_i == alloc_trk_i),
               clk_i, 1'b1)
   `SHN_ASSERT(job_after_write_a, !(job_re_i && dec_valid_i && job_trk_i == dec_trk_i), clk_i, 1'b1)
-  `SHN_ASSERT(hdr_after_alloc_a, !(hdr_re_i && alloc_valid_i && hdr_trk_i == alloc_trk_i))
-  `SHN_ASSERT(hdr_after_write_a, !(hdr_re_i && hdr_we_q && hdr_trk_i == hdr_waddr_q))
 
 endmodule

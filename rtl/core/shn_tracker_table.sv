@@ -335,7 +335,6 @@ module shn_tracker_table
   // request and job fields
   shn_tracker_fields u_fields (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
       .alloc_valid_i(alloc_valid_i),
       .alloc_trk_i  (alloc_i.trk),
       .alloc_req_i  (alloc_i.req),
