@@ -523,11 +523,9 @@ later). It bypasses only when ``hdr.bypass_ok`` is set and egress takes the
 flit in that cycle, so CompData leaves two cycles after the R handshake at
 the earliest. ``rd_done`` follows once
 the line is in the slot, or once it has been sent straight to the requester
-(``bypassed``). A line forwarded from the writeback buffer never bypasses.
-It is always written to the slot, because its select against the R copy
-would otherwise reach the DAT link in the cycle of the buffer read. It is
-not reported on ``rd_arrive``, and its tracker is reported grantable by the
-arbiter after CompData. ``wr_req`` copies a slot and its
+(``bypassed``). A line forwarded from the writeback buffer is not reported
+on ``rd_arrive``, and its tracker is reported grantable by the arbiter after
+CompData. ``wr_req`` copies a slot and its
 byte-valid mask into the writeback buffer as data and strobes;
 ``wr_posted`` follows, after which the tracker may complete.
 

@@ -635,10 +635,8 @@ module shn_axi_master
 
   assign p1_data = p1_ram_q ? fwd_data : p1_data_q;
 
-  // Bypass memory data in its first cycle only, else write the slot. A
-  // forwarded line always goes to the slot, so that the select between the
-  // buffer read data and the R copy stays off the DAT link.
-  assign byp_valid_o = p1_valid_q && p1_first_q && !p1_ram_q && hdr_i.bypass_ok;
+  // Bypass in the first cycle only, else write the slot
+  assign byp_valid_o = p1_valid_q && p1_first_q && hdr_i.bypass_ok;
   assign byp_take = byp_valid_o && byp_ready_i;
   assign buf_wr_valid_o = p1_valid_q && !byp_take;
   assign buf_take = buf_wr_valid_o && buf_wr_ready_i;
@@ -649,7 +647,7 @@ module shn_axi_master
     byp_o.hdr = hdr_i.hdr;
     byp_o.hdr.err = hdr_i.hdr.err || p1_err_q;
     byp_o.be = '1;
-    byp_o.data = p1_data_q;
+    byp_o.data = p1_data;
   end
 
   assign buf_wr_o = '{slot: trk_slot(p1_trk_q), fill: 1'b1, be: '1, data: p1_data};
