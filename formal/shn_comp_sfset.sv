@@ -410,6 +410,11 @@ module shn_comp_sfset
     if (wq_valid[wq_fill]) wq_bad = 1'b1;
     if (s1_queued && !wq_valid[wq_head]) wq_bad = 1'b1;
     if (wq_read_slot != (s1_queued ? WqSlots'(1) << wq_head : '0)) wq_bad = 1'b1;
+
+    // Require the S2 flop copy to be zero outside a queue read. It has no
+    // reset, and left free it makes the yices induction step run for many
+    // minutes.
+    if (s2_queue_word != (s2_queued ? image_q : '0)) wq_bad = 1'b1;
     for (int i = 0; i < WqSlots; i++) begin
       if (wq_valid[i]) begin
         if (int'(wq_head) != i || (wq_older[i] & wq_valid) != '0) wq_bad = 1'b1;
