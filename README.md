@@ -187,34 +187,34 @@ each is given in `syn/README.rst`.
 ## Known issues
 
 - `make pnr` does not pass, so this is not a release. The whole small
-  slice of commit 5f9102f was placed alone on the machine through detailed
+  slice of commit ef2566e was placed alone on the machine through detailed
   placement (`PNR_STOP=place make pnr DESIGNS=slice_small`, 7 threads, a
-  45% floorplan) in 50 minutes, with -528.8 ps of setup slack at WC. The
-  four worst path families are removed on the RTL that follows: the write
-  queue's second-drain select into the bank write data, the AXI master's
-  compare address, which synthesis had merged with an identical filter
-  pipeline register, into S3 and the error registers, and the APB read
-  decode. That RTL was not placed again. Three families remain: the R
-  arrival of the AXI master into the waiter, retry and hold registers of
-  ingress (-240.7 ps), the forwarded line select to `dat_flit_o`
-  (-61.6 ps) and the release register into the tracker header register
-  file (-60.7 ps). The macros take 70% of the placed area, so the standard
-  cells are spread thin. No full layout of the whole slice ran, and no unit
-  of the large layout build was placed, because a layout must have the
-  machine to itself and the test runs need it too (see the synthesis and
-  layout guide, Results of this release).
+  45% floorplan) in 42 minutes, with -1,884.6 ps of setup slack at WC
+  after detailed placement (-2,059.3 ps after global placement, -1,900.2 ps
+  after resizing) and 1,285 failing endpoints. These figures come before
+  the flow's timing repair, which runs after clock tree synthesis. Most of
+  the worst endpoints start at the write queue's register file macros,
+  whose output pins drive up to 140 fF of wire with no buffer near the
+  macro: the queued image read into the S2 check (-1,884.6 ps) and the
+  head and other words into the bank write data (-1,106.4 ps and
+  -465.9 ps). The S2 read now comes from a flop copy of the queued images,
+  and the grant path (-75.5 ps) was restructured by the counted grants.
+  That RTL was not placed. Open: the register files and the bank write
+  select register (-228.1 ps) into the bank write data, the active mask
+  of the maintenance block through the head decision of ingress
+  (-71.5 ps, kept there because a buffered read of the departing agent
+  must be refused at the head), the eviction engine's valid into the
+  writeback buffer compare (-65.7 ps) and the bank read data into S3
+  (-35.9 ps). No full layout of the whole slice ran, and no unit of the
+  large layout build was placed (see the synthesis and layout guide,
+  Results of this release).
 - The large build misses 600 MHz before placement. The flat synthesis of
-  commit 87314bc (`SYNTH_BY_UNIT=0 make synth BUILD=large`, 316,778 cells,
-  39,813 flops, 234 macros, 44 minutes) gives -292.4 ps. All of its 2,000
-  worst endpoints lie on one path: from the state of a tracker through the
-  tracker table's one-a-cycle grantable report into the grant choice of
-  ingress and its waiting-retry registers (`wait_mem_q`, `wait_wr_q`,
-  `retry_count_q`, `wait_count_q`). A register on the grantable report
-  would add a cycle to the tracker hold of every retried read, which the
-  small build's streams cannot spare. The final RTL was not synthesized
-  flat in the large build. Its flat small synthesis (commit 5c4eb98,
-  134,253 cells, 10 minutes) misses by 7.5 ps on the same path, and the
-  next failing path has -5.4 ps.
+  the counted grants (`SYNTH_BY_UNIT=0 make synth BUILD=large`, commit
+  LARGECOMMIT) gives LARGESLACK. Its worst paths run from the register file of
+  the snoop unit's job FIFO through the pick of the next sharer into the
+  FIFO's write address register, and from the free trackers of ingress
+  through the allocation into the hazard unit's address registers. The
+  grant path, which set -292.4 ps on commit 87314bc, no longer fails.
 - Synthesis copies that carry `keep` are merged when their inputs are the
   same, because the slang front end of Yosys drops the attribute. The
   per-column request registers of the filter banks therefore end up as one
@@ -223,30 +223,32 @@ each is given in `syn/README.rst`.
   this reason).
 - The small build reaches 44.94% R-channel use on random sets and 44.96%
   with a full filter on random sets, against its 45% target (`make test`,
-  `small top perf_stream_random` and `perf_stream_random_full`). A lookup
-  of a set with one queued image now reads the write queue, so the queue
-  held back no lookup in these tests (4 and 3 of the 10,000 measured
-  cycles before). The cause of the remaining few missing R beats was not
-  found. All trackers are busy in these tests, so every read is retried
-  once and the tracker hold is bounded by the grant and CompAck round
-  trips. The sequential streams reach exactly 45.0%, with no margin. A
-  tracker released at its last data, with acknowledgment entries holding
-  the line until CompAck and new requests held briefly at the REQ head,
-  was specified, reviewed and built outside the main line and measured.
-  It did not shorten the hold in these tests, because they stay in the
-  retry regime in which no acknowledgment entry is assigned (45.0%), and
-  holding new requests at the head cut the small streams to about 31%,
-  because the held requests kept the REQ credits from the resends. It is
-  not part of this RTL. Both tests are listed in
+  `small top perf_stream_random` and `perf_stream_random_full`), and the
+  sequential streams reach exactly 45.0%. This is the best figure after
+  two attempts. All trackers are busy in these tests, so every read is
+  retried once, and a tracker is held for 100 cycles, set by the CompAck
+  round trip. With one QoS class in use 45 trackers can be held, so 45%
+  is the bound of that hold. The counted grants send the CreditGrant in
+  the same cycle as before, one cycle after the R beat, so they gave no
+  cycle back to the hold. A tracker released at its last data, with
+  acknowledgment entries holding the line until CompAck, was built and
+  measured outside the main line and did not shorten the hold in the
+  retry regime of these tests. Both tests are listed in
   `dv/tests/known_failures.list`.
-- A request that is never retried (from an agent being offboarded or not
-  active, or a resend without a grant) takes only a free tracker, while
-  every tracker that becomes grantable goes to a waiting retry. When the
-  waiting retries outnumber the busy trackers, no tracker is freed and the
-  resends of the granted trackers wait behind that request in the REQ
-  buffer, so the slice hangs. This was found by a review of the
-  specification and has no test. Making no grant while such a request is
-  at the head of the REQ buffer would remove it.
+- The progress of a request waiting at the head of the REQ buffer rests on
+  three agent rules of the interface specification (Agent rules, rules 10
+  to 12): CompAck, snoop responses and WriteData are never held back for a
+  REQ credit or for a request of the agent's own, every CreditGrant is
+  answered by exactly one resend, and an offboarded agent powers down only
+  after it has sent every CompAck it owes. The home does not detect an
+  agent that breaks them, and the slice can then hang (design review,
+  DR-20, DR-21 and DR-23).
+- A request that is never retried takes a free tracker even when a grant
+  counts on it, so the resends of that pool then wait at the head of the
+  REQ buffer until a tracker of the pool completes, and every request
+  behind them waits too. A long run of such requests, for example the
+  WriteBacks of a departing cluster, stops the grants of its pool for its
+  length.
 - A line granted with an RRESP error holds the data that R returned, and
   the home ignores `err` on SnpRespData. When such a line is later recalled
   from its owner by an Atomic or a WritePartial, R's data is taken as the
@@ -292,14 +294,20 @@ each is given in `syn/README.rst`.
   On the hazard unit alone, at most one settled entry of a line does not
   wait, every waiting entry names a settled entry of its own line and
   every line has one tail. This is proved by k-induction at depth 1 with
-  its chain invariants (`shn_comp_hazard`, smtbmc bitwuzla, 105 s), under
+  its chain invariants (`shn_comp_hazard`, smtbmc bitwuzla, 90 s), under
   the rules of ingress, the filter pipeline and the eviction engine that
   the formal guide names. The proof holds at every depth, including the
   two complete transactions on one line that its cover task reaches in
   step 6. On the tracker table, with the hazard unit's outputs held to the
   port rules that the hazard proof establishes, the check that a tracker
   starts a lookup, a snoop job or a memory access only at the head of its
-  chain (`shn_comp_head`) is undecided: abc pdr reached frame 9 in 580 s.
+  chain (`shn_comp_head`) is undecided. Carried over from the line
+  harness, the tracker table's invariants let abc pdr prove six of its
+  eight properties by frame 11, and the write and arbiter properties were
+  still open at frame 15 when it stopped at 600 s. One try of k-induction
+  at depth 6 (smtbmc yices) failed its induction step on a start state
+  that cannot be reached, a tracker with an error and a pending read, which
+  no invariant yet excludes.
   Both sets of checks also run as concurrent assertions bound into the
   hazard unit and tracker table testbenches, which pass.
   Both filter agreement harnesses pass BMC to depth 18 from reset, and
@@ -324,25 +332,38 @@ each is given in `syn/README.rst`.
   decoded from, so that part cannot fail. It is kept as a strengthening
   term of the k-induction, and the service bound, the stall bound and the
   check that no request sits in both registers can fail.
-- Write queue mutants M46 and M48 survive their unit test and are waived in
-  `dv/mutants/known_survivors.list`, the two waivers the requirements
-  allow. Each extends a loop one past the last slot, whose extra iteration
-  only writes out of range, but eqy did not finish for them (23,544
-  partitions, about 1,200 proved in ten minutes). M32 left the table,
-  because its line moved into the shared round-robin function, where M59
-  plants the same fault. `make mutants-equiv` proves M18, M19, M21, M25,
-  M39 and M56 equivalent on the small build's parameters only.
-- Three mutants of the write queue's queue read also survive their unit
-  test and are waived, five waivers against the two the requirements
-  allow. M67 clears a flag that feeds only the assertion that no set has
-  three queued images, which the queue never holds. M68 extends the loop
-  of the per-bank write data selects one past the last bank. M71 sets the
-  S1 queue-read flag at reset, although it is read only with a lookup in
-  S1. None of the three was proved equivalent.
+- Write queue mutant M71 survives its unit test and is the one waiver in
+  `dv/mutants/known_survivors.list`. It sets the S1 queue-read flag at
+  reset, so S2 selects a queue word in the second cycle after reset
+  although it holds no lookup. That word reaches only payloads whose valid
+  is low and one free queue slot, so the mutant is equivalent only with
+  each payload masked by its valid, and a whole-pipeline eqy proof of that
+  did not finish in two minutes. M32 left the table, because its line
+  moved into the shared round-robin function, where M59 plants the same
+  fault. `make mutants-equiv` proves M18, M19, M21, M25, M39, M46, M48,
+  M56 and M67 equivalent on the small build's parameters and M68 on the
+  formal build's, each with the RAM wrappers read as black boxes whose
+  ports are compared. M67 changes only the input of an assertion, which
+  synthesis removes, so its proof does not show that the queue never holds
+  three images of one set.
+- The write queue holds each queued image twice: in its register files,
+  from which the drains write the banks, and in a flop copy, from which S2
+  reads a queued image. The copy keeps the register file macros out of the
+  S2 check, which failed by 1,884.6 ps after placement, and costs about
+  5,800 flops in the small build. One flop array in place of both register
+  files would also take the register files out of the bank write data, and
+  needs the image checkers of the filter pipeline testbench and of the
+  formal harnesses moved to it.
 - The protocol model (`make model`) passes only as four cut-down variants,
   which the specification's design review (Model variants) describes. No
   variant combines three caching agents with filter evictions, so that
   case is covered only by simulation (`evict_coarse`, `random_evict`).
+- The grant model (`make model`, four variants) has at most two classes and
+  three trackers, no cycle timing, no space check of the RSP queue, no
+  error answers and no offboarding steps, and it assumes that a busy
+  tracker completes without a REQ flit. Its liveness check shows that
+  every request can be served from every state, not that it is served
+  under every schedule.
 - The cover point bins of an owner recorded in O requesting its line need
   an agent that breaks agent rule 5, which `owner_rerequest` does on
   purpose.
