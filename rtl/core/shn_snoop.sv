@@ -42,6 +42,7 @@ module shn_snoop
   localparam int EntryIdxW = $clog2(NumEntries);
   localparam int OwedW = $clog2(NumCaching + 1);
   localparam int CreditW = 8;
+  localparam int AgentPad = 1 << AgentW;
 
   typedef logic [EntryIdxW-1:0] entry_idx_t;
   typedef logic [OwedW-1:0] owed_t;
@@ -147,7 +148,8 @@ module shn_snoop
   logic send_inv;
   logic send;
   logic own_after;
-  agent_mask_t inv_after;
+  logic inv_more;
+  logic inv_done;
   logic snp_valid_q;
   snp_flit_t snp_flit_q;
 
@@ -168,12 +170,28 @@ module shn_snoop
       head.sharers
   ) & active_i & ~req_mask & ~own_mask & ~inv_sent_q : '0;
 
-  // Pick the lowest remaining sharer
+  // Pick the lowest remaining sharer and see whether a second one is left.
+  // Both search by halves of the vector, because a search in bit order
+  // chains one gate per agent between the job RAM and its pointers.
   always_comb begin
-    inv_pick = '0;
-    for (int a = NumCaching - 1; a >= 0; a--) begin
-      if (inv_left[a]) inv_pick = agent_t'(a);
+    logic [AgentPad-1:0] found;
+    logic [AgentPad-1:0] several;
+    agent_t index[AgentPad];
+    found   = AgentPad'(inv_left);
+    several = '0;
+    for (int a = 0; a < AgentPad; a++) index[a] = agent_t'(a);
+
+    // Merge neighbour groups, keeping the lower one when it has a set bit
+    for (int step = 1; step < AgentPad; step = step * 2) begin
+      for (int a = 0; a < AgentPad; a = a + 2 * step) begin
+        if (!found[a] && found[a+step]) index[a] = index[a+step];
+        several[a] = several[a] || several[a+step] || (found[a] && found[a+step]);
+        found[a]   = found[a] || found[a+step];
+      end
     end
+
+    inv_pick = index[0];
+    inv_more = several[0];
   end
 
   assign inv_pick_mask = agent_mask_t'(1) << inv_pick;
@@ -184,10 +202,11 @@ module shn_snoop
   assign send_inv = can_send && !own_pending && inv_left != '0;
   assign send = send_own || send_inv;
 
-  // Dequeue once nothing is left to send
+  // Dequeue once nothing is left to send. A SnpInv sent now leaves nothing
+  // only when it was the last sharer, which is tested without the pick.
   assign own_after = own_pending && !send_own;
-  assign inv_after = send_inv ? inv_left & ~inv_pick_mask : inv_left;
-  assign pop = head_valid && !own_after && inv_after == '0;
+  assign inv_done = inv_left == '0 || (send_inv && !inv_more);
+  assign pop = head_valid && !own_after && inv_done;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
