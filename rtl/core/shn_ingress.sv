@@ -82,13 +82,25 @@ module shn_ingress
     return class_t'(qos);
   endfunction
 
+  // Search for the lowest set bit by halves of the vector. A search in bit
+  // order maps to one gate per tracker in series and misses the clock in the
+  // large build.
+  localparam int TrkPad = 1 << TrkW;
+
   function automatic trk_t lowest_trk(input trk_mask_t mask);
-    trk_t index;
-    index = '0;
-    for (int t = NumTrk - 1; t >= 0; t--) begin
-      if (mask[t]) index = trk_t'(t);
+    logic [TrkPad-1:0] found;
+    trk_t index[TrkPad];
+    found = TrkPad'(mask);
+    for (int t = 0; t < TrkPad; t++) index[t] = trk_t'(t);
+
+    // Merge neighbour groups, keeping the lower one when it has a set bit
+    for (int step = 1; step < TrkPad; step = step * 2) begin
+      for (int t = 0; t < TrkPad; t = t + 2 * step) begin
+        if (!found[t] && found[t+step]) index[t] = index[t+step];
+        found[t] = found[t] || found[t+step];
+      end
     end
-    return index;
+    return index[0];
   endfunction
 
   function automatic class_t lowest_class(input class_mask_t mask);
