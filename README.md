@@ -177,13 +177,13 @@ each is given in `syn/README.rst`.
 | Cells, flops, RAM macros, one slice, flat | about 60,000 cells to route whole | **134,253**, 19,993, 116 (commit 5c4eb98) | **316,778**, 39,813, 234 (commit 87314bc) | `make synth` (`SYNTH_BY_UNIT=0`) |
 | Gate-level run of the synthesized netlist from X | passes | passes on the flat netlist of commit 5c4eb98 (134,253 cells), every control output known after reset | | `scripts/run_gls.sh` |
 | Layout | every net routed, no DRC error, no negative slack at WC and BC | **not finished**: the whole slice of commit ef2566e placed alone on the machine through detailed placement in 42 minutes, -1,884.6 ps setup at WC after detailed placement, not routed; the worst path families are changed on the RTL that follows, which was not placed | unit by unit: **not run** in this release | `make pnr` (`PNR_STOP=place`) |
-| Coverage of the design | 90% line and branch | 99.4% line, 98.1% branch, 95.2% toggle (100 top-level tests) | 99.4% line, 98.0% branch, 95.8% toggle (96 top-level tests) | `make coverage` (Verilator's statement blocks, commit 683fe0f) |
-| Cover points of the test plan | every bin hit, or excluded with its reason | 119 of 119 bins hit in both builds together, none excluded | | `make coverage` |
-| Mutants of the table | every one killed, proved equivalent or one of at most two waived | 70 rows: 59 killed, 6 proved equivalent (M18, M19, M21, M25, M39, M56), **5 waived** (M46, M48, M67, M68, M71), 11.0 minutes in CI (commit 683fe0f) | | `make mutants`, `make mutants-equiv` |
+| Coverage of the design | 90% line and branch | 99.5% line, 98.3% branch, 95.7% toggle (110 top-level tests) | 99.5% line, 98.2% branch, 96.2% toggle (106 top-level tests) | `make coverage` (Verilator's statement blocks, commit 8bb2c9f) |
+| Cover points of the test plan | every bin hit, or excluded with its reason | 119 of 119 bins hit in both builds together, none excluded (commit 8bb2c9f) | | `make coverage` |
+| Mutants of the table | every one killed, proved equivalent or one of at most two waived | 79 rows: 69 killed, 9 proved equivalent (M18, M19, M21, M25, M39, M46, M48, M67, M68), 1 waived (M71); M56, on the list of `make mutants-equiv` and proved equivalent by it, is now also killed by an assertion of the ingress unit test; 12.3 minutes in CI (commit 8bb2c9f) | | `make mutants`, `make mutants-equiv` |
 | Protocol model, four cut-down variants | each within 5 minutes | 33,947 to 516,823 states, no error, 3 s to 46 s each (commit a4ceacd) | | `make model` |
 | Filter pipeline model, write queues of two and one | passes | 485,853 and 393,374 states, no error, 22 s and 19 s (commit a4ceacd) | | `make model` |
 | Grant model, four variants, and the bound grants of the architecture | each within 5 minutes, the bound grants deadlock | 75,663 to 205,830 states, no error, 7 s to 48 s each; the bound grants, and a never-retried request that waits for an available tracker, deadlock at 3 agents and 2 trackers (commit a4ceacd) | | `make model` |
-| Formal, 2 agents, 2 colliding lines in a one-way filter, 4 trackers | proofs | link credits per lane proved by k-induction on the slice; exact-once snoop responses, one snoop job per eviction entry, the FIFO queue view, the tracker arbiter bound and tracker completion within `RemainMax` proved by k-induction in unit harnesses; filter agreement proved by k-induction at depth 3 in a unit harness cut down to one set (smtbmc yices, 95 s), with BMC to depth 18 there (76 s) and in the two-set unit harness, where induction stays undecided; one active tracker per line split in two unit harnesses, the hazard unit's chain properties (one head, one link and one tail per line, with the port rules the tracker table relies on) proved by k-induction at depth 1 (smtbmc bitwuzla, 105 s) and the tracker table's chain head property undecided by abc pdr (frame 9 after 580 s), the combined harness of ingress, hazard unit and tracker table undecided by induction and by BMC to depth 18; on the slice, tracker, grant, filter and conformance BMC to depths 22, 16, 18 and 16 from reset; snoop BMC 12 from five recorded states; atomic and offboarding ends BMC 10 from recorded states; completion within 160 cycles on the slice undecided | | `make formal` |
+| Formal, 2 agents, 2 colliding lines in a one-way filter, 4 trackers | proofs | link credits per lane proved by k-induction on the slice; exact-once snoop responses, one snoop job per eviction entry, the FIFO queue view, the tracker arbiter bound and tracker completion within `RemainMax` proved by k-induction in unit harnesses; filter agreement proved by k-induction at depth 3 in a unit harness cut down to one set (smtbmc yices, 83 s in CI), with BMC to depth 18 there (142 s) and in the two-set unit harness, where induction stays undecided; one active tracker per line split in two unit harnesses, the hazard unit's chain properties (one head, one link and one tail per line, with the port rules the tracker table relies on) proved by k-induction at depth 1 (528 s in CI) and the tracker table's chain head property undecided by abc pdr (six of its eight properties proved by frame 11, two open at frame 15 after 600 s), the combined harness of ingress, hazard unit and tracker table undecided by induction and by BMC to depth 18; on the slice, tracker, grant, filter and conformance BMC to depths 22, 16, 18 and 16 from reset; snoop BMC 12 from five recorded states; atomic and offboarding ends BMC 10 from recorded states; completion within 160 cycles on the slice undecided | | `make formal` |
 
 ## Known issues
 
@@ -278,7 +278,7 @@ each is given in `syn/README.rst`.
   proved unbounded on the whole slice by k-induction, and exact-once snoop
   responses by k-induction on the snoop unit with the response receiver in
   a unit harness (`make formal`). Tracker completion is proved by
-  k-induction at depth 4 on the tracker table in a unit harness: every
+  k-induction at depth 5 on the tracker table in a unit harness: every
   tracker is released within `RemainMax` (347) cycles of its allocation
   under the environment bounds the formal guide states. Unit harnesses also
   prove one snoop job per eviction entry, the FIFO behind the snoop
