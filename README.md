@@ -175,7 +175,7 @@ each is given in `syn/README.rst`.
 | Writes of one I/O stream in flight at once (150-cycle snoop answers) | at least 8 (test plan) | 13 | 13 | `make test` (`top io_stream_rate`) |
 | Worst setup slack at 600 MHz, before placement | 0 or more | **-7.5 ps** (commit 5c4eb98) | **-292.4 ps** (commit 87314bc) | `make synth` (`SYNTH_BY_UNIT=0`) |
 | Cells, flops, RAM macros, one slice, flat | about 60,000 cells to route whole | **134,253**, 19,993, 116 (commit 5c4eb98) | **316,778**, 39,813, 234 (commit 87314bc) | `make synth` (`SYNTH_BY_UNIT=0`) |
-| Gate-level run of the synthesized netlist from X | passes | passes on the flat netlist of commit 5c4eb98 (134,253 cells), every control output known after reset | | `scripts/run_gls.sh` |
+| Gate-level run of the synthesized netlist from X | passes | passes on the flat netlist of commit 8bb2c9f (153,076 cells), every control output known after reset | | `scripts/run_gls.sh` |
 | Layout | every net routed, no DRC error, no negative slack at WC and BC | **not finished**: the whole slice of commit ef2566e placed alone on the machine through detailed placement in 42 minutes, -1,884.6 ps setup at WC after detailed placement, not routed; the worst path families are changed on the RTL that follows, which was not placed | unit by unit: **not run** in this release | `make pnr` (`PNR_STOP=place`) |
 | Coverage of the design | 90% line and branch | 99.5% line, 98.3% branch, 95.7% toggle (110 top-level tests) | 99.5% line, 98.2% branch, 96.2% toggle (106 top-level tests) | `make coverage` (Verilator's statement blocks, commit 8bb2c9f) |
 | Cover points of the test plan | every bin hit, or excluded with its reason | 119 of 119 bins hit in both builds together, none excluded (commit 8bb2c9f) | | `make coverage` |
