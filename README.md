@@ -376,20 +376,18 @@ each is given in `syn/README.rst`.
 - The cover point bins of an owner recorded in O requesting its line need
   an agent that breaks agent rule 5, which `owner_rerequest` does on
   purpose.
-- `.ci/run` misses the aim of half an hour. Its run on a clean clone of
-  commit 683fe0f with an empty HOME passed in 36 minutes on 8 cores, with
-  a gate-level run beside it for its first minutes. `make lint` and `make
-  elab` took 20 s together, the two instrumented builds 5 minutes 6 s,
-  `make mutants` 11 minutes 1 s (70 rows: 59 killed, 6 proved equivalent,
-  5 waived), `make test-build` 3 minutes 29 s, `make coverage` 29 minutes
-  56 s (99.4% line and at least 98.0% branch in each build and merged, 119
-  of 119 cover bins) and the final `make test` 6 minutes 5 s (229 passed,
-  0 failed, and the 2 listed known failures). `make formal` and `make
-  mutants-equiv` had both ended 35 minutes 41 s after they started, with
-  every task passed or listed. The large build's hazard unit test takes
-  about 8.5 minutes alone, because the chain checks bound into it loop
-  over its 160 entries in pairs, and in one check in threes, in every
-  cycle.
+- `.ci/run` misses the aim of half an hour, but is within 45 minutes. Its
+  run on a clean clone of commit 8bb2c9f with an empty HOME passed in 44 minutes 52 s on 8 cores, with
+  two flat syntheses of the same commit (one core each) beside it, and
+  used 200 minutes 41 s of CPU time. `make lint` and `make elab` took 25 s, the two
+  instrumented builds 10 minutes 1 s, `make mutants` 12 minutes 22 s (79
+  rows: 69 killed, 9 proved equivalent, 1 waived), `make coverage` 28
+  minutes 15 s (99.5% line and at least 98.2% branch in each build and
+  merged, 119 of 119 cover bins), `make formal` 29 minutes 38 s (every
+  task passed or listed) and the final `make test` 1 minute 48 s (249
+  passed, 0 failed, and the 2 listed known failures). `make
+  mutants-equiv` ran last, one proof at a time beside the rest, and set
+  the end of the run.
 - The RAM wrappers' assertions are not disabled during reset, so a unit
   testbench that holds reset low from time 0 without a clock edge sees
   `raddr_in_range_a` fire on random initial values. The testbenches drive
