@@ -243,8 +243,10 @@ module shn_sf_wq
   // Keep a third copy of the images in flops for the queue read, because a
   // register file drives its output net without a buffer, and the net from
   // the other copy to the banks and to S2 spanned the slice. Like the
-  // register files, the copy writes the free slot in every cycle.
-  sf_set_t             image_q     [Slots];
+  // register files, the copy writes the free slot in every cycle. The copy
+  // is a packed array, so that the layout flow's synthesis does not infer
+  // a memory from it and refuse its size.
+  sf_set_t [Slots-1:0] image_q;
   logic    [Slots-1:0] read_slot_q;
   sf_set_t             read_word;
   sf_set_t             read_word_q;
