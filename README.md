@@ -173,8 +173,8 @@ each is given in `syn/README.rst`.
 | One line hammered with ReadUnique for 20,000 cycles, completions per agent max minus min | at most 1, no request retried twice | 1 | 1 | `make test` (`top perf_hammer`) |
 | The same with the trackers exhausted by background reads | at most 1, no request retried twice | 1, with 3,404 RetryAck and CreditGrant | 1, with 5,245 RetryAck and CreditGrant | `make test` (`top hammer_retry`) |
 | Writes of one I/O stream in flight at once (150-cycle snoop answers) | at least 8 (test plan) | 13 | 13 | `make test` (`top io_stream_rate`) |
-| Worst setup slack at 600 MHz, before placement | 0 or more | +136.1 ps (commit 8bb2c9f) | **-51.1 ps** (commit 872d082) | `make synth` (`SYNTH_BY_UNIT=0`) |
-| Cells, flops, RAM macros, one slice, flat | about 60,000 cells to route whole | **153,076**, 25,647, 116 (commit 8bb2c9f) | **327,947** cells (commit 872d082) | `make synth` (`SYNTH_BY_UNIT=0`) |
+| Worst setup slack at 600 MHz, before placement | 0 or more | +136.1 ps (commit 8bb2c9f) | **-82.5 ps** (commit 8bb2c9f) | `make synth` (`SYNTH_BY_UNIT=0`) |
+| Cells, flops, RAM macros, one slice, flat | about 60,000 cells to route whole | **153,076**, 25,647, 116 (commit 8bb2c9f) | **328,284** cells, 47,397 flops (commit 8bb2c9f) | `make synth` (`SYNTH_BY_UNIT=0`) |
 | Gate-level run of the synthesized netlist from X | passes | passes on the flat netlist of commit 8bb2c9f (153,076 cells), every control output known after reset | | `scripts/run_gls.sh` |
 | Layout | every net routed, no DRC error, no negative slack at WC and BC | **not finished**: the whole slice of commit ef2566e placed alone on the machine through detailed placement in 42 minutes, -1,884.6 ps setup at WC after detailed placement, not routed; the worst path families are changed on the RTL that follows, which was not placed | unit by unit: **not run** in this release | `make pnr` (`PNR_STOP=place`) |
 | Coverage of the design | 90% line and branch | 99.5% line, 98.3% branch, 95.7% toggle (110 top-level tests) | 99.5% line, 98.2% branch, 96.2% toggle (106 top-level tests) | `make coverage` (Verilator's statement blocks, commit 8bb2c9f) |
@@ -210,17 +210,14 @@ each is given in `syn/README.rst`.
   large layout build was placed (see the synthesis and layout guide,
   Results of this release).
 - The large build misses 600 MHz before placement. The flat synthesis of
-  commit 872d082 (`SYNTH_BY_UNIT=0 make synth BUILD=large`, 327,947 cells,
-  32 minutes), which has the counted grants and the tree searches of the
-  snoop sharer pick and the free tracker pick, gives -51.1 ps, from the
-  class of the REQ input register of ingress through the resend match into
-  the grant counts (`grant_shared_q`). The two families that the tree
-  searches removed had set -96.6 ps (the snoop unit's job FIFO through the
-  sharer pick into the FIFO's write address) and -85.4 ps (the free
-  trackers of ingress through the allocation into the hazard unit's address
-  registers) on the commit before them. The grant path, which set
-  -292.4 ps on commit 87314bc, no longer fails. The flat large synthesis of
-  the landed RTL ran only after it landed.
+  commit 8bb2c9f (`SYNTH_BY_UNIT=0 make synth BUILD=large`, 328,284 cells,
+  47,397 flops, 51 minutes beside the CI run) gives -82.5 ps. Every one of
+  its worst paths runs from the filter pipeline's S4 operation register
+  (`s4_op_q`) into the hazard unit's `wake_pending_q`, the wake-up of the
+  entries that wait on an S4 result. The flat run of commit 872d082, one
+  step earlier, gave -51.1 ps from the class of the ingress input register
+  through the resend match into the grant counts (`grant_shared_q`). The
+  grant path, which set -292.4 ps on commit 87314bc, no longer fails.
 - Synthesis copies that carry `keep` are merged when their inputs are the
   same, because the slang front end of Yosys drops the attribute. The
   per-column request registers of the filter banks therefore end up as one
