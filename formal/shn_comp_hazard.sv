@@ -191,12 +191,15 @@ module shn_comp_hazard
     end
   end
 
-  // the filter pipeline acts on one lookup of a live tracker, after its
-  // insert stage and only while the tracker does not wait
+  // The filter pipeline acts on one lookup of a live tracker, after its
+  // insert stage and only while the tracker does not wait. It never acts on
+  // a line in the insert stage of its eviction, because the victim left the
+  // same set at most two cycles before.
   logic k_lookup_head;
   assign k_lookup_head = !lookup_valid_i ||
       (live[lookup_trk_i] && !looked[lookup_trk_i] && !fresh[lookup_trk_i] &&
-       !hz_waiting[lookup_trk_i]);
+       !hz_waiting[lookup_trk_i] &&
+       !(evict_last_valid && evict_last_line == u_hazard.trk_addr_q[lookup_trk_i]));
 
   // the eviction engine inserts into a free entry, never on the line it
   // inserted in the cycle before, and releases an entry only after its wake

@@ -213,12 +213,12 @@ module shn_hazard
 
   assign addr = {evict_addr_i, trk_addr_q};
 
-  // Treat an eviction entry as looked up, and count a lookup of this cycle.
-  always_comb begin
-    looked_vec = '1;
-    looked_vec[NumTrk-1:0] = looked_q;
-    if (lookup_valid_i) looked_vec[trk_entry(lookup_trk_i)] = 1'b1;
-  end
+  // Treat an eviction entry as looked up. A lookup of this cycle is left
+  // out, because the filter decision arrives late and would feed every chain
+  // update. It never names the head of an eviction being inserted, since
+  // the victim and that head share a set and the pipeline holds one lookup
+  // per set from S1 to S5.
+  assign looked_vec = {{NumEvict{1'b1}}, looked_q};
 
   // ------------------------------------------------------------------
   // Eviction insert stage
@@ -612,6 +612,8 @@ module shn_hazard
   `SHN_ASSERT(lookup_head_a, lookup_valid_i |-> valid_q[trk_entry(lookup_trk_i
                              )] && !waiting_q[trk_entry(lookup_trk_i)])
   `SHN_ASSERT(ahead_not_released_a, evict_ahead |-> !evict_head_released)
+  `SHN_ASSERT(lookup_apart_from_evict_a, lookup_valid_i |-> !evict_head_vec[trk_entry(lookup_trk_i
+                                         )])
   `SHN_ASSERT(wake_live_a, wake_valid_o |-> valid_q[trk_entry(wake_trk_o)])
   `SHN_ASSERT(chained_live_a, (hz_chained_o & ~valid_q[NumTrk-1:0]) == '0)
   `SHN_ASSERT_KNOWN(res_known_a, {hz_res_valid_o, hz_rereport_valid_o, wake_valid_o,
