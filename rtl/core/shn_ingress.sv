@@ -575,10 +575,13 @@ module shn_ingress
   // was already counted off by its grant.
   logic take_reserved;
   logic claim_valid;
+  logic claim_base;
   logic claim_reserved;
-  logic claim_same;
   class_mask_t claim_hit;
-  retry_count_t shared_next[NumQos];
+  retry_count_t [NumQos-1:0] head_shared;
+  logic [NumQos-1:0][NumAgents-1:0] claim_shared;
+  logic [NumQos-1:0][NumAgents-1:0] grant_up;
+  logic [NumAgents-1:0] resend_arrive;
   avail_t avail_shared_d;
   avail_t [NumQos-1:0] avail_reserved_d;
 
@@ -594,15 +597,30 @@ module shn_ingress
                             avail_t'(take_reserved && head.qos_class == class_t'(k));
     end
 
-    // a resend uses up one grant of its agent and class on arrival
+    // A resend uses up one grant of its agent and class on arrival. Each
+    // counter tests its own value for the shared match instead of taking
+    // in_resend, because the select over every class and agent is too slow
+    // to gate the counter updates.
     claim_valid = in_valid_q && in_resend;
-    claim_reserved = claim_valid && in_reserved_first;
+    claim_base = in_valid_q && !in_flit_q.allow_retry && !in_reserved_first;
+    claim_reserved = in_valid_q && !in_flit_q.allow_retry && in_reserved_first;
     for (int k = 0; k < NumQos; k++) begin
-      shared_next[k] = grant_shared_q[k][wait_head_q[k]] + 1'b1;
-      claim_hit[k] = claim_valid && !claim_reserved && in_class == class_t'(k) &&
-                     in_agent == wait_head_q[k];
+      head_shared[k] = grant_shared_q[k][wait_head_q[k]];
+      claim_hit[k] = claim_base && in_class == class_t'(k) && in_agent == wait_head_q[k] &&
+                     (in_reserved_match || (in_queueable && head_shared[k] != '0));
+      for (int a = 0; a < NumAgents; a++) begin
+        claim_shared[k][a] = claim_base && in_class == class_t'(k) &&
+                             in_agent == agent_idx_t'(a) &&
+                             (in_reserved_match || (in_queueable && grant_shared_q[k][a] != '0));
+        grant_up[k][a] = wait_pop[k] && grant_shared && wait_head_q[k] == agent_idx_t'(a);
+      end
     end
-    claim_same = grant_shared && |(wait_pop & claim_hit);
+
+    // count a resend of each agent, looking at its own class counters only
+    for (int a = 0; a < NumAgents; a++) begin
+      resend_arrive[a] = in_valid_q && !in_flit_q.allow_retry && in_agent == agent_idx_t'(a) &&
+                         (in_reserved_match || (in_queueable && grant_shared_q[in_class][a] != '0));
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -618,21 +636,21 @@ module shn_ingress
       avail_shared_q   <= avail_shared_d;
       avail_reserved_q <= avail_reserved_d;
 
-      // record a grant, then let a resend use one up
+      // record a grant and let a resend use one up, cancelling on one counter
       for (int k = 0; k < NumQos; k++) begin
-        if (wait_pop[k] && grant_shared && !claim_same)
-          grant_shared_q[k][wait_head_q[k]] <= shared_next[k];
+        for (int a = 0; a < NumAgents; a++) begin
+          if (grant_up[k][a] && !claim_shared[k][a])
+            grant_shared_q[k][a] <= grant_shared_q[k][a] + 1'b1;
+          else if (claim_shared[k][a] && !grant_up[k][a])
+            grant_shared_q[k][a] <= grant_shared_q[k][a] - 1'b1;
+        end
         if (wait_pop[k] && !grant_shared) grant_reserved_q[k] <= 1'b1;
-      end
-      if (claim_valid && !claim_reserved && !claim_same) begin
-        grant_shared_q[in_class][in_agent] <= grant_shared_q[in_class][in_agent] - 1'b1;
       end
       if (claim_reserved) grant_reserved_q[in_class] <= 1'b0;
 
       // count resends between arrival and allocation
       for (int a = 0; a < NumAgents; a++) begin
-        resend_count_q[a] <= resend_count_q[a] +
-            BufCountW'(claim_valid && in_agent == agent_idx_t'(a)) -
+        resend_count_q[a] <= resend_count_q[a] + BufCountW'(resend_arrive[a]) -
             BufCountW'(alloc_valid_o && head.resend && head.agent == agent_idx_t'(a));
       end
     end
@@ -644,9 +662,8 @@ module shn_ingress
     for (int k = 0; k < NumQos; k++) begin
       if (wait_pop[k] && !grant_shared) begin
         reserved_agent_q[k] <= wait_head_q[k];
-        shared_ahead_q[k]   <= grant_shared_q[k][wait_head_q[k]] - retry_count_t'(claim_hit[k]);
-      end else if (claim_valid && in_reserved_match && !claim_reserved &&
-                   in_class == class_t'(k)) begin
+        shared_ahead_q[k]   <= head_shared[k] - retry_count_t'(claim_hit[k]);
+      end else if (claim_base && in_reserved_match && in_class == class_t'(k)) begin
         shared_ahead_q[k] <= shared_ahead_q[k] - 1'b1;
       end
     end
