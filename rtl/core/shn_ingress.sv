@@ -81,34 +81,16 @@ module shn_ingress
     return class_t'(qos);
   endfunction
 
-  // Search for the lowest set bit by halves of the vector. A search in bit
-  // order maps to one gate per tracker in series and misses the clock in the
-  // large build.
-  localparam int TrkPad = 1 << TrkW;
-
   function automatic trk_t lowest_trk(input trk_mask_t mask);
-    logic [TrkPad-1:0] found;
-    trk_t index[TrkPad];
-    found = TrkPad'(mask);
-    for (int t = 0; t < TrkPad; t++) index[t] = trk_t'(t);
-
-    // Merge neighbour groups, keeping the lower one when it has a set bit
-    for (int step = 1; step < TrkPad; step = step * 2) begin
-      for (int t = 0; t < TrkPad; t = t + 2 * step) begin
-        if (!found[t] && found[t+step]) index[t] = index[t+step];
-        found[t] = found[t] || found[t+step];
-      end
-    end
-    return index[0];
+    lowest_t pick;
+    pick = lowest_set(LowestPad'(mask));
+    return trk_t'(pick.index);
   endfunction
 
   function automatic class_t lowest_class(input class_mask_t mask);
-    class_t index;
-    index = '0;
-    for (int k = NumQos - 1; k >= 0; k--) begin
-      if (mask[k]) index = class_t'(k);
-    end
-    return index;
+    lowest_t pick;
+    pick = lowest_set(LowestPad'(mask));
+    return class_t'(pick.index);
   endfunction
 
   function automatic class_t highest_class(input class_mask_t mask);

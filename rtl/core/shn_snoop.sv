@@ -42,7 +42,6 @@ module shn_snoop
   localparam int EntryIdxW = $clog2(NumEntries);
   localparam int OwedW = $clog2(NumCaching + 1);
   localparam int CreditW = 8;
-  localparam int AgentPad = 1 << AgentW;
 
   typedef logic [EntryIdxW-1:0] entry_idx_t;
   typedef logic [OwedW-1:0] owed_t;
@@ -171,28 +170,13 @@ module shn_snoop
   ) & active_i & ~req_mask & ~own_mask & ~inv_sent_q : '0;
 
   // Pick the lowest remaining sharer and see whether a second one is left.
-  // Both search by halves of the vector, because a search in bit order
-  // chains one gate per agent between the job RAM and its pointers.
-  always_comb begin
-    logic [AgentPad-1:0] found;
-    logic [AgentPad-1:0] several;
-    agent_t index[AgentPad];
-    found   = AgentPad'(inv_left);
-    several = '0;
-    for (int a = 0; a < AgentPad; a++) index[a] = agent_t'(a);
+  // The second is found in the same search, so that the dequeue does not
+  // wait for the pick.
+  lowest_t inv_lowest;
 
-    // Merge neighbour groups, keeping the lower one when it has a set bit
-    for (int step = 1; step < AgentPad; step = step * 2) begin
-      for (int a = 0; a < AgentPad; a = a + 2 * step) begin
-        if (!found[a] && found[a+step]) index[a] = index[a+step];
-        several[a] = several[a] || several[a+step] || (found[a] && found[a+step]);
-        found[a]   = found[a] || found[a+step];
-      end
-    end
-
-    inv_pick = index[0];
-    inv_more = several[0];
-  end
+  assign inv_lowest = lowest_set(LowestPad'(inv_left));
+  assign inv_pick = agent_t'(inv_lowest.index);
+  assign inv_more = inv_lowest.several;
 
   assign inv_pick_mask = agent_mask_t'(1) << inv_pick;
 
@@ -205,7 +189,7 @@ module shn_snoop
   // Dequeue once nothing is left to send. A SnpInv sent now leaves nothing
   // only when it was the last sharer, which is tested without the pick.
   assign own_after = own_pending && !send_own;
-  assign inv_done = inv_left == '0 || (send_inv && !inv_more);
+  assign inv_done = !inv_lowest.found || (send_inv && !inv_more);
   assign pop = head_valid && !own_after && inv_done;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

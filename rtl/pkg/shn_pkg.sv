@@ -683,6 +683,47 @@ package shn_pkg;
   endfunction
 
   // ------------------------------------------------------------------
+  // Lowest set bit over trackers, agents or classes
+  // ------------------------------------------------------------------
+
+  localparam int LowestIdxW = (TrkW > AgentW) ? TrkW : AgentW;
+  localparam int LowestPad = 1 << LowestIdxW;
+
+  typedef struct packed {
+    logic found;
+    logic several;
+    logic [LowestIdxW-1:0] index;
+  } lowest_t;
+
+  // Search by halves of the vector, so that the depth grows with the log of
+  // its width. A search in bit order maps to one gate per bit in series and
+  // misses the clock in the large build. A narrower vector is zero-extended
+  // by the caller, and the part of the tree above it folds away.
+  function automatic lowest_t lowest_set(input logic [LowestPad-1:0] mask);
+    logic [LowestPad-1:0] found;
+    logic [LowestPad-1:0] several;
+    logic [LowestIdxW-1:0] index[LowestPad];
+    lowest_t result;
+    found   = mask;
+    several = '0;
+    for (int i = 0; i < LowestPad; i++) index[i] = LowestIdxW'(i);
+
+    // merge neighbour groups, keeping the lower one when it has a set bit
+    for (int step = 1; step < LowestPad; step = step * 2) begin
+      for (int i = 0; i < LowestPad; i = i + 2 * step) begin
+        if (!found[i] && found[i+step]) index[i] = index[i+step];
+        several[i] = several[i] || several[i+step] || (found[i] && found[i+step]);
+        found[i]   = found[i] || found[i+step];
+      end
+    end
+
+    result.found   = found[0];
+    result.several = several[0];
+    result.index   = index[0];
+    return result;
+  endfunction
+
+  // ------------------------------------------------------------------
   // Slice hash: XOR-fold the line address to 16 bits, then scale by the
   // slice count with a multiply, so any count from 1 to 8 needs no divider
   // ------------------------------------------------------------------
