@@ -205,8 +205,6 @@ module shn_comp_complete
       .wr_posted_i          (wr_posted),
       .rd_take_valid_i      (take_valid),
       .rd_take_trk_i        (take_trk_i),
-      .rd_arrive_valid_i    (arrive_valid_q),
-      .rd_arrive_trk_i      (arrive_trk_q),
       .hdr_req_valid_i      (hdr_valid),
       .hdr_req_trk_i        (hdr_trk_i),
       .hdr_o                (hdr),

@@ -251,8 +251,6 @@ module shn_comp_line
       .wr_posted_i          (wr_posted_i),
       .rd_take_valid_i      (rd_take_valid),
       .rd_take_trk_i        (rd_take_trk_i),
-      .rd_arrive_valid_i    (rd_arrive_valid_q),
-      .rd_arrive_trk_i      (rd_arrive_trk_q),
       .hdr_req_valid_i      (hdr_req_valid_i),
       .hdr_req_trk_i        (hdr_req_trk_i),
       .hdr_o                (hdr),

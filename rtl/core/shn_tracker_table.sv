@@ -61,8 +61,6 @@ module shn_tracker_table
     input  slot_t                          wr_posted_i,
     input  logic                           rd_take_valid_i,
     input  trk_t                           rd_take_trk_i,
-    input  logic                           rd_arrive_valid_i,
-    input  trk_t                           rd_arrive_trk_i,
     input  logic                           hdr_req_valid_i,
     input  trk_t                           hdr_req_trk_i,
     output r_hdr_t                         hdr_o,
@@ -846,8 +844,6 @@ module shn_tracker_table
   end
 
   `SHN_ASSERT(bypass_grant_busy_a, bypass_take |-> busy[rd_take_trk_i])
-  `SHN_ASSERT(bypass_grant_arrive_a,
-              bypass_grant_q |-> rd_arrive_valid_i && rd_arrive_trk_i == bypass_trk_q)
   `SHN_ASSERT(bypass_grant_alone_a,
               bypass_grant_q |-> !(arb_grantable_valid && arb_grantable_trk == bypass_trk_q))
   `SHN_ASSERT(hdr_busy_a, hdr_req_valid_i |-> busy[hdr_req_trk_i])

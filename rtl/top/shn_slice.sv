@@ -419,8 +419,6 @@ module shn_slice
       .wr_posted_i          (wr_posted),
       .rd_take_valid_i      (rd_take_valid),
       .rd_take_trk_i        (rd_take_trk),
-      .rd_arrive_valid_i    (rd_arrive_valid),
-      .rd_arrive_trk_i      (rd_arrive_trk),
       .hdr_req_valid_i      (hdr_req_valid),
       .hdr_req_trk_i        (hdr_req_trk),
       .hdr_o                (hdr),
@@ -676,6 +674,11 @@ module shn_slice
       .offb_agent_o         (offb_agent),
       .offb_clear_i         (offb_clear)
   );
+
+  // The tracker table reports a read grantable from the R beat taken, one
+  // cycle before the AXI master announces it, so the two must name one beat.
+  `SHN_ASSERT(read_take_arrive_a,
+              rd_take_valid |=> rd_arrive_valid && rd_arrive_trk == $past(rd_take_trk))
 
   `SHN_ASSERT(sweep_no_credit_a,
               !init_busy || !(req_credit_o || rsp_credit_o != '0 || dat_credit_o))

@@ -155,8 +155,6 @@ module tb_shn_tracker_table;
       .wr_posted_i          (wr_posted),
       .rd_take_valid_i      (rd_take_valid),
       .rd_take_trk_i        (rd_take_trk),
-      .rd_arrive_valid_i    (rd_arrive_valid),
-      .rd_arrive_trk_i      (rd_arrive_trk),
       .hdr_req_valid_i      (hdr_req_valid),
       .hdr_req_trk_i        (hdr_req_trk),
       .hdr_o                (hdr),
