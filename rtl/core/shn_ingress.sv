@@ -82,15 +82,11 @@ module shn_ingress
   endfunction
 
   function automatic trk_t lowest_trk(input trk_mask_t mask);
-    lowest_t pick;
-    pick = lowest_set(LowestPad'(mask));
-    return trk_t'(pick.index);
+    return trk_t'(lowest_index(LowestPad'(mask)));
   endfunction
 
   function automatic class_t lowest_class(input class_mask_t mask);
-    lowest_t pick;
-    pick = lowest_set(LowestPad'(mask));
-    return class_t'(pick.index);
+    return class_t'(lowest_index(LowestPad'(mask)));
   endfunction
 
   function automatic class_t highest_class(input class_mask_t mask);

@@ -723,6 +723,12 @@ package shn_pkg;
     return result;
   endfunction
 
+  function automatic logic [LowestIdxW-1:0] lowest_index(input logic [LowestPad-1:0] mask);
+    lowest_t result;
+    result = lowest_set(mask);
+    return result.index;
+  endfunction
+
   // ------------------------------------------------------------------
   // Slice hash: XOR-fold the line address to 16 bits, then scale by the
   // slice count with a multiply, so any count from 1 to 8 needs no divider
