@@ -170,34 +170,28 @@ module shn_comp_sfset
   logic    [        WqSlots-1:0] wq_valid;
   logic    [           SetW-1:0] wq_set         [WqSlots];
   logic    [        WqSlots-1:0] wq_older       [WqSlots];
-  sf_set_t                       wq_head_word   [WqSlots];
-  sf_set_t                       wq_other_word  [WqSlots];
-  sf_set_t                       wq_copy_word   [WqSlots];
-  logic    [        WqSlots-1:0] wq_read_slot;
+  sf_set_t                       wq_image       [WqSlots];
+  logic                          wq_read;
   logic    [$clog2(WqSlots)-1:0] wq_head;
   logic    [$clog2(WqSlots)-1:0] wq_other;
   logic    [$clog2(WqSlots)-1:0] wq_fill;
-  logic    [$clog2(WqSlots)-1:0] wq_head_ram;
-  logic    [$clog2(WqSlots)-1:0] wq_other_ram;
-  logic    [$clog2(WqSlots)-1:0] wq_fill_ram;
+  logic    [$clog2(WqSlots)-1:0] wq_other_slot;
+  logic    [        SfBanks-1:0] wq_other_sel;
   logic                          wq_other_valid;
 
   assign wq_valid       = u_pipe.u_wq.valid_q;
   assign wq_head        = u_pipe.u_wq.head_q;
   assign wq_other       = u_pipe.u_wq.other_q;
   assign wq_fill        = u_pipe.u_wq.fill_q;
-  assign wq_head_ram    = u_pipe.u_wq.head_ram_q;
-  assign wq_other_ram   = u_pipe.u_wq.other_ram_q;
-  assign wq_fill_ram    = u_pipe.u_wq.fill_ram_q;
+  assign wq_other_slot  = u_pipe.u_wq.other_slot_q;
+  assign wq_other_sel   = u_pipe.u_wq.other_sel_q;
   assign wq_other_valid = u_pipe.u_wq.other_valid_q;
-  assign wq_read_slot   = u_pipe.u_wq.read_slot_q;
+  assign wq_read        = u_pipe.u_wq.read_q;
 
   for (genvar i = 0; i < WqSlots; i++) begin : g_wq_slot
-    assign wq_set[i]        = u_pipe.u_wq.set_q[i];
-    assign wq_older[i]      = u_pipe.u_wq.older_q[i];
-    assign wq_head_word[i]  = u_pipe.u_wq.u_head_words.mem[i];
-    assign wq_other_word[i] = u_pipe.u_wq.u_other_words.mem[i];
-    assign wq_copy_word[i]  = u_pipe.u_wq.image_q[i];
+    assign wq_set[i]   = u_pipe.u_wq.set_q[i];
+    assign wq_older[i] = u_pipe.u_wq.older_q[i];
+    assign wq_image[i] = u_pipe.u_wq.image_q[i];
   end
 
   // bank 0, its request register and the write data of the cycle after
@@ -207,18 +201,21 @@ module shn_comp_sfset
   sf_set_t bank_row;
   sf_set_t bank_rdata;
   sf_set_t bank_wdata;
-  logic    bank_zero_data;
-  logic    bank_head_data;
 
-  assign bank_req = u_pipe.g_bank[0].u_ram.g_flop.req;
-  assign bank_we = u_pipe.g_bank[0].u_ram.g_flop.we;
-  assign bank_addr = u_pipe.g_bank[0].u_ram.g_flop.addr;
-  assign bank_row = u_pipe.g_bank[0].u_ram.mem[0];
+  assign bank_req   = u_pipe.g_bank[0].u_ram.g_flop.req;
+  assign bank_we    = u_pipe.g_bank[0].u_ram.g_flop.we;
+  assign bank_addr  = u_pipe.g_bank[0].u_ram.g_flop.addr;
+  assign bank_row   = u_pipe.g_bank[0].u_ram.mem[0];
   assign bank_rdata = u_pipe.ram_rdata[0];
-  assign bank_wdata = u_pipe.ram_wdata[0];
+  assign bank_wdata = u_pipe.g_wdata[0].wdata_q;
 
-  assign bank_zero_data = u_pipe.g_wdata[0].head_sel_q == '0 && u_pipe.g_wdata[0].other_sel_q == '0;
-  assign bank_head_data = u_pipe.g_wdata[0].head_sel_q == '1 && u_pipe.g_wdata[0].other_sel_q == '0;
+  // Follow the write word of bank 0: zero after a sweep cycle, else the
+  // head image of the last cycle
+  sf_set_t bank_word_q;
+
+  always_ff @(posedge clk_i) begin
+    bank_word_q <= init_busy ? '0 : u_pipe.wq_head_word;
+  end
 
   // eviction engine
   logic       [NumEvict-1:0] evict_job_sent;
@@ -361,11 +358,12 @@ module shn_comp_sfset
     if (s1_queued && !(stage_valid[0] && queued_any)) stage_bad = 1'b1;
     if (s2_queued && !(stage_valid[1] && bank_write)) stage_bad = 1'b1;
 
-    // hold nothing during the sweep, and write zeros just after it
-    if (init_busy && (lookups != 0 || queued_any || bank_req || !bank_zero_data || image_q != '0 ||
+    // hold nothing during the sweep, write zeros just after it and the head
+    // image from then on
+    if (init_busy && (lookups != 0 || queued_any || bank_req || image_q != '0 ||
                       replay_reg_valid || alloc_reg_valid))
       stage_bad = 1'b1;
-    if (!init_busy && !bank_head_data && !(bank_zero_data && bank_write)) stage_bad = 1'b1;
+    if (bank_wdata != bank_word_q) stage_bad = 1'b1;
 
     // read the bank row in S1 and find it at the bank output or the queue
     // port in S2
@@ -395,9 +393,10 @@ module shn_comp_sfset
       stage_bad = 1'b1;
   end
 
-  // The write queue holds at most the one image of set 0, as its head, in
-  // all three word copies. Every entry is in bank 0, so the other port's
-  // entry is the head, and a queue read of S1 addresses the head as well.
+  // The write queue holds at most the one image of set 0, as its head.
+  // Every entry is in bank 0, so the other port's entry is the head, no
+  // bank takes the other port's image, and a queue read of S1 addresses the
+  // head as well.
   logic wq_bad;
 
   always_comb begin
@@ -405,11 +404,11 @@ module shn_comp_sfset
     queued = 0;
     for (int i = 0; i < WqSlots; i++) queued += int'(wq_valid[i]);
     wq_bad = queued > 1 || wq_other_valid || wq_other != wq_head;
-    if (wq_head_ram != wq_head || wq_other_ram != wq_head || wq_fill_ram != wq_fill) wq_bad = 1'b1;
+    if (wq_other_slot != wq_head || wq_other_sel != '0) wq_bad = 1'b1;
     if (int'(wq_head) >= WqSlots || int'(wq_fill) >= WqSlots) wq_bad = 1'b1;
     if (wq_valid[wq_fill]) wq_bad = 1'b1;
     if (s1_queued && !wq_valid[wq_head]) wq_bad = 1'b1;
-    if (wq_read_slot != (s1_queued ? WqSlots'(1) << wq_head : '0)) wq_bad = 1'b1;
+    if (wq_read != s1_queued) wq_bad = 1'b1;
 
     // Require the S2 flop copy to be zero outside a queue read. It has no
     // reset, and left free it makes the yices induction step run for many
@@ -418,8 +417,7 @@ module shn_comp_sfset
     for (int i = 0; i < WqSlots; i++) begin
       if (wq_valid[i]) begin
         if (int'(wq_head) != i || (wq_older[i] & wq_valid) != '0) wq_bad = 1'b1;
-        if (wq_head_word[i] != image_q || wq_other_word[i] != image_q) wq_bad = 1'b1;
-        if (wq_copy_word[i] != image_q) wq_bad = 1'b1;
+        if (wq_image[i] != image_q) wq_bad = 1'b1;
       end
     end
   end

@@ -397,7 +397,7 @@ module shn_formal_top
 
   for (genvar i = 0; i < WqSlots; i++) begin : g_wq
     assign wq_set[i]  = u_slice.u_sf_pipe.u_wq.set_q[i];
-    assign wq_word[i] = u_slice.u_sf_pipe.u_wq.u_head_words.mem[i];
+    assign wq_word[i] = u_slice.u_sf_pipe.u_wq.image_q[i];
   end
 
   // ------------------------------------------------------------------

@@ -323,13 +323,12 @@ module shn_sf_pipe
   sf_set_t               wq_push_word;
   logic                  wq_wr_valid;
   logic    [   SetW-1:0] wq_wr_set;
-  logic                  wq_wr_other;
   logic                  wq_second_valid;
   logic    [   SetW-1:0] wq_second_set;
   sf_set_t               wq_head_word;
   sf_set_t               wq_other_word;
+  logic    [SfBanks-1:0] wq_other_sel;
   sf_set_t               wq_read_word;
-  logic    [SfBanks-1:0] bank_other;
   logic    [SfBanks-1:0] ram_req;
   logic    [SfBanks-1:0] ram_we;
   logic    [   RowW-1:0] ram_addr        [SfBanks];
@@ -352,11 +351,11 @@ module shn_sf_pipe
       .rd_slot_i        (s0_image),
       .wr_valid_o       (wq_wr_valid),
       .wr_set_o         (wq_wr_set),
-      .wr_other_o       (wq_wr_other),
       .wr_second_valid_o(wq_second_valid),
       .wr_second_set_o  (wq_second_set),
       .head_word_o      (wq_head_word),
       .other_word_o     (wq_other_word),
+      .other_sel_o      (wq_other_sel),
       .read_word_o      (wq_read_word),
       .full_o           (wq_full),
       .bank_held_o      (wq_bank_held)
@@ -386,41 +385,22 @@ module shn_sf_pipe
     end
   end
 
-  // Take the other port's word in the bank of the other entry when it
-  // drains through either port. Both drains of that entry avoid the bank
-  // that S0 reads, and the queue is empty during the sweep, so the select
-  // needs neither the S0 choice nor the bank priority above.
-  always_comb begin
-    for (int b = 0; b < SfBanks; b++) begin
-      bank_other[b] = 1'b0;
-      if (int'(wq_second_set[BankW-1:0]) == b) begin
-        if (wq_wr_other) bank_other[b] = 1'b1;
-        if (wq_second_valid) begin
-          bank_other[b] = 1'b1;
-        end
-      end
-    end
-  end
-
-  // Send the write data a cycle after the request, from the queue port
-  // that each bank took, and zero during the sweep. Every bank keeps its own
-  // port selects, so that no select net spans the banks.
+  // Register each bank's write word in the cycle of its request, so that
+  // the bank takes its late write data straight from flops. A bank takes
+  // the other port's image only from the bank select of the other entry,
+  // which is a register. The S0 choice decides which entry drains, but
+  // never which image a bank takes, because the head and the other entry
+  // lie in different banks. The sweep writes zeros.
   for (genvar b = 0; b < SfBanks; b++) begin : g_wdata
-    logic head_sel_q;
-    logic other_sel_q;
+    sf_set_t wdata_q;
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        head_sel_q  <= 1'b0;
-        other_sel_q <= 1'b0;
-      end else begin
-        head_sel_q  <= !init_busy_q && !bank_other[b];
-        other_sel_q <= !init_busy_q && bank_other[b];
-      end
+    always_ff @(posedge clk_i) begin
+      if (init_busy_q) wdata_q <= '0;
+      else if (wq_other_sel[b]) wdata_q <= wq_other_word;
+      else wdata_q <= wq_head_word;
     end
 
-    assign ram_wdata[b] = (wq_head_word & {SetWordW{head_sel_q}}) |
-        (wq_other_word & {SetWordW{other_sel_q}});
+    assign ram_wdata[b] = wdata_q;
   end
 
   for (genvar b = 0; b < SfBanks; b++) begin : g_bank

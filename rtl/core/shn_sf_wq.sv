@@ -20,16 +20,17 @@ module shn_sf_wq
     input  logic    [  BankW-1:0] rd_bank_i,
     input  logic                  rd_queued_i,
     input  logic    [  Slots-1:0] rd_slot_i,
-    // bank write, from the other port when wr_other_o is set
+    // bank write
     output logic                  wr_valid_o,
     output logic    [   SetW-1:0] wr_set_o,
-    output logic                  wr_other_o,
     // second bank write, the oldest entry outside the head's bank
     output logic                  wr_second_valid_o,
     output logic    [   SetW-1:0] wr_second_set_o,
-    // words of both ports, in the cycle after their request
+    // images of both read ports in the cycle of the bank request, and the
+    // bank that takes the other port's image
     output sf_set_t               head_word_o,
     output sf_set_t               other_word_o,
+    output logic    [SfBanks-1:0] other_sel_o,
     // image of a queue read, two cycles after the read
     output sf_set_t               read_word_o,
     // occupancy
@@ -40,60 +41,60 @@ module shn_sf_wq
   `include "shn_assert.svh"
 
   localparam int IdxW = $clog2(Slots);
-  localparam int Words = 1 << IdxW;
   localparam int CountW = $clog2(Slots + 1);
 
   // Entries stay in their slot from push to drain, and the age matrix keeps
   // the order. The oldest entry whose bank S0 does not read drains, which is
   // either the oldest entry or, when S0 reads its bank, the oldest entry of
-  // another bank. Both are chosen a cycle ahead, because each register file
-  // address drives every macro of its file and must come from a register.
-  // When the head drains, the oldest entry of another bank drains with it
-  // unless S0 reads that bank. One drain a cycle only matches the push rate,
-  // so on random banks the queue fills and each S0 stall it causes is lost.
-  // A slot drained now is not free until the next cycle, so the queue has
-  // one slot more than its depth.
+  // another bank. Both are chosen a cycle ahead, so that the read ports of
+  // the images are addressed from registers alone. When the head drains,
+  // the oldest entry of another bank drains with it unless S0 reads that
+  // bank. One drain a cycle only matches the push rate, so on random banks
+  // the queue fills and each S0 stall it causes is lost. A slot drained now
+  // is not free until the next cycle, so the queue has one slot more than
+  // its depth.
   //
-  // A lookup of a queued set reads its image in the next cycle, and the
-  // other copy is read at the same slot, so that copy serves no drain in
-  // that cycle unless its candidate is that same entry. The lookup still
-  // reads the bank, which keeps the entry from draining and its slot from
-  // refilling before the copy is read.
-  logic [ Slots-1:0] valid_q;
-  logic [  SetW-1:0] set_q         [Slots];
-  logic [ Slots-1:0] older_q       [Slots];
-  logic [  IdxW-1:0] head_q;
-  logic [  IdxW-1:0] other_q;
-  logic              other_valid_q;
-  logic [  IdxW-1:0] fill_q;
-  logic [  IdxW-1:0] head_ram_q;
-  logic [  IdxW-1:0] other_ram_q;
-  logic [  IdxW-1:0] fill_ram_q;
-  logic [ Slots-1:0] valid_d;
-  logic [ Slots-1:0] older_d       [Slots];
-  logic [ BankW-1:0] bank_d        [Slots];
-  logic [ Slots-1:0] other_bank_d;
-  logic [  IdxW-1:0] head_d;
-  logic [  IdxW-1:0] other_d;
-  logic              other_valid_d;
-  logic [  IdxW-1:0] fill_d;
-  logic              head_valid;
-  logic              head_read;
-  logic              take_other;
-  logic              other_read;
-  logic              other_free;
-  logic              other_ok;
-  logic [  IdxW-1:0] rd_index;
-  logic [  IdxW-1:0] drain_index;
-  logic [ Slots-1:0] drain;
-  logic [ Slots-1:0] fill;
-  logic [CountW-1:0] count;
+  // A lookup of a queued set reads its image in the next cycle through the
+  // other read port, which then serves no drain unless its candidate is
+  // that same entry. Sharing the port saves a third read mux as wide as the
+  // set word. The lookup still reads the bank, which keeps the entry from
+  // draining and its slot from refilling before the image is read.
+  logic [  Slots-1:0] valid_q;
+  logic [   SetW-1:0] set_q         [Slots];
+  logic [  Slots-1:0] older_q       [Slots];
+  logic [   IdxW-1:0] head_q;
+  logic [   IdxW-1:0] other_q;
+  logic               other_valid_q;
+  logic [   IdxW-1:0] fill_q;
+  logic [   IdxW-1:0] other_slot_q;
+  logic [SfBanks-1:0] other_sel_q;
+  logic               read_q;
+  logic [  Slots-1:0] valid_d;
+  logic [  Slots-1:0] older_d       [Slots];
+  logic [  BankW-1:0] bank_d        [Slots];
+  logic [  Slots-1:0] other_bank_d;
+  logic [   IdxW-1:0] head_d;
+  logic [   IdxW-1:0] other_d;
+  logic               other_valid_d;
+  logic [SfBanks-1:0] other_sel_d;
+  logic [   IdxW-1:0] fill_d;
+  logic               head_valid;
+  logic               head_read;
+  logic               take_other;
+  logic               other_read;
+  logic               other_free;
+  logic               other_ok;
+  logic [   IdxW-1:0] rd_index;
+  logic [   IdxW-1:0] drain_index;
+  logic [  Slots-1:0] drain;
+  logic [  Slots-1:0] fill;
+  logic [ CountW-1:0] count;
 
   assign entry_valid_o     = valid_q;
   assign entry_set_o       = set_q;
 
   // Leave the other port to a queue read of the last cycle
-  assign other_free        = other_ram_q == other_q;
+  assign other_free        = other_slot_q == other_q;
   assign other_ok          = other_valid_q && other_free;
 
   // Pick the drain past a read of the head's bank
@@ -103,7 +104,6 @@ module shn_sf_wq
   assign drain_index       = take_other ? other_q : head_q;
   assign wr_set_o          = set_q[drain_index];
   assign wr_valid_o        = head_valid && (!head_read || other_ok);
-  assign wr_other_o        = take_other;
 
   // Drain the other bank's oldest entry beside the head
   assign other_read        = rd_valid_i && set_q[other_q][BankW-1:0] == rd_bank_i;
@@ -174,12 +174,22 @@ module shn_sf_wq
     end
   end
 
+  // Mark the bank that the other entry would drain into
+  always_comb begin
+    other_sel_d = '0;
+    if (other_valid_d) other_sel_d[bank_d[other_d]] = 1'b1;
+  end
+
+  // The other port reads the slot of a queue read instead of its candidate
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q       <= '0;
       head_q        <= '0;
       other_q       <= '0;
       other_valid_q <= 1'b0;
+      other_slot_q  <= '0;
+      other_sel_q   <= '0;
+      read_q        <= 1'b0;
       fill_q        <= '0;
       for (int i = 0; i < Slots; i++) older_q[i] <= '0;
     end else begin
@@ -187,6 +197,9 @@ module shn_sf_wq
       head_q        <= head_d;
       other_q       <= other_d;
       other_valid_q <= other_valid_d;
+      other_slot_q  <= rd_queued_i ? rd_index : other_d;
+      other_sel_q   <= other_sel_d;
+      read_q        <= rd_queued_i;
       fill_q        <= fill_d;
       older_q       <= older_d;
     end
@@ -198,57 +211,15 @@ module shn_sf_wq
     end
   end
 
-  // Copy the addresses for the register files alone, so that the nets to
-  // their macros carry no logic. The copies need no reset, because each
-  // file has a word for every address value.
-  (* keep *)
-  always_ff @(posedge clk_i) begin
-    head_ram_q  <= head_d;
-    other_ram_q <= rd_queued_i ? rd_index : other_d;
-    fill_ram_q  <= fill_d;
-  end
-
-  // Keep two copies of the images, one read at the head and one at the
-  // other bank's oldest entry or at a queue read. Each writes the free slot in every cycle, so
-  // that the write enable needs no net from the pipeline. A cycle without a
-  // push writes a slot that is free.
-  shn_ram_1r1w #(
-      .Width(SetWordW),
-      .Depth(Words)
-  ) u_head_words (
-      .clk_i  (clk_i),
-      .we_i   (1'b1),
-      .waddr_i(fill_ram_q),
-      .wdata_i(push_word_i),
-      .wmask_i('1),
-      .re_i   (1'b1),
-      .raddr_i(head_ram_q),
-      .rdata_o(head_word_o)
-  );
-
-  shn_ram_1r1w #(
-      .Width(SetWordW),
-      .Depth(Words)
-  ) u_other_words (
-      .clk_i  (clk_i),
-      .we_i   (1'b1),
-      .waddr_i(fill_ram_q),
-      .wdata_i(push_word_i),
-      .wmask_i('1),
-      .re_i   (1'b1),
-      .raddr_i(other_ram_q),
-      .rdata_o(other_word_o)
-  );
-
-  // Keep a third copy of the images in flops for the queue read, because a
-  // register file drives its output net without a buffer, and the net from
-  // the other copy to the banks and to S2 spanned the slice. Like the
-  // register files, the copy writes the free slot in every cycle. The copy
-  // is a packed array, so that the layout flow's synthesis does not infer
-  // a memory from it and refuse its size.
+  // Hold the images in flops. The drains write the banks from them, and the
+  // flow does not buffer a register file output, which left those nets
+  // unbuffered across the slice. Each cycle writes the free slot, so that
+  // the write enable needs no net from the pipeline, and a cycle without a
+  // push writes a slot that is free. The array is packed, so that the
+  // layout flow's synthesis does not infer a memory and refuse its size.
   sf_set_t [Slots-1:0] image_q;
-  logic    [Slots-1:0] read_slot_q;
-  sf_set_t             read_word;
+  sf_set_t             head_word;
+  sf_set_t             other_word;
   sf_set_t             read_word_q;
 
   for (genvar i = 0; i < Slots; i++) begin : g_image
@@ -257,18 +228,23 @@ module shn_sf_wq
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) read_slot_q <= '0;
-    else read_slot_q <= rd_queued_i ? rd_slot_i : '0;
-  end
-
+  // Read the head and the other slot
   always_comb begin
-    read_word = '0;
-    for (int i = 0; i < Slots; i++) read_word |= image_q[i] & {SetWordW{read_slot_q[i]}};
+    head_word  = '0;
+    other_word = '0;
+    for (int i = 0; i < Slots; i++) begin
+      if (head_q == IdxW'(i)) head_word |= image_q[i];
+      if (other_slot_q == IdxW'(i)) other_word |= image_q[i];
+    end
   end
 
+  assign head_word_o  = head_word;
+  assign other_word_o = other_word;
+  assign other_sel_o  = other_sel_q;
+
+  // Register the image of a queue read for S2, zero in any other cycle
   always_ff @(posedge clk_i) begin
-    read_word_q <= read_word;
+    read_word_q <= other_word & {SetWordW{read_q}};
   end
 
   assign read_word_o = read_word_q;
@@ -297,9 +273,10 @@ module shn_sf_wq
 
   `SHN_ASSERT(wq_no_overflow_a, !(push_i && valid_q[fill_q]))
   `SHN_ASSERT(wq_depth_a, int'(count) <= Depth)
-  `SHN_ASSERT(wq_ram_addr_a, head_ram_q == head_q && fill_ram_q == fill_q)
-  `SHN_ASSERT(wq_other_addr_a, !rd_queued_i |=> other_ram_q == other_q)
-  `SHN_ASSERT(wq_read_addr_a, rd_queued_i |=> other_ram_q == $past(rd_index))
+  `SHN_ASSERT(wq_other_addr_a, !rd_queued_i |=> other_slot_q == other_q)
+  `SHN_ASSERT(wq_read_addr_a, rd_queued_i |=> other_slot_q == $past(rd_index))
+  `SHN_ASSERT(wq_other_sel_a,
+              other_sel_q == (other_valid_q ? SfBanks'(1) << set_q[other_q][BankW-1:0] : '0))
   `SHN_ASSERT(wq_read_slot_a, !rd_queued_i || ($onehot(rd_slot_i)
               && rd_valid_i && valid_q[rd_index] && set_q[rd_index][BankW-1:0] == rd_bank_i))
   `SHN_ASSERT(wq_read_slot_kept_a, rd_queued_i |=> valid_q[$past(rd_index)])
@@ -317,7 +294,8 @@ module shn_sf_wq
   `SHN_ASSERT(wq_second_not_read_a, !wr_second_valid_o || drainable[other_q])
   `SHN_ASSERT(wq_second_other_bank_a,
               !wr_second_valid_o || set_q[other_q][BankW-1:0] != set_q[head_q][BankW-1:0])
-  `SHN_ASSERT(wq_read_copy_a, |read_slot_q |=> read_word_o == other_word_o)
+  `SHN_ASSERT(wq_read_word_a, read_q |=> read_word_o == $past(other_word))
+  `SHN_ASSERT(wq_read_idle_a, !read_q |=> read_word_o == '0)
   `SHN_ASSERT_KNOWN(wq_valid_known_a, valid_q)
 
 endmodule

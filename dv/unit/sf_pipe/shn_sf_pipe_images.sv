@@ -4,37 +4,36 @@ module shn_sf_pipe_images
   import shn_cfg_pkg::*;
 #(
     parameter  int WqSlots = SfWqDepth + 1,
-    parameter  int WqWords = 1 << $clog2(WqSlots),
     localparam int RowW    = (BankSetW > 0) ? BankSetW : 1,
     localparam int SlotW   = $clog2(WqSlots)
 ) (
-    input logic                             clk_i,
-    input logic                             rst_ni,
+    input logic                            clk_i,
+    input logic                            rst_ni,
     // stages
-    input logic    [         4:0]           hold_valid_i,
-    input logic    [    SetW-1:0]           hold_set_i      [      5],
-    input logic                             s1_queued_i,
-    input logic                             s2_err_valid_i,
-    input sf_set_t                          s2_word_i,
-    input sf_way_t [  SfWays-1:0]           s3_ways_i,
-    input logic    [    LruW-1:0]           s3_lru_i,
-    input sf_way_t [  SfWays-1:0]           s4_ways_i,
-    input logic    [    LruW-1:0]           s4_lru_i,
-    input sf_way_t [  SfWays-1:0]           s5_ways_i,
-    input logic    [    LruW-1:0]           s5_lru_i,
-    input sf_set_t                          push_word_i,
-    // write queue and its two word copies
-    input logic    [ WqSlots-1:0]           wq_valid_i,
-    input logic    [    SetW-1:0]           wq_set_i        [WqSlots],
-    input logic    [ WqSlots-1:0]           wq_older_i      [WqSlots],
-    input logic    [SetWordW-1:0]           wq_head_words_i [WqWords],
-    input logic    [SetWordW-1:0]           wq_other_words_i[WqWords],
-    input logic    [   SlotW-1:0]           wq_read_slot_i,
+    input logic    [        4:0]           hold_valid_i,
+    input logic    [   SetW-1:0]           hold_set_i    [      5],
+    input logic                            init_busy_i,
+    input logic                            s1_queued_i,
+    input logic                            s2_err_valid_i,
+    input sf_set_t                         s2_word_i,
+    input sf_way_t [ SfWays-1:0]           s3_ways_i,
+    input logic    [   LruW-1:0]           s3_lru_i,
+    input sf_way_t [ SfWays-1:0]           s4_ways_i,
+    input logic    [   LruW-1:0]           s4_lru_i,
+    input sf_way_t [ SfWays-1:0]           s5_ways_i,
+    input logic    [   LruW-1:0]           s5_lru_i,
+    input sf_set_t                         push_word_i,
+    // write queue and its images
+    input logic    [WqSlots-1:0]           wq_valid_i,
+    input logic    [   SetW-1:0]           wq_set_i      [WqSlots],
+    input logic    [WqSlots-1:0]           wq_older_i    [WqSlots],
+    input sf_set_t [WqSlots-1:0]           wq_images_i,
+    input logic    [  SlotW-1:0]           wq_read_slot_i,
     // bank request registers and data
-    input logic    [ SfBanks-1:0]           bank_req_i,
-    input logic    [ SfBanks-1:0]           bank_we_i,
-    input logic    [ SfBanks-1:0][RowW-1:0] bank_addr_i,
-    input sf_set_t                          bank_wdata_i    [SfBanks]
+    input logic    [SfBanks-1:0]           bank_req_i,
+    input logic    [SfBanks-1:0]           bank_we_i,
+    input logic    [SfBanks-1:0][RowW-1:0] bank_addr_i,
+    input sf_set_t                         bank_wdata_i  [SfBanks]
 );
 
   `include "shn_assert.svh"
@@ -117,25 +116,21 @@ module shn_sf_pipe_images
 
   // Compare the youngest queued image of each set and every bank write of
   // a set with nothing left in the queue with the newest image
-  logic copies_differ;
   logic queued_stale;
   logic write_stale;
   int   write_checks;
 
   always_comb begin
-    copies_differ = 1'b0;
-    queued_stale  = 1'b0;
-    write_stale   = 1'b0;
-    write_checks  = 0;
+    queued_stale = 1'b0;
+    write_stale  = 1'b0;
+    write_checks = 0;
     for (int i = 0; i < WqSlots; i++) begin
       logic younger;
       younger = 1'b0;
       for (int j = 0; j < WqSlots; j++) begin
         if (wq_valid_i[j] && wq_set_i[j] == wq_set_i[i] && wq_older_i[j][i]) younger = 1'b1;
       end
-      if (wq_valid_i[i] && wq_head_words_i[i] != wq_other_words_i[i]) copies_differ = 1'b1;
-      if (wq_valid_i[i] && !younger && sf_set_t'(wq_head_words_i[i]) != newest_q[wq_set_i[i]])
-        queued_stale = 1'b1;
+      if (wq_valid_i[i] && !younger && wq_images_i[i] != newest_q[wq_set_i[i]]) queued_stale = 1'b1;
     end
     for (int b = 0; b < SfBanks; b++) begin
       logic [SetW-1:0] set;
@@ -149,6 +144,47 @@ module shn_sf_pipe_images
         write_checks += 1;
         if (bank_wdata_i[b] != newest_q[set]) write_stale = 1'b1;
       end
+    end
+  end
+
+  // Keep the images of each set that wait for their bank write, in push
+  // order, and match every bank write after the sweep with the oldest. A
+  // write in flight was requested in the last cycle, so the sweep's own
+  // writes end a cycle after it.
+  sf_set_t waiting           [SfSets][$];
+  logic    sweep_q;
+  logic    write_unordered_q;
+  int      ordered_writes;
+
+  initial ordered_writes = 0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      foreach (waiting[s]) waiting[s].delete();
+      sweep_q           <= 1'b1;
+      write_unordered_q <= 1'b0;
+    end else begin
+      logic unordered;
+      int   matched;
+      unordered = 1'b0;
+      matched   = 0;
+
+      // take the written images first, because a push drains a cycle later at the earliest
+      for (int b = 0; b < SfBanks; b++) begin
+        logic [SetW-1:0] set;
+        set = set_of(bank_addr_i[b], b);
+        if (bank_req_i[b] && bank_we_i[b] && !sweep_q) begin
+          if (waiting[set].size() == 0 || bank_wdata_i[b] != waiting[set][0]) unordered = 1'b1;
+          else matched++;
+          if (waiting[set].size() != 0) void'(waiting[set].pop_front());
+        end
+      end
+
+      sweep_q           <= init_busy_i;
+      write_unordered_q <= unordered;
+      ordered_writes    <= ordered_writes + matched;
+
+      if (hold_valid_i[4]) waiting[hold_set_i[4]].push_back(push_word_i);
     end
   end
 
@@ -216,7 +252,7 @@ module shn_sf_pipe_images
   end
 
   `SHN_ASSERT(set_one_place_a, !set_twice)
-  `SHN_ASSERT(queued_copies_agree_a, !copies_differ)
+  `SHN_ASSERT(write_in_order_a, !write_unordered_q)
   `SHN_ASSERT(queued_newest_a, !queued_stale)
   `SHN_ASSERT(write_newest_a, !write_stale)
   `SHN_ASSERT(s1_reads_bank_a, !s1_not_read)
@@ -245,10 +281,11 @@ module shn_sf_pipe_images
 
   final
     $display(
-        "images: %0d reads, %0d of them from the queue, and %0d bank writes matched the newest image",
+        "images: %0d reads, %0d of them from the queue, %0d bank writes matched the newest image and %0d their set's oldest waiting image",
         reads,
         queue_reads,
-        writes
+        writes,
+        ordered_writes
     );
 
 endmodule
@@ -259,6 +296,7 @@ bind shn_sf_pipe shn_sf_pipe_images u_images (
     .rst_ni(rst_ni),
     .hold_valid_i(hold_valid),
     .hold_set_i(hold_set),
+    .init_busy_i(init_busy_q),
     .s1_queued_i(s1_queued_q),
     .s2_err_valid_i(s2_err_valid),
     .s2_word_i(s2_word),
@@ -272,9 +310,8 @@ bind shn_sf_pipe shn_sf_pipe_images u_images (
     .wq_valid_i(wq_valid),
     .wq_set_i(wq_set),
     .wq_older_i(u_wq.older_q),
-    .wq_head_words_i(u_wq.u_head_words.mem),
-    .wq_other_words_i(u_wq.u_other_words.mem),
-    .wq_read_slot_i(u_wq.other_ram_q),
+    .wq_images_i(u_wq.image_q),
+    .wq_read_slot_i(u_wq.other_slot_q),
     .bank_req_i({
       g_bank[3].u_ram.g_flop.req,
       g_bank[2].u_ram.g_flop.req,
