@@ -385,12 +385,10 @@ module shn_sf_pipe
     end
   end
 
-  // Register each bank's write word in the cycle of its request, so that
-  // the bank takes its late write data straight from flops. A bank takes
-  // the other port's image only from the bank select of the other entry,
-  // which is a register. The S0 choice decides which entry drains, but
-  // never which image a bank takes, because the head and the other entry
-  // lie in different banks. The sweep writes zeros.
+  // Register each bank's write word in the cycle of its request, and zero
+  // during the sweep. The select is the registered bank of the other entry,
+  // which never shares a bank with the head, so the S0 choice stays out of
+  // the write data.
   for (genvar b = 0; b < SfBanks; b++) begin : g_wdata
     sf_set_t wdata_q;
 

@@ -211,12 +211,10 @@ module shn_sf_wq
     end
   end
 
-  // Hold the images in flops. The drains write the banks from them, and the
-  // flow does not buffer a register file output, which left those nets
-  // unbuffered across the slice. Each cycle writes the free slot, so that
-  // the write enable needs no net from the pipeline, and a cycle without a
-  // push writes a slot that is free. The array is packed, so that the
-  // layout flow's synthesis does not infer a memory and refuse its size.
+  // Hold the images in flops, because the flow leaves a register file
+  // output unbuffered. Each cycle writes the free slot, so that the write
+  // enable needs no net from the pipeline. The array is packed, so that the
+  // layout flow's synthesis infers no memory and does not refuse its size.
   sf_set_t [Slots-1:0] image_q;
   sf_set_t             head_word;
   sf_set_t             other_word;
