@@ -718,9 +718,10 @@ its set word leaves them in S2, where it goes straight into the SECDED
 check. The check has room for this because the macro output is valid about
 220 ps after the clock at the slow corner, so the registered request costs
 no cycle. The write data is not registered in the bank (``LateWdata``).
-The write queue reads it from its register file in the cycle of the
-request, so that it arrives in the next cycle. Each bank takes the word of
-the queue port that wrote it, and zero during the sweep.
+Instead each bank has a write word register of its own, which takes the
+image of the drained entry from the write queue in the cycle of the
+request. The word therefore reaches the macros from flops in the next
+cycle. During the sweep the register takes zero.
 
 The write queue holds 4 sets. In every cycle the oldest queued write whose
 bank S0 does not read goes to its bank, so a read of one bank never blocks
@@ -738,16 +739,16 @@ A lookup of a set that has one image in the queue takes that image instead
 of the bank's word. S0 compares the set of each candidate with every
 entry, and passes the slot of the one match to the queue. The lookup still
 reads its bank, which keeps the entry from draining in that cycle and its
-slot from being refilled in the next. In S1 the other copy of the register
-file is read at that slot instead of at its drain candidate. The word that
-goes into the SECDED check in S2 in place of the bank's comes from a third
-copy of the images, kept in flops and read at the same slot, because a
-register file output net to both the banks and S2 is too long for one
-cycle. In that S1 cycle the other copy serves no drain, unless its drain
-candidate is the entry that was read, so only the head can drain. A queue read therefore costs at
-most one cycle of the other port and never holds back a lookup. Lookups of
-one set are at least 6 cycles apart: 5 cycles of hold in S1 to S5, and the
-take in the first cycle in which the image is queued. On random sets a
+slot from being refilled in the next. In S1 the other read port of the
+queue is read at that slot instead of at its drain candidate, and the image
+is registered for the SECDED check in S2, where it takes the place of the
+bank's word. In that S1 cycle the other port serves no drain, unless its
+drain candidate is the entry that was read, so only the head can drain.
+The port is shared because a separate read mux for S2 would be as wide as
+the set word. A queue read therefore costs at most one cycle of the other
+port and never holds back a lookup. Lookups of one set are at least 6
+cycles apart: 5 cycles of hold in S1 to S5, and the take in the first cycle
+in which the image is queued. On random sets a
 lookup that meets its set again in the queue is not delayed, just as on
 sequential streams, where this never happens.
 
@@ -764,14 +765,13 @@ read.
 
 The first drained write is either the oldest entry or, when S0 reads the
 oldest entry's bank, the oldest entry of another bank. The second is always
-that oldest entry of another bank. Both candidates are chosen a cycle ahead
-and read from two copies of the register file, one at each address. Every
-register file address comes from a register, because each drives every
-macro of its file and must not depend on the S0 choice. The S0 choice only
-selects which of the two words goes to each bank in the next cycle. Each
-bank registers that choice itself, with one copy of its two selects for
-every 64 bits of the set word, so that no select net reaches more than one
-bank or more than 64 bits.
+that oldest entry of another bank. Both candidates are chosen a cycle ahead,
+so the two read ports of the queue (head and other) are addressed from
+registers and never from the S0 choice. A bank whose number is the
+registered bank of the other entry takes the other port's image into its
+write word register, and every other bank takes the head's image. The head
+and the other entry never share a bank, so this select does not depend on
+the S0 choice either, which only decides which of the two entries drain.
 
 Every read must see the newest write of its set. S0 therefore never takes a
 set that is in S1 to S5, reads a set with one queued image from the queue,
@@ -808,12 +808,18 @@ The banks are written a whole set at a time. The ASAP7 macros have no
 write mask, and a set word of the small build shares each 256-bit macro
 between four ways, so a write of one way and the LRU field would need a
 macro per way (68 instead of 16 in the small build) or a read before each
-write. The write queue therefore holds set images, in a ``shn_ram_1r1w``
-register file of 5 words (two copies, as above). Its entries stay in
-their slot from push to drain, with an age matrix for the drain order, and
-it holds at most two images of one set. A push goes to the lowest slot that
-was free at the start of the cycle, so a slot drained in a cycle takes no
-push in that cycle. The fifth word keeps room for a push while 4 sets wait.
+write. The write queue therefore holds set images, in one array of 5 slots
+of flops (``image_q``), from which both the drains and the queue read are
+served. The images are not held in register file macros, because in the
+placed slice the output pins of those macros drove long nets with no buffer
+near the macro, and these words must reach all four banks and S2. In the small build the
+array holds 5 images of 960 bits, and the four bank write words add 4 more.
+The array is a packed array, so that the layout flow's synthesis does not
+infer a memory from it. Its entries stay in their slot from push to drain,
+with an age matrix for the drain order, and it holds at most two images of
+one set. A push goes to the lowest slot that was free at the start of the
+cycle, so a slot drained in a cycle takes no push in that cycle. The fifth
+slot keeps room for a push while 4 sets wait.
 
 The latency of an unloaded request counts the cycles after the one in which
 ``req_valid_i`` is high, up to the cycle in which the output is valid. The
