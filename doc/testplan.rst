@@ -1189,6 +1189,35 @@ M72  ``shn_sf_pipe``        killed     the newest-image check of the sf_pipe
                                        unit test
 ==== ====================== ========== ============================
 
+The write queue later moved its images from two register files into one
+flop array, and each bank took its write data from a register of its own.
+The lines of M63, M66 and M72 left the pipeline with the per-bank write
+data selects. These rows were redrawn with their class over the bank drive
+next to the new write word registers. M63 and M72 clear the write enable
+of the first and of the second queue drain, and M66 runs the bank loop one
+past the last bank. The rows whose lines changed or moved were run again
+with the sf_pipe unit test, one at a time with one compile job each, with
+the results below.
+
+==== ====================== ========== ===================================
+Row  Unit                   Verdict    Deciding check
+==== ====================== ========== ===================================
+M63  ``shn_sf_pipe``        killed     the directory model of the unit test
+M65  ``shn_sf_pipe``        killed     the newest-image check at S2
+M66  ``shn_sf_pipe``        killed     ``s1_reads_bank_a``
+M67  ``shn_sf_wq``          equivalent survives, listed as equivalent
+M68  ``shn_sf_pipe``        equivalent survives, listed as equivalent
+M71  ``shn_sf_pipe``        waived     as before
+M72  ``shn_sf_pipe``        killed     the newest-image check at S2
+==== ====================== ========== ===================================
+
+M66 plants an out-of-range pass of a loop, like M68, but the unit test
+kills it, so the Verilator model does not leave that write out. M71 still
+applies, because the S1 flag only selects the word that S2 checks, and the
+word reaches payloads whose valid is low. The proofs of M46, M48 and M67
+now read the formal build, as M68 does, because the queue images are flops
+and no longer a black box, and the small build holds 4,800 image bits.
+
 Survivors
 ~~~~~~~~~
 
