@@ -1195,9 +1195,10 @@ The lines of M63, M66 and M72 left the pipeline with the per-bank write
 data selects. These rows were redrawn with their class over the bank drive
 next to the new write word registers. M63 and M72 clear the write enable
 of the first and of the second queue drain, and M66 runs the bank loop one
-past the last bank. The rows whose lines changed or moved were run again
-with the sf_pipe unit test, one at a time with one compile job each, with
-the results below.
+past the last bank. The redrawn rows, M65, whose line number now points
+at the second drain's request again, and the surviving rows of the two
+files were run again with the sf_pipe unit test, one at a time with one
+compile job each, with the results below.
 
 ==== ====================== ========== ===================================
 Row  Unit                   Verdict    Deciding check
