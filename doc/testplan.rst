@@ -1195,19 +1195,29 @@ The lines of M63, M66 and M72 left the pipeline with the per-bank write
 data selects. These rows were redrawn with their class over the bank drive
 next to the new write word registers. M63 and M72 clear the write enable
 of the first and of the second queue drain, and M66 runs the bank loop one
-past the last bank. The redrawn rows, M65, whose line number now points
-at the second drain's request again, and the surviving rows of the two
-files were run again with the sf_pipe unit test, one at a time with one
-compile job each, with the results below.
+past the last bank. Every row of the two files except M30 and M70, whose
+lines did not move, was run again with the sf_pipe unit test, one at a time with one compile job each, with the
+results below. M65's line number now points at the second drain's request
+again, which it was drawn on.
 
 ==== ====================== ========== ===================================
 Row  Unit                   Verdict    Deciding check
 ==== ====================== ========== ===================================
+M06  ``shn_sf_pipe``        killed     the directory model of the unit test
+M45  ``shn_sf_wq``          killed     ``wq_drain_idle_bank_a``
+M46  ``shn_sf_wq``          equivalent survives, listed as equivalent
+M47  ``shn_sf_wq``          killed     the second drain model
+M48  ``shn_sf_wq``          equivalent survives, listed as equivalent
+M60  ``shn_sf_wq``          killed     the second drain model
+M61  ``shn_sf_wq``          killed     the second drain model
+M62  ``shn_sf_wq``          killed     the second drain model
 M63  ``shn_sf_pipe``        killed     the directory model of the unit test
+M64  ``shn_sf_pipe``        killed     ``write_newest_a``
 M65  ``shn_sf_pipe``        killed     the newest-image check at S2
 M66  ``shn_sf_pipe``        killed     ``s1_reads_bank_a``
 M67  ``shn_sf_wq``          equivalent survives, listed as equivalent
 M68  ``shn_sf_pipe``        equivalent survives, listed as equivalent
+M69  ``shn_sf_wq``          killed     ``wq_read_slot_a``
 M71  ``shn_sf_pipe``        waived     as before
 M72  ``shn_sf_pipe``        killed     the newest-image check at S2
 ==== ====================== ========== ===================================
