@@ -67,6 +67,7 @@ module tb_shn_ingress;
   // ------------------------------------------------------------------
 
   int errors = 0;
+  int checks = 0;
   longint cycle = 0;
 
   `include "shn_tb_fail.svh"
@@ -394,6 +395,7 @@ module tb_shn_ingress;
     entry = pending[index];
     pending[index].done = 1'b1;
     cls = cls_of(entry.flit);
+    checks++;
 
     // the active bit is checked again when the request leaves the buffer
     if (entry.err == ReqOk && int'(entry.flit.src) < NumCaching && !active[int'(entry.flit.src)])
@@ -442,6 +444,7 @@ module tb_shn_ingress;
            ));
     end
     cls = cls_of(pending[index].flit);
+    checks++;
     if (int'(flit.qos) != cls) fail($sformatf("RetryAck class %0d, expected %0d", flit.qos, cls));
     if (pending[index].granted)
       fail($sformatf("resend of node %0d txn %0d retried", flit.tgt, flit.txn));
@@ -479,6 +482,7 @@ module tb_shn_ingress;
            "CreditGrant class %0d to node %0d, expected node %0d", cls, agent, model_fifo[cls][0]));
       return;
     end
+    checks++;
     grant_top[agent][cls].push_back(model_top_class() == cls);
 
     // rotate the class queue
@@ -514,6 +518,7 @@ module tb_shn_ingress;
       return;
     end
     evt = err_exp.pop_front();
+    checks++;
     if (err != evt)
       fail($sformatf("error event %0d/%0h, expected %0d/%0h", err.code, err.info, evt.code, evt.info
            ));
@@ -747,6 +752,7 @@ module tb_shn_ingress;
     end
     step(4);
     if (credits != ReqBufDepth) fail($sformatf("%0d credits after drain", credits));
+    $display("[%0d] drained, %0d checks so far", cycle, checks);
     for (int a = 0; a < NumAgents; a++) begin
       for (int k = 0; k < NumQos; k++) begin
         if (retried[a][k].size() != 0 || grants_out[a][k] != 0)
@@ -791,6 +797,7 @@ module tb_shn_ingress;
       return;
     end
     flit = rsp_log[index].flit;
+    checks++;
     if (flit.op != op || int'(flit.tgt) != node || int'(flit.qos) != cls)
       fail($sformatf(
            "response %0d is %s to node %0d class %0d, expected %s to %0d class %0d",
@@ -817,6 +824,7 @@ module tb_shn_ingress;
     wait_allocs(NumTrk);
     foreach (alloc_log[i]) begin
       t = int'(alloc_log[i].trk);
+      checks++;
       if (seen[t]) fail($sformatf("tracker %0d allocated twice in the fill", t));
       seen[t] = 1'b1;
       if (i < NumTrk - NumQos && t < NumQos)
@@ -1407,6 +1415,7 @@ module tb_shn_ingress;
     if (grant_shared == 0 || grant_reserved == 0) fail("a grant kind was never exercised");
     $display("[%0d] cycles with two trackers freed: %0d", cycle, two_frees);
     if (two_frees == 0) fail("two trackers were never freed in one cycle");
+    $display("[%0d] %0d checks, %0d errors", cycle, checks, errors);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
