@@ -839,29 +839,38 @@ module tb_shn_ingress;
     free_now.push_back(t);
   endtask
 
+  // start a case with quiet knobs, every tracker busy and no response logged
+  task automatic start_full();
+    set_quiet();
+    fill_trackers();
+    rsp_log.delete();
+  endtask
+
+  // send one request while no tracker of its class is free and expect its RetryAck
+  task automatic retry_one(input int agent, input req_op_e op, input int cls);
+    int index;
+    index = rsp_log.size();
+    send(make_req(agent, op, cls));
+    wait_rsps(index + 1);
+    expect_rsp(index, RspRetryAck, agent, cls);
+  endtask
+
   // ------------------------------------------------------------------
   // Directed cases
   // ------------------------------------------------------------------
 
   task automatic test_fill_and_retry();
     $display("[%0d] case: shared, then reserved trackers, then RetryAck", cycle);
-    set_quiet();
-    fill_trackers();
-    rsp_log.delete();
-    send(make_req(2, ReqReadShared, 2));
-    send(make_req(NumCaching, ReqReadOnce, 0));
-    wait_rsps(2);
-    expect_rsp(0, RspRetryAck, 2, 2);
-    expect_rsp(1, RspRetryAck, NumCaching, 0);
+    start_full();
+    retry_one(2, ReqReadShared, 2);
+    retry_one(NumCaching, ReqReadOnce, 0);
     drain();
   endtask
 
   task automatic test_resend_without_grant();
     req_flit_t flit;
     $display("[%0d] case: allow_retry clear without a grant waits for a tracker", cycle);
-    set_quiet();
-    fill_trackers();
-    rsp_log.delete();
+    start_full();
     alloc_log.delete();
     flit = make_req(2, ReqReadUnique, 1);
     flit.allow_retry = 1'b0;
@@ -881,22 +890,16 @@ module tb_shn_ingress;
     int shared_trk;
     int count_then;
     $display("[%0d] case: grant order, own-class reserved trackers, top class for shared", cycle);
-    set_quiet();
+    start_full();
     resend_delay_max = 2;
-    fill_trackers();
-    rsp_log.delete();
 
     // queue waiters: class 1 gets agent 2 twice and agent 3 once
-    send(make_req(2, ReqReadShared, 1));
-    send(make_req(2, ReqReadUnique, 1));
-    send(make_req(3, ReqReadShared, 1));
-    send(make_req(5, ReqReadShared, 3));
-    send(make_req(1, ReqCleanUnique, 0));
-    send(make_req(4, ReqReadShared, 2));
-    wait_rsps(6);
-    for (int i = 0; i < 6; i++) begin
-      if (rsp_log[i].flit.op != RspRetryAck) fail($sformatf("response %0d is no RetryAck", i));
-    end
+    retry_one(2, ReqReadShared, 1);
+    retry_one(2, ReqReadUnique, 1);
+    retry_one(3, ReqReadShared, 1);
+    retry_one(5, ReqReadShared, 3);
+    retry_one(1, ReqCleanUnique, 0);
+    retry_one(4, ReqReadShared, 2);
 
     // a shared tracker goes to the top class
     shared_trk = NumQos + 3;
@@ -943,15 +946,10 @@ module tb_shn_ingress;
   // a new request arriving as a tracker frees must not overtake the waiters
   task automatic test_no_overtake();
     $display("[%0d] case: waiters keep a freed tracker from new requests", cycle);
-    set_quiet();
+    start_full();
     resend_delay_max = 2;
-    fill_trackers();
-    rsp_log.delete();
-    send(make_req(2, ReqReadShared, 1));
-    send(make_req(3, ReqReadUnique, 3));
-    wait_rsps(2);
-    expect_rsp(0, RspRetryAck, 2, 1);
-    expect_rsp(1, RspRetryAck, 3, 3);
+    retry_one(2, ReqReadShared, 1);
+    retry_one(3, ReqReadUnique, 3);
 
     // reserved tracker of the waiting class
     alloc_log.delete();
@@ -981,13 +979,9 @@ module tb_shn_ingress;
     int shared_trk;
     longint freed_at;
     $display("[%0d] case: grant at trk_grantable, resend waits for the free", cycle);
-    set_quiet();
+    start_full();
     resend_delay_max = 3;
-    fill_trackers();
-    rsp_log.delete();
-    send(make_req(4, ReqReadUnique, 2));
-    wait_rsps(1);
-    expect_rsp(0, RspRetryAck, 4, 2);
+    retry_one(4, ReqReadUnique, 2);
 
     // grant while the tracker still waits for CompAck
     shared_trk = NumQos + 5;
@@ -1021,16 +1015,11 @@ module tb_shn_ingress;
     int reported;
     int freed;
     $display("[%0d] case: a grant and a release in the same cycle", cycle);
-    set_quiet();
+    start_full();
     resend_delay_min = 20;
     resend_delay_max = 30;
-    fill_trackers();
-    rsp_log.delete();
-    send(make_req(4, ReqReadUnique, 2));
-    send(make_req(5, ReqReadShared, 2));
-    wait_rsps(2);
-    expect_rsp(0, RspRetryAck, 4, 2);
-    expect_rsp(1, RspRetryAck, 5, 2);
+    retry_one(4, ReqReadUnique, 2);
+    retry_one(5, ReqReadShared, 2);
 
     // one tracker turns grantable as another is released
     reported = NumQos + 2;
@@ -1062,13 +1051,9 @@ module tb_shn_ingress;
     int freed;
     longint freed_at;
     $display("[%0d] case: a resend ahead of any free tracker of its pool", cycle);
-    set_quiet();
+    start_full();
     resend_delay_max = 3;
-    fill_trackers();
-    rsp_log.delete();
-    send(make_req(3, ReqReadShared, 1));
-    wait_rsps(1);
-    expect_rsp(0, RspRetryAck, 3, 1);
+    retry_one(3, ReqReadShared, 1);
 
     // the grant counts on a tracker that still waits for its CompAck
     reported = NumQos + 11;
@@ -1112,14 +1097,11 @@ module tb_shn_ingress;
     int first_report;
     int second_report;
     $display("[%0d] case: a request that is never retried takes a promised tracker", cycle);
-    set_quiet();
+    start_full();
     resend_delay_min = 40;
     resend_delay_max = 50;
-    fill_trackers();
-    rsp_log.delete();
-    send(make_req(4, ReqReadUnique, 2));
-    send(make_req(6, ReqReadShared, 2));
-    wait_rsps(2);
+    retry_one(4, ReqReadUnique, 2);
+    retry_one(6, ReqReadShared, 2);
 
     // the grant counts on a free tracker
     granted_trk = NumQos + 4;
@@ -1165,10 +1147,8 @@ module tb_shn_ingress;
   task automatic test_reserved_only_free();
     req_flit_t flit;
     $display("[%0d] case: a reserved tracker is the only free one", cycle);
-    set_quiet();
+    start_full();
     resend_delay_max = 2;
-    fill_trackers();
-    rsp_log.delete();
 
     // only its own class may take it
     alloc_log.delete();
@@ -1184,9 +1164,7 @@ module tb_shn_ingress;
       fail($sformatf("tracker %0d went to node %0d", alloc_log[0].trk, alloc_log[0].flit.src));
 
     // a request of another class that is never retried leaves it to the grant
-    send(make_req(4, ReqReadUnique, 2));
-    wait_rsps(2);
-    expect_rsp(1, RspRetryAck, 4, 2);
+    retry_one(4, ReqReadUnique, 2);
     flit = make_req(2, ReqReadShared, 0);
     flit.allow_retry = 1'b0;
     send(flit);
@@ -1272,9 +1250,7 @@ module tb_shn_ingress;
 
   task automatic test_backpressure();
     $display("[%0d] case: RetryAck held by rsp_ready", cycle);
-    set_quiet();
-    fill_trackers();
-    rsp_log.delete();
+    start_full();
     ready_pct = 0;
     step(2);
     for (int i = 0; i < 3 * ReqBufDepth; i++)
