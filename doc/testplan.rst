@@ -335,7 +335,8 @@ Test                         What it shows
                              after that credit.
 ``random_axi_err``           Random traffic over 64 lines with an RRESP or BRESP error on 5% of
                              the memory transfers. Every error is counted in its slice, and
-                             the reads that failed are answered with the error flag.
+                             the reads that failed are answered with the error flag. The
+                             agents drop every line granted with the error flag (S or E).
 ``owner_rerequest``          ReadUnique and CleanUnique from an owner that dropped its E line,
                              and ReadShared, ReadUnique and CleanUnique from an owner in O
                              that lost its clean line. Then SnpSharedFwd and SnpOnceFwd to

@@ -2089,6 +2089,7 @@ package shn_tb_pkg;
     qos_t stream_qos = 0;
     line_t stream_next;
     bit drop_fills = 1'b0;
+    int poison_dropped = 0;
     longint last_done = 0;
     tb_io_op_t wops[int];
     int io_done = 0;
@@ -2399,6 +2400,17 @@ package shn_tb_pkg;
         if (!c.poison && c.data != env.shadow_of(o.line))
           fail($sformatf(
                "agent %0d: CompData for %s of %s is stale", id, o.op.name(), hex_line(o.line)));
+
+        // A line granted with the error flag leaves silently, which agent rule 5 allows for S
+        // and E only.
+        if (c.poison && cfg_drop_poison()) begin
+          if (!(c.st inside {CsS, CsE}))
+            fail($sformatf(
+                 "agent %0d: %s granted %s with the error flag", id, hex_line(o.line), c.st.name()
+                 ));
+          poison_dropped++;
+        end
+
         // drop the old copy with the fill, because the home now records the grant
         if (!stream && !drop_fills && !(c.poison && cfg_drop_poison())) cache[o.line] = c;
         else cache.delete(o.line);

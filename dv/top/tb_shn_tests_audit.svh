@@ -595,6 +595,7 @@ task automatic test_random_axi_err();
   int agents;
   int rresp;
   int bresp;
+  int dropped;
   agents = (NumCaching > 16) ? 16 : NumCaching;
   note(
       "random_axi_err: random traffic over 64 lines, RRESP and BRESP errors on 5% of the transfers");
@@ -604,6 +605,10 @@ task automatic test_random_axi_err();
   env.cfg.evict_pct = 20;
   env.cfg.rresp_err_pct = 5;
   env.cfg.bresp_err_pct = 5;
+
+  // Drop a line granted with the error flag, because the reference model keeps the last good
+  // line and would take R's data written back by an upgrade as a stale read.
+  env.cfg.drop_poison = 1;
   start_traffic(agents, 64, 10);
   for (int i = 0; i < 5; i++) begin
     wait_cycles(2000);
@@ -646,6 +651,12 @@ task automatic test_random_axi_err();
   end
   if (rresp == 0 || bresp == 0)
     fail($sformatf("random_axi_err: %0d RRESP and %0d BRESP errors injected", rresp, bresp));
+
+  // count the lines dropped for the error flag
+  dropped = 0;
+  for (int a = 0; a < agents; a++) dropped += env.ag[a].poison_dropped;
+  note($sformatf("random_axi_err: %0d lines granted with the error flag were dropped", dropped));
+  if (dropped == 0) fail("random_axi_err: no line was granted with the error flag");
 endtask
 
 task automatic run_audit_tests(string name, output bit found);

@@ -259,17 +259,11 @@ each is given in `syn/README.rst`.
   the home ignores `err` on SnpRespData. When such a line is later recalled
   from its owner by an Atomic or a WritePartial, R's data is taken as the
   current line and written to memory without the error flag, as the
-  specification allows. `random_all` has its agents drop a line granted
-  with the error flag, because the reference model does not follow R's
-  data.
-- In `random_axi_err` the caching agents keep a line granted with the
-  error flag, and can upgrade it with CleanUnique and write it back as good
-  data (WriteData with `err` clear). The reference model keeps the last
-  good line instead, so it then reports a later read of that line as
-  stale. Seed 2 of the small build failed this way on one intermediate
-  merge of this release, whose random schedule reached the case, and
-  passes on this RTL, whose schedule does not. The agent model should drop
-  such a line, as the agents of `random_all` do.
+  specification allows. `random_all` and `random_axi_err` have their
+  agents drop a line granted with the error flag, because the reference
+  model does not follow R's data. An agent that kept such a line could
+  upgrade it with CleanUnique and write R's data back as good, which the
+  reference model would then report as a stale read.
 - When a forwarding read finds that its owner dropped the line, a filter
   eviction can take the entry before the read's second pass removes that
   owner. The eviction then sends SnpCleanInv to the owner, which answers
