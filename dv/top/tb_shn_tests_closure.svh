@@ -128,19 +128,8 @@ task automatic offboard_under_traffic(int agent, string what);
       note($sformatf("%s: inactive agent %0d answered %0d cycles after its reads", what, agent, n));
   end
 
-  // Set the active bit in every slice before the agent sends again. A slice may snoop the agent
-  // for a coarse group bit from its own write on, while the next slice is still being written, so
-  // every request sent until the last write is taken as sent before the return.
-  env.ref_model.back_agent = agent;
-  env.ref_model.back_since = longint'(64'h7fff_ffff_ffff_ffff);
-  for (int s = 0; s < Slices; s++) begin
-    env.ref_model.back_set[s] = 1;
-    apb_write(s, agent < 32 ? RegActiveLo : RegActiveHi, '1);
-  end
-  env.active[agent] = 1;
-  foreach (env.ref_model.back_set[s]) env.ref_model.back_set[s] = 0;
-  env.ref_model.back_since = cycle;
-  env.ref_model.offb_agent = -1;
+  // set the active bit in every slice before the agent sends again
+  reactivate_agent(agent);
   env.ag[agent].enabled = 1;
   note($sformatf("%s: agent %0d active again", what, agent));
 endtask

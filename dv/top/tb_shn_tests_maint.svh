@@ -328,12 +328,26 @@ task automatic offboard_finish(int agent, string what);
   end
 endtask
 
+// Set the active bit of an offboarded agent in every slice. Each slice snoops the agent for a
+// coarse group bit from its own write on, while the next slice is still being written, so the
+// model follows the bit per slice and takes every request sent until the last write as sent
+// before the return.
+task automatic reactivate_agent(int agent);
+  env.ref_model.back_agent = agent;
+  env.ref_model.back_since = longint'(64'h7fff_ffff_ffff_ffff);
+  for (int s = 0; s < Slices; s++) begin
+    env.ref_model.back_set[s] = 1;
+    apb_write(s, agent < 32 ? RegActiveLo : RegActiveHi, '1);
+  end
+  env.active[agent] = 1;
+  foreach (env.ref_model.back_set[s]) env.ref_model.back_set[s] = 0;
+  env.ref_model.back_since = cycle;
+  env.ref_model.offb_agent = -1;
+endtask
+
 // bring the agent back after it was removed
 task automatic offboard_return(int agent, line_t line);
-  for (int s = 0; s < Slices; s++)
-    apb_write(s, agent < 32 ? RegActiveLo : RegActiveHi, '1);
-  env.active[agent] = 1;
-  env.ref_model.offb_agent = -1;
+  reactivate_agent(agent);
   request(agent, ReqReadShared, line);
 endtask
 
