@@ -67,6 +67,7 @@ module tb_shn_ingress;
   // ------------------------------------------------------------------
 
   int errors = 0;
+  int checks = 0;
   longint cycle = 0;
 
   `include "shn_tb_fail.svh"
@@ -394,6 +395,7 @@ module tb_shn_ingress;
     entry = pending[index];
     pending[index].done = 1'b1;
     cls = cls_of(entry.flit);
+    checks++;
 
     // the active bit is checked again when the request leaves the buffer
     if (entry.err == ReqOk && int'(entry.flit.src) < NumCaching && !active[int'(entry.flit.src)])
@@ -442,6 +444,7 @@ module tb_shn_ingress;
            ));
     end
     cls = cls_of(pending[index].flit);
+    checks++;
     if (int'(flit.qos) != cls) fail($sformatf("RetryAck class %0d, expected %0d", flit.qos, cls));
     if (pending[index].granted)
       fail($sformatf("resend of node %0d txn %0d retried", flit.tgt, flit.txn));
@@ -479,6 +482,7 @@ module tb_shn_ingress;
            "CreditGrant class %0d to node %0d, expected node %0d", cls, agent, model_fifo[cls][0]));
       return;
     end
+    checks++;
     grant_top[agent][cls].push_back(model_top_class() == cls);
 
     // rotate the class queue
@@ -514,6 +518,7 @@ module tb_shn_ingress;
       return;
     end
     evt = err_exp.pop_front();
+    checks++;
     if (err != evt)
       fail($sformatf("error event %0d/%0h, expected %0d/%0h", err.code, err.info, evt.code, evt.info
            ));
@@ -747,6 +752,7 @@ module tb_shn_ingress;
     end
     step(4);
     if (credits != ReqBufDepth) fail($sformatf("%0d credits after drain", credits));
+    $display("[%0d] drained, %0d checks so far", cycle, checks);
     for (int a = 0; a < NumAgents; a++) begin
       for (int k = 0; k < NumQos; k++) begin
         if (retried[a][k].size() != 0 || grants_out[a][k] != 0)
@@ -791,6 +797,7 @@ module tb_shn_ingress;
       return;
     end
     flit = rsp_log[index].flit;
+    checks++;
     if (flit.op != op || int'(flit.tgt) != node || int'(flit.qos) != cls)
       fail($sformatf(
            "response %0d is %s to node %0d class %0d, expected %s to %0d class %0d",
@@ -817,6 +824,7 @@ module tb_shn_ingress;
     wait_allocs(NumTrk);
     foreach (alloc_log[i]) begin
       t = int'(alloc_log[i].trk);
+      checks++;
       if (seen[t]) fail($sformatf("tracker %0d allocated twice in the fill", t));
       seen[t] = 1'b1;
       if (i < NumTrk - NumQos && t < NumQos)
@@ -831,29 +839,38 @@ module tb_shn_ingress;
     free_now.push_back(t);
   endtask
 
+  // start a case with quiet knobs, every tracker busy and no response logged
+  task automatic start_full();
+    set_quiet();
+    fill_trackers();
+    rsp_log.delete();
+  endtask
+
+  // send one request while no tracker of its class is free and expect its RetryAck
+  task automatic retry_one(input int agent, input req_op_e op, input int cls);
+    int index;
+    index = rsp_log.size();
+    send(make_req(agent, op, cls));
+    wait_rsps(index + 1);
+    expect_rsp(index, RspRetryAck, agent, cls);
+  endtask
+
   // ------------------------------------------------------------------
   // Directed cases
   // ------------------------------------------------------------------
 
   task automatic test_fill_and_retry();
     $display("[%0d] case: shared, then reserved trackers, then RetryAck", cycle);
-    set_quiet();
-    fill_trackers();
-    rsp_log.delete();
-    send(make_req(2, ReqReadShared, 2));
-    send(make_req(NumCaching, ReqReadOnce, 0));
-    wait_rsps(2);
-    expect_rsp(0, RspRetryAck, 2, 2);
-    expect_rsp(1, RspRetryAck, NumCaching, 0);
+    start_full();
+    retry_one(2, ReqReadShared, 2);
+    retry_one(NumCaching, ReqReadOnce, 0);
     drain();
   endtask
 
   task automatic test_resend_without_grant();
     req_flit_t flit;
     $display("[%0d] case: allow_retry clear without a grant waits for a tracker", cycle);
-    set_quiet();
-    fill_trackers();
-    rsp_log.delete();
+    start_full();
     alloc_log.delete();
     flit = make_req(2, ReqReadUnique, 1);
     flit.allow_retry = 1'b0;
@@ -873,22 +890,16 @@ module tb_shn_ingress;
     int shared_trk;
     int count_then;
     $display("[%0d] case: grant order, own-class reserved trackers, top class for shared", cycle);
-    set_quiet();
+    start_full();
     resend_delay_max = 2;
-    fill_trackers();
-    rsp_log.delete();
 
     // queue waiters: class 1 gets agent 2 twice and agent 3 once
-    send(make_req(2, ReqReadShared, 1));
-    send(make_req(2, ReqReadUnique, 1));
-    send(make_req(3, ReqReadShared, 1));
-    send(make_req(5, ReqReadShared, 3));
-    send(make_req(1, ReqCleanUnique, 0));
-    send(make_req(4, ReqReadShared, 2));
-    wait_rsps(6);
-    for (int i = 0; i < 6; i++) begin
-      if (rsp_log[i].flit.op != RspRetryAck) fail($sformatf("response %0d is no RetryAck", i));
-    end
+    retry_one(2, ReqReadShared, 1);
+    retry_one(2, ReqReadUnique, 1);
+    retry_one(3, ReqReadShared, 1);
+    retry_one(5, ReqReadShared, 3);
+    retry_one(1, ReqCleanUnique, 0);
+    retry_one(4, ReqReadShared, 2);
 
     // a shared tracker goes to the top class
     shared_trk = NumQos + 3;
@@ -935,15 +946,10 @@ module tb_shn_ingress;
   // a new request arriving as a tracker frees must not overtake the waiters
   task automatic test_no_overtake();
     $display("[%0d] case: waiters keep a freed tracker from new requests", cycle);
-    set_quiet();
+    start_full();
     resend_delay_max = 2;
-    fill_trackers();
-    rsp_log.delete();
-    send(make_req(2, ReqReadShared, 1));
-    send(make_req(3, ReqReadUnique, 3));
-    wait_rsps(2);
-    expect_rsp(0, RspRetryAck, 2, 1);
-    expect_rsp(1, RspRetryAck, 3, 3);
+    retry_one(2, ReqReadShared, 1);
+    retry_one(3, ReqReadUnique, 3);
 
     // reserved tracker of the waiting class
     alloc_log.delete();
@@ -973,13 +979,9 @@ module tb_shn_ingress;
     int shared_trk;
     longint freed_at;
     $display("[%0d] case: grant at trk_grantable, resend waits for the free", cycle);
-    set_quiet();
+    start_full();
     resend_delay_max = 3;
-    fill_trackers();
-    rsp_log.delete();
-    send(make_req(4, ReqReadUnique, 2));
-    wait_rsps(1);
-    expect_rsp(0, RspRetryAck, 4, 2);
+    retry_one(4, ReqReadUnique, 2);
 
     // grant while the tracker still waits for CompAck
     shared_trk = NumQos + 5;
@@ -1013,16 +1015,11 @@ module tb_shn_ingress;
     int reported;
     int freed;
     $display("[%0d] case: a grant and a release in the same cycle", cycle);
-    set_quiet();
+    start_full();
     resend_delay_min = 20;
     resend_delay_max = 30;
-    fill_trackers();
-    rsp_log.delete();
-    send(make_req(4, ReqReadUnique, 2));
-    send(make_req(5, ReqReadShared, 2));
-    wait_rsps(2);
-    expect_rsp(0, RspRetryAck, 4, 2);
-    expect_rsp(1, RspRetryAck, 5, 2);
+    retry_one(4, ReqReadUnique, 2);
+    retry_one(5, ReqReadShared, 2);
 
     // one tracker turns grantable as another is released
     reported = NumQos + 2;
@@ -1054,13 +1051,9 @@ module tb_shn_ingress;
     int freed;
     longint freed_at;
     $display("[%0d] case: a resend ahead of any free tracker of its pool", cycle);
-    set_quiet();
+    start_full();
     resend_delay_max = 3;
-    fill_trackers();
-    rsp_log.delete();
-    send(make_req(3, ReqReadShared, 1));
-    wait_rsps(1);
-    expect_rsp(0, RspRetryAck, 3, 1);
+    retry_one(3, ReqReadShared, 1);
 
     // the grant counts on a tracker that still waits for its CompAck
     reported = NumQos + 11;
@@ -1104,14 +1097,11 @@ module tb_shn_ingress;
     int first_report;
     int second_report;
     $display("[%0d] case: a request that is never retried takes a promised tracker", cycle);
-    set_quiet();
+    start_full();
     resend_delay_min = 40;
     resend_delay_max = 50;
-    fill_trackers();
-    rsp_log.delete();
-    send(make_req(4, ReqReadUnique, 2));
-    send(make_req(6, ReqReadShared, 2));
-    wait_rsps(2);
+    retry_one(4, ReqReadUnique, 2);
+    retry_one(6, ReqReadShared, 2);
 
     // the grant counts on a free tracker
     granted_trk = NumQos + 4;
@@ -1157,10 +1147,8 @@ module tb_shn_ingress;
   task automatic test_reserved_only_free();
     req_flit_t flit;
     $display("[%0d] case: a reserved tracker is the only free one", cycle);
-    set_quiet();
+    start_full();
     resend_delay_max = 2;
-    fill_trackers();
-    rsp_log.delete();
 
     // only its own class may take it
     alloc_log.delete();
@@ -1176,9 +1164,7 @@ module tb_shn_ingress;
       fail($sformatf("tracker %0d went to node %0d", alloc_log[0].trk, alloc_log[0].flit.src));
 
     // a request of another class that is never retried leaves it to the grant
-    send(make_req(4, ReqReadUnique, 2));
-    wait_rsps(2);
-    expect_rsp(1, RspRetryAck, 4, 2);
+    retry_one(4, ReqReadUnique, 2);
     flit = make_req(2, ReqReadShared, 0);
     flit.allow_retry = 1'b0;
     send(flit);
@@ -1264,9 +1250,7 @@ module tb_shn_ingress;
 
   task automatic test_backpressure();
     $display("[%0d] case: RetryAck held by rsp_ready", cycle);
-    set_quiet();
-    fill_trackers();
-    rsp_log.delete();
+    start_full();
     ready_pct = 0;
     step(2);
     for (int i = 0; i < 3 * ReqBufDepth; i++)
@@ -1407,6 +1391,7 @@ module tb_shn_ingress;
     if (grant_shared == 0 || grant_reserved == 0) fail("a grant kind was never exercised");
     $display("[%0d] cycles with two trackers freed: %0d", cycle, two_frees);
     if (two_frees == 0) fail("two trackers were never freed in one cycle");
+    $display("[%0d] %0d checks, %0d errors", cycle, checks, errors);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
