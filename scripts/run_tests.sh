@@ -9,8 +9,15 @@ known=dv/tests/known_failures.list
 out=${OUT:-build}
 cores=$(nproc)
 jobs=${JOBS:-$cores}
-mkdir -p "$out/logs" "$out/results"
-export OUT=$out out
+[ "$jobs" -ge 1 ] 2> /dev/null || jobs=$cores
+
+# Keep the logs and verdicts of each list in a folder of their own, so that
+# runs of two lists in one build folder do not delete each other's results
+key=$(basename "$list" .list)
+logs="$out/logs/$key"
+results="$out/results/$key"
+mkdir -p "$logs" "$results"
+export OUT=$out out logs results
 
 is_known() { [ -f "$known" ] && grep -qxF "$1" <(sed 's/[[:space:]]*#.*//; s/[[:space:]]*$//' "$known"); }
 
@@ -67,25 +74,39 @@ if [ "${#tests[@]}" -eq 0 ]; then
   exit 1
 fi
 
-# Build each binary once, a few at a time, sharing the cores among them
+# Refuse a second run of the same list in this folder
+if [ "${BUILD_ONLY:-0}" != 1 ]; then
+  exec 9> "$results.lock"
+  if ! flock -n 9; then
+    echo "test: another run of $key is using $results"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
+fi
+
+# Build each binary once, a few at a time, sharing the JOBS slots among them
 mapfile -t builds < <(for t in "${tests[@]}"; do
   set -- $t
   target=$(binary "$1" "$2" "$3")
   reused "$@" || [[ $target == "$out/mutants/"* ]] || echo "$1 $target"
 done | sort -u)
 bjobs=$(( ${#builds[@]} < 4 ? ${#builds[@]} : 4 ))
-[ "$bjobs" -gt "$cores" ] && bjobs=$cores
+[ "$bjobs" -gt "$jobs" ] && bjobs=$jobs
 [ "$bjobs" -lt 1 ] && bjobs=1
-vjobs=${VJOBS:-$(( cores / bjobs > 0 ? cores / bjobs : 1 ))}
-echo "test: building ${#builds[@]} testbenches, $bjobs at a time"
+vjobs=${VJOBS:-$(( jobs / bjobs > 0 ? jobs / bjobs : 1 ))}
+echo "test: building ${#builds[@]} testbenches, $bjobs at a time with $vjobs compile jobs each"
+
+# Lock each binary while it builds, because a run of another list in this
+# folder may need the same one
 build_one() {
   local build=$1 target=$2 log
-  log="$out/logs/build_$(echo "$target" | tr '/' '_').log"
-  if make --no-print-directory BUILD="$build" OUT="$out" VJOBS="$VJOBS" "$target" > "$log" 2>&1; then
+  log="$out/logs/build_$(echo "$target" | tr '/' '_')"
+  if flock "$log.lock" make --no-print-directory BUILD="$build" OUT="$out" VJOBS="$VJOBS" "$target" \
+    > "$log.log" 2>&1; then
     echo "test: built $target"
   else
-    echo "test: build of $target failed (log $log)"
-    tail -5 "$log" | sed 's/^/  | /'
+    echo "test: build of $target failed (log $log.log)"
+    tail -5 "$log.log" | sed 's/^/  | /'
   fi
 }
 export -f build_one
@@ -115,11 +136,11 @@ run_one() {
   else
     args="+TEST=$name +SEED=$seed +verilator+seed+$seed +verilator+rand+reset+2"
   fi
-  log="$out/logs/${build}_${kind}_${name}_${seed}.log"
+  log="$logs/${build}_${kind}_${name}_${seed}.log"
   if reused "$build" "$kind" "$name" "$seed"; then
     cp "$out/cov_$build/logs/${name}_${seed}.log" "$log" 2> /dev/null || echo "no coverage log" > "$log"
     result=$(cat "$out/cov_$build/results/${name}_${seed}")
-    echo "$result" > "$out/results/${build}_${kind}_${name}_${seed}"
+    echo "$result" > "$results/${build}_${kind}_${name}_${seed}"
     echo "test: $result $build $kind $name $seed (coverage run)"
     return
   fi
@@ -132,11 +153,11 @@ run_one() {
   else
     result=FAIL
   fi
-  echo "$result" > "$out/results/${build}_${kind}_${name}_${seed}"
+  echo "$result" > "$results/${build}_${kind}_${name}_${seed}"
   echo "test: $result $build $kind $name $seed ($(( SECONDS - start )) s)"
 }
 export -f run_one binary reused
-rm -f "$out"/results/*
+rm -f "$results"/*
 echo "test: running ${#tests[@]} tests, $jobs at a time"
 printf '%s\n' "${tests[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _
 
@@ -147,7 +168,7 @@ kfail=0
 failed=()
 for t in "${tests[@]}"; do
   set -- $t
-  result=$(cat "$out/results/$1_$2_$3_$4" 2>/dev/null || echo FAIL)
+  result=$(cat "$results/$1_$2_$3_$4" 2>/dev/null || echo FAIL)
   if [ "$result" = PASS ]; then
     pass=$((pass + 1))
   elif is_known "$t"; then
@@ -160,8 +181,8 @@ for t in "${tests[@]}"; do
 done
 for f in "${failed[@]+"${failed[@]}"}"; do
   set -- $f
-  echo "test: failed: $f (log $out/logs/$1_$2_$3_$4.log)"
-  tail -5 "$out/logs/$1_$2_$3_$4.log" 2>/dev/null | sed 's/^/  | /'
+  echo "test: failed: $f (log $logs/$1_$2_$3_$4.log)"
+  tail -5 "$logs/$1_$2_$3_$4.log" 2>/dev/null | sed 's/^/  | /'
 done
 echo "$pass passed, $fail failed"
 [ "$fail" -eq 0 ]
