@@ -10,6 +10,9 @@ JOBS=${JOBS:-3}
 NICE=${NICE:-10}
 PROPS=${PROPS:-"conform ext complete grant tracker filter credit ends snoop"}
 TASKS=${TASKS:-"bmc kind cover"}
+# Take none for an empty list, since an empty PROPS or TASKS means every one
+[ "$PROPS" = none ] && PROPS=""
+[ "$TASKS" = none ] && TASKS=""
 SEEDS=${SEEDS:-"1 2 3"}
 KNOWN=${KNOWN:-formal/known_failures.list}
 SEEDLIST=${SEEDLIST:-formal/seeds.list}
@@ -103,6 +106,8 @@ run_task() {
       line="failed, trace in $dir/engine_0"
       compgen -G "$dir/engine_0/trace*.vcd" >/dev/null || line="failed, counterexample without a trace, see $dir.log"
       ;;
+    # A crash is never undecided, so that a listed task cannot hide one
+    */ERROR) line="failed, sby ended with an error, see $dir.log" ;;
     *) line="undecided ($status)" ;;
   esac
   printf '%-36s %-6s %s (%s s)\n' "${title[$prop]}" "$task" "$line" "$elapsed" >"$dir.result"
@@ -326,6 +331,7 @@ run_sva() {
 # Compositional proofs of single units and unit pairs, each in a harness
 # of its own with free inputs where a neighbour would drive them
 COMP=${COMP-"complete line agree sfset hazard head fifo snoop arbiter evict"}
+[ "$COMP" = none ] && COMP=""
 COMP_TASKS_SET=${COMP_TASKS+set}
 COMP_TASKS=${COMP_TASKS-"kind cover"}
 
@@ -408,6 +414,7 @@ run_comp_task() {
       line="failed, trace in $dir/engine_0"
       compgen -G "$dir/engine_0/trace*.vcd" >/dev/null || line="failed, counterexample without a trace, see $dir.log"
       ;;
+    */ERROR) line="failed, sby ended with an error, see $dir.log" ;;
     *) line="undecided ($status), see $dir.log" ;;
   esac
   printf '%-36s %-6s %s (%s s)\n' "${comp_title[$name]}" "$task" "$line" "$elapsed" >"$dir.result"
@@ -683,6 +690,10 @@ done
 # known failure
 echo
 echo "formal results"
+if ! compgen -G "$OUT/*.result" >/dev/null; then
+  echo "formal: no check was selected"
+  exit 1
+fi
 failed=0
 for result in "$OUT"/*.result; do
   name=$(basename "$result" .result)
