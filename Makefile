@@ -104,8 +104,12 @@ mutants:
 mutants-all:
 	@$(MAKE) --no-print-directory mutants MUTANT_UNITS=
 
+# eqy proofs of the listed survivors, EQUIV_JOBS at a time
+EQUIV_JOBS ?= 1
+EQUIV_TIMEOUT ?= 3600
 mutants-equiv:
-	@python3 scripts/mutant_equiv.py $$(sed 's/#.*//' dv/mutants/equivalent.list)
+	@python3 scripts/mutant_equiv.py --jobs $(EQUIV_JOBS) --timeout $(EQUIV_TIMEOUT) \
+	  $$(sed 's/#.*//' dv/mutants/equivalent.list)
 
 coverage:
 	@bash scripts/run_coverage.sh
