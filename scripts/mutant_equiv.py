@@ -16,6 +16,11 @@ import mutants
 # RAM wrappers that a proof reads as black boxes, unless the mutant is in one
 RAMS = ["shn_ram_1p", "shn_ram_1r1w"]
 
+# Modules proved bit by bit. Joined, the flop copy of the write queue's set
+# images is one partition of 1,565 bits, which had not finished after three
+# minutes, while each of its bits alone takes about a second.
+SPLIT = ["shn_sf_wq"]
+
 
 def read_builds(path=mutants.EQUIVALENT):
     """Build whose packages each listed mutant's proof reads."""
@@ -53,33 +58,54 @@ def write_config(work, row, build, root):
     # Prove all bits of a matched net in one partition. Split bit by bit,
     # the line CAM of the hazard unit alone gives 2,688 partitions, and each
     # one costs a Yosys start.
+    collect = "" if module in SPLIT else "[collect *]\njoin *\n\n"
     config = (f"[gold]\n{read} {work}/gold.f --top {module}\nprep -top {module}\n\n"
               f"[gate]\n{read} {work}/gate.f --top {module}\nprep -top {module}\n\n"
-              "[collect *]\njoin *\n\n"
-              "[strategy sat]\nuse sat\ndepth 5\n")
+              f"{collect}[strategy sat]\nuse sat\ndepth 5\n")
     with open(os.path.join(work, "equiv.eqy"), "w") as handle:
         handle.write(config)
     return module
 
 
-# Process groups of the running proofs, stopped with the script
+# Sessions of the running proofs, stopped with the script
 RUNNING = set()
 RUNNING_LOCK = threading.Lock()
 
 
+def kill_session(session):
+    """Kill every process of a session.
+
+    eqy gives each of its tasks a process group of its own, so a kill of its
+    group would leave make and Yosys running.
+    """
+    for _ in range(3):
+        found = False
+        for entry in os.listdir("/proc"):
+            if not entry.isdigit():
+                continue
+            try:
+                with open(f"/proc/{entry}/stat") as handle:
+                    fields = handle.read().rsplit(")", 1)[1].split()
+                if int(fields[3]) == session:
+                    os.kill(int(entry), signal.SIGKILL)
+                    found = True
+            except (OSError, ValueError, IndexError):
+                pass
+        if not found:
+            return
+        time.sleep(0.2)
+
+
 def stop_proofs(signum, _frame):
     with RUNNING_LOCK:
-        for group in RUNNING:
-            try:
-                os.killpg(group, signal.SIGKILL)
-            except ProcessLookupError:
-                pass
+        for session in RUNNING:
+            kill_session(session)
     print(f"equiv: stopped by signal {signum}", flush=True)
     os._exit(1)
 
 
 def run_eqy(work, timeout):
-    """Run eqy in its own process group and return its exit code, or None on a time-out."""
+    """Run eqy in a session of its own and return its exit code, or None on a time-out."""
     with open(os.path.join(work, "eqy.log"), "w") as log:
         process = subprocess.Popen(["eqy", "-f", "equiv.eqy"], cwd=work, stdout=log,
                                    stderr=subprocess.STDOUT, env=dict(os.environ, TMPDIR="/tmp"),
@@ -89,7 +115,7 @@ def run_eqy(work, timeout):
         try:
             code = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
+            kill_session(process.pid)
             process.wait()
             code = None
         with RUNNING_LOCK:
