@@ -168,7 +168,6 @@ def main():
     signal.signal(signal.SIGTERM, stop_proofs)
     signal.signal(signal.SIGINT, stop_proofs)
 
-    # Take the proofs in list order, which puts the longest first
     builds = read_builds()
     ids = [arg for arg in args.ids if re.fullmatch(r"M\d+", arg)] or list(builds)
     root = os.path.abspath(".")
@@ -178,6 +177,9 @@ def main():
     if missing:
         print(f"equiv: not in the mutant table: {' '.join(missing)}")
         return 1
+
+    # Start the proofs cut bit by bit, which take longest, then the rest in list order
+    ids.sort(key=lambda ident: os.path.basename(rows[ident]["file"])[:-3] not in SPLIT)
 
     # Run the proofs, a few at a time, each eqy on one core
     jobs = max(1, min(args.jobs, len(ids)))
