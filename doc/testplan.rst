@@ -1195,15 +1195,17 @@ Survivors
 A surviving mutant gets a test written from the specification, or is
 proved equivalent to the design. ``make mutants-equiv`` runs eqy on the
 mutated module against the original for every mutant in
-``dv/mutants/equivalent.list``, one proof after the other. Each line of
-that list names the mutant and the build whose packages its proof reads.
+``dv/mutants/equivalent.list``, ``EQUIV_JOBS`` proofs at a time. Each line
+of that list names the mutant and the build whose packages its proof reads.
 A mutant that is neither caught nor proved is listed in
 ``dv/mutants/known_survivors.list`` with its reason.
 
 Both copies are read with ``SYNTHESIS`` defined, so a proof compares the
 logic and leaves the assertions out. eqy matches the nets of the two copies
 by name, cuts the module into partitions between matched nets, and proves
-each partition with its SAT strategy to a depth of 5 cycles. The RAM
+each partition with its SAT strategy to a depth of 5 cycles. Every bit of
+a matched net goes into the same partition, except in the write queue
+(``shn_sf_wq``), which is cut bit by bit. The RAM
 wrappers ``shn_ram_1p`` and ``shn_ram_1r1w`` are read as black boxes, so
 their ports are compared but their arrays are not partitioned bit by bit.
 With the arrays in, the two copies of the set images split the write queue
@@ -1218,18 +1220,31 @@ the formal build, whose filter has 4 sets of one way. The black boxes were
 checked with a copy of the write queue whose other word is read at the
 wrong address, and eqy failed on the partition of that address.
 
-The table gives the proofs of ``make mutants-equiv`` on commit a3a2b16,
-run one at a time on one core each. The ten proofs of the list took 18.4
-minutes together, most of it in M18 (392 s), M56 (172 s) and M39 (136 s).
+Each partition costs one start of Yosys, which is why the bits of a net
+are joined. Cut bit by bit, the proof of M18 has 3,827 partitions, 2,688 of
+them single bits of the hazard unit's line CAM (``addr``), and took 428 s
+on one core (commit ae3c6ba). Joined, the write queue's flop copy of the
+set images is one partition of 1,565 bits, which had not finished after
+three minutes, so that module stays bit by bit.
 
-==== ================= ====== ========== ======
+The table gives the proofs with the partitioning of commit db906b7, run
+one at a time on one core of the shared machine (``make mutants-equiv
+EQUIV_JOBS=1``). The three write queue proofs are cut in the same way, and
+M46 had proved 311 of its partitions when it was stopped at a limit of
+300 s, so M48 and M67 were not timed.
+
+==== ================= ====== ========== ==========
 Row  Module            Build  Partitions Time
-==== ================= ====== ========== ======
-M46  ``shn_sf_wq``     small  111        7 s
-M48  ``shn_sf_wq``     small  111        7 s
-M67  ``shn_sf_wq``     small  111        12 s
-M68  ``shn_sf_pipe``   formal 1,985      198 s
-==== ================= ====== ========== ======
+==== ================= ====== ========== ==========
+M18  ``shn_hazard``    small  130        104 s
+M19  ``shn_snoop``     small  84         30 s
+M21  ``shn_snoop``     small  84         30 s
+M25  ``shn_sf_victim`` small  3          2 s
+M39  ``shn_rsp_rx``    small  54         15 s
+M46  ``shn_sf_wq``     small  1,565      over 300 s
+M56  ``shn_ingress``   small  126        33 s
+M68  ``shn_sf_pipe``   formal 295        30 s
+==== ================= ====== ========== ==========
 
 M67 clears a flag that feeds only the assertion
 ``wq_two_images_per_set_a``. Its proof shows that the logic is unchanged,
@@ -1539,15 +1554,27 @@ CI time
 beside it. Both instrumented builds are compiled at once, and each build's
 tests start as soon as its binary is ready, those of
 ``dv/coverage/long_tests.list`` first, so that no long test starts near the
-end. ``make lint`` and ``make elab`` run while the instrumented tops
-compile. ``make formal`` and ``make mutants-equiv`` start once lint and
-elaboration pass. ``make mutants`` waits for the instrumented builds, so
-that the mutant builds do not compete with them for memory, and the large
-build's unit testbenches are compiled beside it (``make test-build`` on
-the large unit tests alone). The final ``make test`` only runs the unit
-tests and takes over the top-level verdicts. At its end the run prints the
-CPU time of every step it waited for, which tells you how long it would
-take on fewer cores.
+end. ``make formal`` and ``make mutants-equiv`` start with it, because
+the proofs set the length of the run, and ``make lint`` and ``make elab``
+run while the instrumented tops compile. A failed lint or elaboration
+stops the run and every step beside it. ``make mutants`` waits for the
+instrumented builds, so that the mutant builds do not compete with them
+for memory, and the large build's unit testbenches are compiled beside it
+(``make test-build`` on the large unit tests alone). ``make test`` then
+runs in two parts with lists of their own. The unit tests start as soon
+as their testbenches are built, beside the last coverage tests, and the
+top-level tests follow the coverage run and take over its verdicts. The
+run adds up both summaries into one ``N passed, N failed`` line, and a
+part that prints no summary counts as a failure. At its end the run prints
+the CPU time of every step it waited for, which tells you how long it
+would take on fewer cores.
+
+``make mutants-equiv`` runs two eqy proofs at a time in CI
+(``EQUIV_JOBS``, one by default). The write queue proofs, which are cut bit
+by bit and take longest, start first, and the others follow in the order
+of ``dv/mutants/equivalent.list``. A proof that ends without eqy's summary
+of a full proof, or that runs past ``EQUIV_TIMEOUT`` (3,600 s by default),
+fails the step.
 
 No testbench is compiled twice. Each top-level test runs once, on the
 instrumented binary of its build. The small build's unit tests run on the
