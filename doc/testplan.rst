@@ -1569,10 +1569,10 @@ part that prints no summary counts as a failure. At its end the run prints
 the CPU time of every step it waited for, which tells you how long it
 would take on fewer cores.
 
-``make mutants-equiv`` runs two eqy proofs at a time in CI
-(``EQUIV_JOBS``, one by default). The write queue proofs, which are cut bit
-by bit and take longest, start first, and the others follow in the order
-of ``dv/mutants/equivalent.list``. A proof that ends without eqy's summary
+``make mutants-equiv`` runs three eqy proofs at a time in CI
+(``EQUIV_JOBS``, one by default). The three write queue proofs, which are
+cut bit by bit and take longest, start first, and the others follow in the
+order of ``dv/mutants/equivalent.list``. A proof that ends without eqy's summary
 of a full proof, or that runs past ``EQUIV_TIMEOUT`` (3,600 s by default),
 fails the step.
 
