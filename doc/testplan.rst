@@ -1204,8 +1204,7 @@ Both copies are read with ``SYNTHESIS`` defined, so a proof compares the
 logic and leaves the assertions out. eqy matches the nets of the two copies
 by name, cuts the module into partitions between matched nets, and proves
 each partition with its SAT strategy to a depth of 5 cycles. Every bit of
-a matched net goes into the same partition, except in the write queue
-(``shn_sf_wq``), which is cut bit by bit. The RAM
+a matched net goes into the same partition. The RAM
 wrappers ``shn_ram_1p`` and ``shn_ram_1r1w`` are read as black boxes, so
 their ports are compared but their arrays are not partitioned bit by bit.
 With the arrays in, the two copies of the set images split the write queue
@@ -1223,15 +1222,14 @@ wrong address, and eqy failed on the partition of that address.
 Each partition costs one start of Yosys, which is why the bits of a net
 are joined. Cut bit by bit, the proof of M18 has 3,827 partitions, 2,688 of
 them single bits of the hazard unit's line CAM (``addr``), and took 428 s
-on one core (commit ae3c6ba). Joined, the write queue's flop copy of the
-set images is one partition of 1,565 bits, which had not finished after
-three minutes, so that module stays bit by bit.
+on one core (commit ae3c6ba). Cut bit by bit, the write queue's flop copy
+of the set images gives M46 1,565 partitions, of which 311 were proved in
+its first 300 s.
 
-The table gives the proofs with the partitioning of commit db906b7, run
+The table gives the proofs with every bit of a net in one partition, run
 one at a time on one core of the shared machine (``make mutants-equiv
-EQUIV_JOBS=1``). The three write queue proofs are cut in the same way, and
-M46 had proved 311 of its partitions when it was stopped at a limit of
-300 s, so M48 and M67 were not timed.
+EQUIV_JOBS=1`` on commit ccaf572). M48 and M67, on the same module as M46,
+were not timed.
 
 ==== ================= ====== ========== ==========
 Row  Module            Build  Partitions Time
@@ -1241,7 +1239,7 @@ M19  ``shn_snoop``     small  84         30 s
 M21  ``shn_snoop``     small  84         30 s
 M25  ``shn_sf_victim`` small  3          2 s
 M39  ``shn_rsp_rx``    small  54         15 s
-M46  ``shn_sf_wq``     small  1,565      over 300 s
+M46  ``shn_sf_wq``     small  43         229 s
 M56  ``shn_ingress``   small  126        33 s
 M68  ``shn_sf_pipe``   formal 295        30 s
 ==== ================= ====== ========== ==========
@@ -1570,9 +1568,8 @@ the CPU time of every step it waited for, which tells you how long it
 would take on fewer cores.
 
 ``make mutants-equiv`` runs three eqy proofs at a time in CI
-(``EQUIV_JOBS``, one by default). The three write queue proofs, which are
-cut bit by bit and take longest, start first, and the others follow in the
-order of ``dv/mutants/equivalent.list``. A proof that ends without eqy's summary
+(``EQUIV_JOBS``, one by default), in the order of
+``dv/mutants/equivalent.list``. A proof that ends without eqy's summary
 of a full proof, or that runs past ``EQUIV_TIMEOUT`` (3,600 s by default),
 fails the step.
 

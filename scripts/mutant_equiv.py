@@ -16,11 +16,6 @@ import mutants
 # RAM wrappers that a proof reads as black boxes, unless the mutant is in one
 RAMS = ["shn_ram_1p", "shn_ram_1r1w"]
 
-# Modules proved bit by bit. Joined, the flop copy of the write queue's set
-# images is one partition of 1,565 bits, which had not finished after three
-# minutes, while each of its bits alone takes about a second.
-SPLIT = ["shn_sf_wq"]
-
 
 def read_builds(path=mutants.EQUIVALENT):
     """Build whose packages each listed mutant's proof reads."""
@@ -58,10 +53,10 @@ def write_config(work, row, build, root):
     # Prove all bits of a matched net in one partition. Split bit by bit,
     # the line CAM of the hazard unit alone gives 2,688 partitions, and each
     # one costs a Yosys start.
-    collect = "" if module in SPLIT else "[collect *]\njoin *\n\n"
     config = (f"[gold]\n{read} {work}/gold.f --top {module}\nprep -top {module}\n\n"
               f"[gate]\n{read} {work}/gate.f --top {module}\nprep -top {module}\n\n"
-              f"{collect}[strategy sat]\nuse sat\ndepth 5\n")
+              "[collect *]\njoin *\n\n"
+              "[strategy sat]\nuse sat\ndepth 5\n")
     with open(os.path.join(work, "equiv.eqy"), "w") as handle:
         handle.write(config)
     return module
@@ -177,9 +172,6 @@ def main():
     if missing:
         print(f"equiv: not in the mutant table: {' '.join(missing)}")
         return 1
-
-    # Start the proofs cut bit by bit, which take longest, then the rest in list order
-    ids.sort(key=lambda ident: os.path.basename(rows[ident]["file"])[:-3] not in SPLIT)
 
     # Run the proofs, a few at a time, each eqy on one core
     jobs = max(1, min(args.jobs, len(ids)))
