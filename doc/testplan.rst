@@ -1226,10 +1226,11 @@ on one core (commit ae3c6ba). Cut bit by bit, the write queue's flop copy
 of the set images gives M46 1,565 partitions, of which 311 were proved in
 its first 300 s.
 
-The table gives the proofs with every bit of a net in one partition, run
-one at a time on one core of the shared machine (``make mutants-equiv
-EQUIV_JOBS=1`` on commit ccaf572). M48 and M67, on the same module as M46,
-were not timed.
+The table gives the proofs with every bit of a net in one partition, as
+on commit c7ca982, run one at a time on one core of the shared machine
+(``make mutants-equiv EQUIV_JOBS=1`` on commit ccaf572 for M18 to M39, and
+the script of that target for the others). M48 and M67, on the same module
+as M46, were not timed.
 
 ==== ================= ====== ========== ==========
 Row  Module            Build  Partitions Time
