@@ -371,6 +371,13 @@ module shn_comp_head
 
   `include "shn_comp_table.svh"
 
+  // Writes of each tracker
+  logic [NumTrk-1:0] state_posted;
+
+  for (genvar t = 0; t < NumTrk; t++) begin : g_write
+    assign state_posted[t] = u_tracker_table.gen_trk[t].u_trk.state_q.posted;
+  end
+
   // Record of the checker, by name
   logic [NumTrk-1:0] head;
   logic [NumTrk-1:0] displaced;
@@ -406,7 +413,7 @@ module shn_comp_head
 
   // Record of the checker and the harness against the tracker states, and
   // the allocation in the two cycles before its result
-  logic [4:0] record_terms;
+  logic [6:0] record_terms;
 
   always_comb begin
     record_terms[0] = (state_busy & ~busy) != '0 || (busy & ~state_busy) != released ||
@@ -427,6 +434,15 @@ module shn_comp_head
     if (result_due && !(live[result_trk] && !known[result_trk] && !looked[result_trk] &&
                         !released[result_trk] && !(ins1 && ins1_trk == result_trk)))
       record_terms[4] = 1'b1;
+
+    // Keep every lookup state off a tracker with an error, because the hazard
+    // unit and the filter pipeline ignore its request
+    record_terms[5] = (state_busy & state_err & (state_looked | state_pending | state_head)) != '0;
+
+    // Match the open writes to the sent and unposted ones, because a post
+    // without its write would let the tracker go while the arbiter holds it
+    record_terms[6] = (state_busy & (wr_open_q ^ (state_wr_sent & ~state_posted))) != '0 ||
+        (state_busy & state_posted & ~state_wr_sent) != '0;
   end
 
   logic record_bad;
