@@ -489,6 +489,29 @@ Test                         What it shows
                              in class 0 and must get the reserved grant while the CompAck
                              is owed, and its resend must finish only after the CompAck is
                              sent, without the error flag.
+``io_streams_all``           All 16 I/O write streams of a slice at once. The first line of
+                             every stream is held E by an agent whose snoop answers take 40,
+                             100 or 160 cycles, and each stream queues four writes into slice
+                             0, then four into slice 1, the last one rewriting its first line.
+                             The model's commit queue of each slice must hold a write of
+                             every stream at once, a stream must overtake another, and every
+                             stream must commit in order. Then every stream alternates
+                             between the slices, and lines of streams 0, 8 and 15 are read
+                             back.
+``maint_saturated``          A flush and an offboarding of slice 0 started while eight agents
+                             (seven in the small build) stream read misses into it as in
+                             ``perf_stream``. The flush must end within 2,000 cycles and the
+                             offboarding of slice 0 within ``4 x SfSets + 2,000`` cycles, both
+                             while the stream runs. These bounds belong to the test, because
+                             the specification states none. A miss is reported with the
+                             time the operation took once the stream was stopped.
+``offboard_power_down``      Offboarding under random traffic, one slice after the other, so
+                             that the end of each slice is dated exactly by the rise of
+                             ``irq_o``. In the large build a coarse group bit covers the
+                             agent. No snoop may reach the agent at a slice's port from the
+                             cycle of that slice's end on. After both ends the agent stops
+                             answering snoops, the traffic runs 3,000 more cycles and must
+                             drain.
 ``case:<name>``              A case file of ``dv/tests/cases/``, described below.
 ============================ ================================================================
 
