@@ -515,6 +515,10 @@ Test                         What it shows
 ``case:<name>``              A case file of ``dv/tests/cases/``, described below.
 ============================ ================================================================
 
+The testbench with ``io_streams_all``, ``maint_saturated`` and
+``offboard_power_down`` was built in both builds on commit daf042f, but none
+of the three tests has been run yet, so they have no result in either build.
+
 In the ``head_block`` tests each class's reserved tracker and every shared
 tracker of slice 0 hold a read whose R beat the memory keeps back. Then
 ``NumTrk + 4`` more reads are retried, two in each of classes 0 to 2 and
