@@ -339,6 +339,29 @@ counted grants that fix it found DR-18 to DR-23. The rules are given in
        fail one with nothing to resend, and the reference model fails a
        CreditGrant to an agent with no retried request.
 
+Maintenance under load
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 38 8 30 17
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-24
+     - Eight agents streamed read misses into slice 0 of the large build at
+       100% R-channel use, so S0 took a new request in almost every cycle.
+       A flush started then did not end until the stream stopped, and an
+       offboarding stayed in its sweep, because maintenance takes S0 only
+       in a cycle without a new request or replay.
+     - high
+     - None yet. A sustained stream holds off a flush or an offboarding
+       for as long as it lasts.
+     - ``maint_saturated`` (large fails, small passes)
+
 Protocol model
 --------------
 

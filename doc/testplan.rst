@@ -515,9 +515,15 @@ Test                         What it shows
 ``case:<name>``              A case file of ``dv/tests/cases/``, described below.
 ============================ ================================================================
 
-The testbench with ``io_streams_all``, ``maint_saturated`` and
-``offboard_power_down`` was built in both builds on commit daf042f, but none
-of the three tests has been run yet, so they have no result in either build.
+On commit 367f962 ``io_streams_all`` passes in both builds and
+``maint_saturated`` passes in the small build. In the large build
+``maint_saturated`` fails, because at 100% R-channel use the flush ended
+only 453 cycles after the stream stopped and the offboarding of slice 0
+stayed in step 2 until 16,837 cycles after it. ``offboard_power_down``
+sent no snoop to the agent after either slice's end in both builds, but
+fails in both on its check that the agent's dirty lines reached memory,
+whose cause has not been analysed. The three failures are listed in
+``dv/tests/known_failures.list``.
 
 In the ``head_block`` tests each class's reserved tracker and every shared
 tracker of slice 0 hold a read whose R beat the memory keeps back. Then
