@@ -42,3 +42,10 @@ export CORE_UTILIZATION ?= 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.65
+
+# Clock tree
+# Bring the clock in at the middle of an edge, and count the port delays
+# from a reference flop once the tree is built.
+export IO_CONSTRAINTS = $(SHN_ROOT)/syn/clock_pin.tcl
+export PRE_CTS_TCL = $(SHN_ROOT)/syn/port_reference.tcl
+export POST_CTS_TCL = $(SHN_ROOT)/syn/port_reference.tcl
