@@ -35,7 +35,10 @@ export SHN_MACROS = fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39 \
 export ADDITIONAL_LEFS = $(foreach m,$(SHN_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(SHN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+# Keep the halo of the small slice. With 2 um its power grid step stopped
+# on PDN-0179, a channel between two of the same macros too narrow to
+# repair, and the filter pipeline alone holds 72 of them.
+export MACRO_PLACE_HALO = 4 4
 
 # Unit parameters
 # Give the maintenance unit the slice's ten error sources, because its
