@@ -53,6 +53,18 @@ endif
 ifeq ($(SHN_UNIT),shn_egress)
 export CORE_UTILIZATION ?= 20
 endif
+# Leave the maintenance unit room for its hold buffers. Its last run added
+# 4,059 of them to 7,130 cells, and detailed routing still had 3,066
+# violations after its first pass.
+ifeq ($(SHN_UNIT),shn_maint)
+export CORE_UTILIZATION ?= 20
+endif
+# Pack the filter pipeline tighter, because its macros hold 87% of its
+# area and at 30 its core would be 477 um wide. At 40 the macros and their
+# halos cover 55% of the core, as in the whole small slice at 45.
+ifeq ($(SHN_UNIT),shn_sf_pipe)
+export CORE_UTILIZATION ?= 40
+endif
 export CORE_UTILIZATION ?= 30
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
