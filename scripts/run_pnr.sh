@@ -68,6 +68,13 @@ for design in $designs; do
   fi
 
   for unit in $units; do
+    # Let the units already started end first, so that a whole slice runs alone
+    if [ "$unit" = shn_slice ]; then
+      while [ -n "$(jobs -rp)" ]; do
+        wait -n || true
+      done
+    fi
+
     if [ "$unit_jobs" -le 1 ] || [ "$unit" = shn_slice ]; then
       place "$design" "$unit" || failed+=("$design/$unit")
       continue
