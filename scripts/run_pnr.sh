@@ -15,7 +15,7 @@ export NUM_CORES=${NUM_CORES:-4}
 # turn; the report then fails at the first stage that did not run.
 stop=${PNR_STOP:-}
 # UNIT_JOBS places that many units of a listed design at once, each with
-# NUM_CORES threads. A whole slice always runs in the foreground.
+# NUM_CORES threads. A whole slice always runs alone.
 unit_jobs=${UNIT_JOBS:-1}
 
 # Run the flow on one top, time it and report it
