@@ -49,9 +49,10 @@ endif
 
 # Unit floorplan
 # Give a small unit with many ports a lower utilization, so that the die
-# edge has room for its pins.
+# edge has room for its pins. At 20 the 1,992 pins of the egress unit
+# overran the 1,980 pin places of its die.
 ifeq ($(SHN_UNIT),shn_egress)
-export CORE_UTILIZATION ?= 20
+export CORE_UTILIZATION ?= 15
 endif
 # Leave the maintenance unit room for its hold buffers. Its last run added
 # 4,059 of them to 7,130 cells, and detailed routing still had 3,066
