@@ -35,7 +35,10 @@ export SHN_MACROS = fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39 \
 export ADDITIONAL_LEFS = $(foreach m,$(SHN_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(SHN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+# Keep the halo of the small slice. With 2 um its power grid step stopped
+# on PDN-0179, a channel between two of the same macros too narrow to
+# repair, and the filter pipeline alone holds 72 of them.
+export MACRO_PLACE_HALO = 4 4
 
 # Unit parameters
 # Give the maintenance unit the slice's ten error sources, because its
@@ -46,9 +49,22 @@ endif
 
 # Unit floorplan
 # Give a small unit with many ports a lower utilization, so that the die
-# edge has room for its pins.
+# edge has room for its pins. At 20 the 1,992 pins of the egress unit
+# overran the 1,980 pin places of its die.
 ifeq ($(SHN_UNIT),shn_egress)
+export CORE_UTILIZATION ?= 15
+endif
+# Leave the maintenance unit room for its hold buffers. Its last run added
+# 4,059 of them to 7,130 cells, and detailed routing still had 3,066
+# violations after its first pass.
+ifeq ($(SHN_UNIT),shn_maint)
 export CORE_UTILIZATION ?= 20
+endif
+# Pack the filter pipeline tighter, because its macros hold 87% of its
+# area and at 30 its core would be 477 um wide. At 40 the macros and their
+# halos cover 55% of the core, as in the whole small slice at 45.
+ifeq ($(SHN_UNIT),shn_sf_pipe)
+export CORE_UTILIZATION ?= 40
 endif
 export CORE_UTILIZATION ?= 30
 export CORE_ASPECT_RATIO = 1
