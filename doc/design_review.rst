@@ -358,9 +358,10 @@ Maintenance under load
        offboarding stayed in its sweep, because maintenance takes S0 only
        in a cycle without a new request or replay.
      - high
-     - None yet. A sustained stream holds off a flush or an offboarding
-       for as long as it lasts.
-     - ``maint_saturated`` (large fails, small passes)
+     - A maintenance operation that has waited two cycles takes S0 ahead
+       of replays and new requests (microarchitecture, Maintenance). A new
+       request passed over is replayed.
+     - ``maint_saturated``
 
 Protocol model
 --------------

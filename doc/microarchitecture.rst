@@ -617,8 +617,13 @@ Maintenance
 ``shn_maint`` checks each write to ``SHN_FLUSH`` and ``SHN_OFFBOARD`` and
 starts ``shn_maint_ctrl``, which runs one operation at a time. The
 sequencer offers operations to S0 on ``maint_valid``, and S0 takes one
-(``maint_ready``) only in a cycle in which it takes no replay and no new
-request. The filter pipeline registers the operation and takes it from
+(``maint_ready``) in a cycle in which it takes no replay and no new
+request. An operation that has waited two cycles on the port is urgent:
+in its third cycle S0 takes it ahead of a replay and a new request, and
+stays idle if its own set is held. A new request passed over in this way
+is replayed, and a replay waits in its register. A stream of requests
+therefore cannot hold off a flush or an offboarding, and an operation
+waits at most three cycles for S0 while its set is free. The filter pipeline registers the operation and takes it from
 that register, no earlier than in its second cycle on the port, so that
 the compare of its set with the sets in flight starts at flops. The
 operation must therefore hold until it is taken, which costs each one a
@@ -688,7 +693,8 @@ Stage    Work
 ======== ====================================================================
 In       input registers for the replay and the new request.
 S0       arbitration between replay, new request, maintenance and the
-         initialization sweep, in that order, from registers only. A
+         initialization sweep, in that order, from registers only. An
+         urgent maintenance operation goes first (Maintenance). A
          candidate is skipped when an operation in S1 to S5 holds its set,
          when two entries of the write queue hold its set, or when the
          write queue is full and holds its bank.

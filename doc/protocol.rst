@@ -651,7 +651,9 @@ Maintenance
 Software starts a set/way flush or an offboarding through the slice's
 registers, as described in :doc:`interface` (Maintenance operations). Both
 work through filter pipeline operations of the lowest priority, which take
-a cycle only when no replay and no new request is taken. Each such
+a cycle when no replay and no new request is taken, or ahead of both once
+an operation has waited two cycles, so that they progress while traffic
+runs. Each such
 operation reads its set, checks and corrects it as a lookup does, reports
 ``ErrSfSec`` or ``ErrSfDed`` in the same way, and writes the set back. It
 never changes the LRU order.

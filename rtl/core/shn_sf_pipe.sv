@@ -179,6 +179,8 @@ module shn_sf_pipe
   logic                    alloc_ok;
   logic                    wq_stall;
   logic                    maint_ok;
+  logic                    replay_take;
+  logic                    alloc_take;
   sf_op_t                  maint_op;
   logic                    s0_valid;
   sf_op_t                  s0_op;
@@ -212,6 +214,23 @@ module shn_sf_pipe
   always_ff @(posedge clk_i) begin
     maint_q <= maint_i;
   end
+
+  // Give a waiting maintenance operation S0 ahead of replays and new
+  // requests in its third cycle, so that a stream of requests cannot hold
+  // off a flush or an offboarding. The urgency comes from registers, so it
+  // adds no compare to the S0 choice. A new request it passes is replayed.
+  localparam int MaintWaitMax = 2;
+
+  logic [1:0] maint_wait_q;
+  logic       maint_urgent;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) maint_wait_q <= '0;
+    else if (!maint_valid_i || maint_ready_o) maint_wait_q <= '0;
+    else if (maint_seen_q && maint_wait_q != 2'(MaintWaitMax)) maint_wait_q <= maint_wait_q + 1'b1;
+  end
+
+  assign maint_urgent = maint_seen_q && maint_wait_q == 2'(MaintWaitMax);
 
   // Hold a set that is in flight
   always_comb begin
@@ -261,17 +280,21 @@ module shn_sf_pipe
       (alloc_valid_q && !alloc_held && alloc_queued) ||
       (maint_seen_q && !init_busy_q && !maint_held && maint_queued);
 
-  // Take replays first, then the new request, then maintenance
-  assign alloc_spec_taken_o = alloc_ok && !replay_ok;
+  // Take replays first, then the new request, then maintenance, unless
+  // maintenance is urgent. An urgent operation that its set holds back
+  // leaves S0 idle for that cycle.
+  assign replay_take = replay_ok && !maint_urgent;
+  assign alloc_take = alloc_ok && !replay_ok && !maint_urgent;
+  assign alloc_spec_taken_o = alloc_take;
   assign alloc_spec_trk_o = alloc_q.op.trk;
-  assign maint_ready_o = maint_ok && !replay_ok && !alloc_ok;
-  assign s0_valid = replay_ok || alloc_ok || maint_ok;
+  assign maint_ready_o = maint_ok && !replay_take && !alloc_take;
+  assign s0_valid = replay_take || alloc_take || maint_ready_o;
 
   always_comb begin
-    if (replay_ok) begin
+    if (replay_take) begin
       s0_op    = replay_q;
       s0_image = replay_image;
-    end else if (alloc_ok) begin
+    end else if (alloc_take) begin
       s0_op    = alloc_q;
       s0_image = alloc_image;
     end else begin
@@ -286,7 +309,7 @@ module shn_sf_pipe
   // Register what S0 takes in, so that neither the tracker field RAM nor
   // ingress reaches the bank enables. A replay waits in its register until
   // S0 takes it, and a new request is looked up in the next cycle or not at all.
-  assign replay_ready_o = !init_busy_q && (!replay_valid_q || replay_ok);
+  assign replay_ready_o = !init_busy_q && (!replay_valid_q || replay_take);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
