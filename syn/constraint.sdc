@@ -1,12 +1,13 @@
 # Home node timing constraints, 600 MHz
 
-set clock_period 1667
+# The flow reads the period for its ABC pass from a variable of this name
+set clk_period 1667
 set input_max 500
 set input_min 50
 set output_max 500
 set output_min -20
 
-create_clock -name clk -period $clock_period [get_ports clk_i]
+create_clock -name clk -period $clk_period [get_ports clk_i]
 
 # Count port delays from the clock at a reference flop once the layout has
 # a clock tree. The layout's clock tree hook names the flop and reads this
