@@ -75,7 +75,11 @@ export PLACE_DENSITY = 0.60
 # Raise the hold buffer limit of a unit placed alone, because every unit
 # input keeps the slice's minimum input delay and reaches its flops ahead
 # of the clock tree.
-export PRE_CTS_TCL = $(SHN_ROOT)/syn/slice_layout/hold_repair.tcl
+# The clock tree hooks also count the port delays from a reference flop,
+# as for the whole slice.
+export PRE_CTS_TCL = $(SHN_ROOT)/syn/slice_layout/pre_cts.tcl
+export POST_CTS_TCL = $(SHN_ROOT)/syn/port_reference.tcl
+export IO_CONSTRAINTS = $(SHN_ROOT)/syn/clock_pin.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(SHN_ROOT)/syn/slice_layout/hold_repair.tcl
 ifneq ($(SHN_UNIT),shn_slice)
 export SHN_HOLD_BUFFER_PERCENT ?= 100
