@@ -332,6 +332,7 @@ task automatic test_offboard_power_down();
   line_t held0[$];
   line_t held1[$];
   line_t extra[$];
+  line_t private_lines[$];
   data_t dirty0;
   data_t dirty1;
   logic [31:0] enable_saved[Slices];
@@ -342,8 +343,11 @@ task automatic test_offboard_power_down();
   what = "offboard_power_down";
   departing = SfPrecise ? 5 : 9;
   if (!$test$plusargs("TIMEOUT")) timeout = 300000;
+
+  // Start the slice 1 lines at 0x8E00, because every line below 0x8000 belongs to slice 0 and
+  // a search from lower up would return 0x8000 to 0x8002, which are the traffic's own lines.
   pick_lines(0, 4, 3584, held0);
-  pick_lines(1, 3, 3584, held1);
+  pick_lines(1, 3, 'h8E00, held1);
 
   // E, M and S lines in slice 0, E and M in slice 1
   request(departing, ReqReadShared, held0[0]);
@@ -374,6 +378,18 @@ task automatic test_offboard_power_down();
   // random traffic of the other agents, also on lines the agent holds
   extra = '{held0[2], held0[3], held1[0]};
   offb_traffic(departing, extra);
+  private_lines = '{held0[0], held0[1], held1[1]};
+  foreach (private_lines[i])
+    foreach (env.cfg.lines[j])
+      if (env.cfg.lines[j] == private_lines[i])
+        fail($sformatf(
+             "%s: %s of agent %0d is also a traffic line",
+             what,
+             hex_line(
+                 private_lines[i]
+             ),
+             departing
+             ));
   wait_cycles(500);
 
   // leave only the offboarding interrupt enabled, and watch the agent's snoops from now on
@@ -399,9 +415,13 @@ task automatic test_offboard_power_down();
   env.stop_traffic();
   wait_quiet(20000);
 
-  // no snoop to the agent from the edge of each slice's end on
+  // Check the sweep snoops in each slice, because the agent owns a line there that no other
+  // agent touches. Then check no snoop reaches it from the edge of each slice's end on.
   for (int s = 0; s < Slices; s++) begin
-    if (offb_last_snoop[s] >= end_edge[s])
+    if (offb_last_snoop[s] < 0)
+      fail($sformatf(
+           "%s: slice %0d never snooped agent %0d, which owned a line there", what, s, departing));
+    else if (offb_last_snoop[s] >= end_edge[s])
       fail($sformatf(
            "%s: slice %0d snooped agent %0d at edge %0d, its offboarding ended at edge %0d",
            what,
@@ -440,6 +460,18 @@ task automatic test_offboard_power_down();
   end
   if (env.mem_of(held0[1]) != dirty0 || env.mem_of(held1[1]) != dirty1)
     fail($sformatf("%s: a dirty line of agent %0d was not written", what, departing));
+  else
+    note($sformatf(
+         "%s: dirty lines %s and %s of agent %0d reached memory",
+         what,
+         hex_line(
+             held0[1]
+         ),
+         hex_line(
+             held1[1]
+         ),
+         departing
+         ));
 
   // bring the agent back
   env.ag[departing].snp_delay = 0;
