@@ -188,36 +188,38 @@ each is given in `syn/README.rst`.
 ## Known issues
 
 - `make pnr` does not pass, so this is not a release. The whole small
-  slice of commit ef2566e was placed alone on the machine through detailed
-  placement (`PNR_STOP=place make pnr DESIGNS=slice_small`, 7 threads, a
-  45% floorplan) in 42 minutes, with -1,884.6 ps of setup slack at WC
-  after detailed placement (-2,059.3 ps after global placement, -1,900.2 ps
-  after resizing) and 1,285 failing endpoints. These figures come before
-  the flow's timing repair, which runs after clock tree synthesis. Most of
-  the worst endpoints start at the write queue's register file macros,
-  whose output pins drive up to 140 fF of wire with no buffer near the
-  macro: the queued image read into the S2 check (-1,884.6 ps) and the
-  head and other words into the bank write data (-1,106.4 ps and
-  -465.9 ps). The S2 read now comes from a flop copy of the queued images,
-  and the grant path (-75.5 ps) was restructured by the counted grants.
-  That RTL was not placed. Open: the register files and the bank write
-  select register (-228.1 ps) into the bank write data, the active mask
-  of the maintenance block through the head decision of ingress
-  (-71.5 ps, kept there because a buffered read of the departing agent
-  must be refused at the head), the eviction engine's valid into the
-  writeback buffer compare (-65.7 ps) and the bank read data into S3
-  (-35.9 ps). No full layout of the whole slice ran, and no unit of the
-  large layout build was placed (see the synthesis and layout guide,
-  Results of this release).
-- The large build misses 600 MHz before placement. The flat synthesis of
-  commit 8bb2c9f (`SYNTH_BY_UNIT=0 make synth BUILD=large`, 328,284 cells,
-  47,397 flops, 51 minutes beside the CI run) gives -82.5 ps. Every one of
-  its worst paths runs from the filter pipeline's S4 operation register
-  (`s4_op_q`) into the hazard unit's `wake_pending_q`, the wake-up of the
-  entries that wait on an S4 result. The flat run of commit 872d082, one
-  step earlier, gave -51.1 ps from the class of the ingress input register
-  through the resend match into the grant counts (`grant_shared_q`). The
-  grant path, which set -292.4 ps on commit 87314bc, no longer fails.
+  slice of commit ae3c6ba ran through the full flow alone on the machine
+  (`make pnr DESIGNS=slice_small`, 7 threads, a 45% floorplan), beside one
+  single-threaded job at a time. It was stopped after 1 hour 43 minutes in
+  global routing, which was still removing overflow (iteration 8 of 30,
+  mostly on nets of the filter pipeline), so that the machine could place
+  units of the layout build. After detailed placement the worst setup
+  slack at WC was -457.7 ps, from the filter pipeline's per-bank write
+  select register through about 18 buffers of wire into a bank's write
+  data. After clock tree synthesis and timing repair it was -694.4 ps
+  setup and -1,042.4 ps hold, with 2,183 failing setup endpoints and
+  10,302 hold violations. Most of these are port paths: the clock tree
+  took about 1,020 ps from `clk_i`, whose pin sat at a corner of the die,
+  while the port delays of `syn/constraint.sdc` counted from the edge at
+  `clk_i`, so every output carried the tree's insertion delay and every
+  input failed hold by it. The worst path between registers was -411.9 ps
+  (the same write select). Three changes follow on this RTL, none of them
+  placed yet. The write queue holds its images in one flop array, and
+  each bank takes its write data from a write word register of its own,
+  so neither a register file macro nor the write select register drives
+  the bank write data. After clock tree synthesis the port delays count
+  from the clock at the flop of median latency, and `clk_i` is placed in
+  the middle of an edge (synthesis and layout guide, Port timing after
+  clock tree synthesis). On the same placement, clock tree runs without
+  repair gave -9.1 ps setup from inputs, +72.7 ps to outputs and
+  -112.2 ps hold from inputs at WC, and 226 ps less insertion delay. The
+  layout synthesis now passes the 1,667 ps period to ABC, which it did not
+  find in the constraints before. Other families named after placement
+  of earlier RTL stay open: the active mask of the maintenance block
+  through the head decision of ingress (-71.5 ps, kept there because a
+  buffered read of the departing agent must be refused at the head), the
+  eviction engine's valid into the writeback buffer compare (-65.7 ps) and
+  the bank read data into S3 (-35.9 ps).
 - Synthesis copies that carry `keep` are merged when their inputs are the
   same, because the slang front end of Yosys drops the attribute. The
   per-column request registers of the filter banks therefore end up as one
@@ -306,13 +308,17 @@ each is given in `syn/README.rst`.
   step 6. On the tracker table, with the hazard unit's outputs held to the
   port rules that the hazard proof establishes, the check that a tracker
   starts a lookup, a snoop job or a memory access only at the head of its
-  chain (`shn_comp_head`) is undecided. Carried over from the line
-  harness, the tracker table's invariants let abc pdr prove six of its
-  eight properties by frame 11, and the write and arbiter properties were
-  still open at frame 15 when it stopped at 600 s. One try of k-induction
-  at depth 6 (smtbmc yices) failed its induction step on a start state
-  that cannot be reached, a tracker with an error and a pending read, which
-  no invariant yet excludes.
+  chain (`shn_comp_head`) is undecided. Two invariants were added
+  after the first induction attempt, each passing BMC from reset: a busy
+  tracker with an error has no lookup and no head flag, and a tracker is
+  posted only after its write was sent. With them, k-induction at depth 6
+  (smtbmc yices) still fails its induction step, now on a start state in
+  which the write arbiter's output register holds a tracker that owes no
+  write, and abc pdr proves five of the eight properties within 110 s
+  (the write, arbiter and record properties were still open in frames 13
+  to 15 when it stopped at 300 s). These were the two attempts at closing
+  it. In every failed induction run yices stopped with an internal error
+  after writing the trace, so sby reports ERROR instead of FAIL.
   Both sets of checks also run as concurrent assertions bound into the
   hazard unit and tracker table testbenches, which pass.
   Both filter agreement harnesses pass BMC to depth 18 from reset, and
@@ -345,20 +351,12 @@ each is given in `syn/README.rst`.
   each payload masked by its valid, and a whole-pipeline eqy proof of that
   did not finish in two minutes. M32 left the table, because its line
   moved into the shared round-robin function, where M59 plants the same
-  fault. `make mutants-equiv` proves M18, M19, M21, M25, M39, M46, M48,
-  M56 and M67 equivalent on the small build's parameters and M68 on the
-  formal build's, each with the RAM wrappers read as black boxes whose
-  ports are compared. M67 changes only the input of an assertion, which
+  fault. `make mutants-equiv` proves M18, M19, M21, M25, M39 and M56
+  equivalent on the small build's parameters and M46, M48, M67 and M68 on
+  the formal build's, each with the RAM wrappers read as black boxes whose
+  ports are compared, and every bit of a matched net in one partition. M67 changes only the input of an assertion, which
   synthesis removes, so its proof does not show that the queue never holds
   three images of one set.
-- The write queue holds each queued image twice: in its register files,
-  from which the drains write the banks, and in a flop copy, from which S2
-  reads a queued image. The copy keeps the register file macros out of the
-  S2 check, which failed by 1,884.6 ps after placement, and costs about
-  5,800 flops in the small build. One flop array in place of both register
-  files would also take the register files out of the bank write data, and
-  needs the image checkers of the filter pipeline testbench and of the
-  formal harnesses moved to it.
 - The protocol model (`make model`) passes only as four cut-down variants,
   which the specification's design review (Model variants) describes. No
   variant combines three caching agents with filter evictions, so that
