@@ -509,9 +509,11 @@ Test                         What it shows
                              that the end of each slice is dated exactly by the rise of
                              ``irq_o``. In the large build a coarse group bit covers the
                              agent. No snoop may reach the agent at a slice's port from the
-                             cycle of that slice's end on. After both ends the agent stops
-                             answering snoops, the traffic runs 3,000 more cycles and must
-                             drain.
+                             cycle of that slice's end on. The agent owns a dirty line in
+                             each slice that is not one of the traffic's lines, so each
+                             slice must snoop it and both lines must reach memory. After
+                             both ends the agent stops answering snoops, the traffic runs
+                             3,000 more cycles and must drain.
 ``case:<name>``              A case file of ``dv/tests/cases/``, described below.
 ============================ ================================================================
 
@@ -519,11 +521,12 @@ On commit 367f962 ``io_streams_all`` passes in both builds and
 ``maint_saturated`` passes in the small build. In the large build
 ``maint_saturated`` fails, because at 100% R-channel use the flush ended
 only 453 cycles after the stream stopped and the offboarding of slice 0
-stayed in step 2 until 16,837 cycles after it. ``offboard_power_down``
-sent no snoop to the agent after either slice's end in both builds, but
-fails in both on its check that the agent's dirty lines reached memory,
-whose cause has not been analysed. The three failures are listed in
-``dv/tests/known_failures.list``.
+stayed in step 2 until 16,837 cycles after it. This failure is listed in
+``dv/tests/known_failures.list``. ``offboard_power_down`` passes in both
+builds on commit 43806a6. On its first commit it failed its memory check,
+because the agent's slice 1 lines were also the traffic's lines, and the
+other agents took the dirty line away and rewrote it before the
+offboarding started.
 
 In the ``head_block`` tests each class's reserved tracker and every shared
 tracker of slice 0 hold a read whose R beat the memory keeps back. Then
