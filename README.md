@@ -176,7 +176,7 @@ each is given in `syn/README.rst`.
 | Worst setup slack at 600 MHz, before placement | 0 or more | +136.1 ps (commit 8bb2c9f) | +52.0 ps (commit 17f604a) | `make synth` (`SYNTH_BY_UNIT=0`) |
 | Cells, flops, RAM macros, one slice, flat | about 60,000 cells to route whole | **153,076**, 25,647, 116 (commit 8bb2c9f) | **332,271** cells, 47,397 flops, 234 macros (commit 17f604a) | `make synth` (`SYNTH_BY_UNIT=0`) |
 | Gate-level run of the synthesized netlist from X | passes | passes on the flat netlist of commit 8bb2c9f (153,076 cells), every control output known after reset | | `scripts/run_gls.sh` |
-| Layout | every net routed, no DRC error, no negative slack at WC and BC | **not finished**: the whole slice of commit ae3c6ba ran alone on the machine and was stopped in global routing after 1 h 43 min; after clock tree synthesis and repair -694.4 ps setup and -1,042.4 ps hold at WC, mostly port paths carrying the clock tree's insertion delay (-411.9 ps between registers); the write queue, the port reference and the clock pin that follow were not placed | unit by unit: see the synthesis and layout guide | `make pnr` |
+| Layout | every net routed, no DRC error, no negative slack at WC and BC | **not finished**: the whole slice of commit ae3c6ba ran alone on the machine and was stopped in global routing after 1 h 43 min; after clock tree synthesis and repair -694.4 ps setup and -1,042.4 ps hold at WC, mostly port paths carrying the clock tree's insertion delay (-411.9 ps between registers); the write queue, the port reference and the clock pin that follow were not placed | unit by unit: **3 of 12 pass** (`shn_rsp_rx`, `shn_maint`, `shn_egress`, commit 07cb23b); `shn_snoop` and `shn_databuf` were stopped in routing, seven units were not placed | `make pnr` (`DESIGNS=slice_layout UNITS=...`) |
 | Coverage of the design | 90% line and branch | 99.5% line, 98.3% branch, 95.7% toggle (110 top-level tests) | 99.5% line, 98.2% branch, 96.2% toggle (106 top-level tests) | `make coverage` (Verilator's statement blocks, commit 8bb2c9f) |
 | Cover points of the test plan | every bin hit, or excluded with its reason | 119 of 119 bins hit in both builds together, none excluded (commit 8bb2c9f) | | `make coverage` |
 | Mutants of the table | every one killed, proved equivalent or one of at most two waived | 79 rows: 69 killed, 9 proved equivalent (M18, M19, M21, M25, M39, M46, M48, M67, M68), 1 waived (M71); M56, on the list of `make mutants-equiv` and proved equivalent by it, is now also killed by an assertion of the ingress unit test; 12.3 minutes in CI (commit 8bb2c9f) | | `make mutants`, `make mutants-equiv` |
