@@ -104,12 +104,12 @@ The specification is in `doc/` (start at `doc/index.rst`).
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the large, small, layout and formal builds |
 | `make elab` | Yosys elaboration of both product builds; fails on a latch, loop, undriven or multiply driven net |
-| `make test` | every unit and top-level test in `dv/tests/tests.list`, ending with an `N passed, N failed` line; with `REUSE_COVERAGE=1` it takes a top-level test's verdict from the last `make coverage` run when that run's binary is up to date, and with `REUSE_MUTANTS=1` it runs a unit test on the unmutated binary of the last `make mutants` when that run copied the same sources |
+| `make test` | every unit and top-level test in `dv/tests/tests.list`, ending with an `N passed, N failed` line; with `REUSE_COVERAGE=1` it takes a top-level test's verdict from the last `make coverage` run when that run's binary is up to date, and with `REUSE_MUTANTS=1` it runs a unit test on the unmutated binary of the last `make mutants` when that run copied the same sources; `JOBS` also bounds the testbench builds, each list keeps its logs and verdicts in `build/logs/<list>/` and `build/results/<list>/`, and a second run of the same list in one build folder is refused |
 | `make test-build` | the testbenches that `make test` with the same options needs, without running a test |
 | `make formal` | the SymbiYosys proofs and their concurrent forms in Verilator; fails on any failed or undecided task not listed in `formal/known_failures.list` |
 | `make mutants` | every row of `dv/mutants/mutants.tsv`, each on a copy: its unit test, then its top-level tests and `dv/mutants/smoke.list` if the row names them; fails on a survivor that is not proved equivalent, and on any build error, time-out or test that fails unmutated |
 | `make mutants-all` | `make mutants` with no unit filter (`MUTANT_UNITS` picks units) |
-| `make mutants-equiv` | the eqy proofs of the mutants listed in `dv/mutants/equivalent.list` |
+| `make mutants-equiv` | the eqy proofs of the mutants listed in `dv/mutants/equivalent.list`, `EQUIV_JOBS` at a time, each with all bits of a matched net in one partition; fails on a proof that does not end in equivalence or runs past `EQUIV_TIMEOUT` (3,600 s) |
 | `make coverage` | line, branch and toggle coverage of the top-level tests of both builds by module, each build alone and both merged, failing below 90% line or branch in any of them, and the test plan's cover points from the same runs, failing on any bin without a hit that is not excluded in `dv/coverage/cover_exclusions.list` (`COVERAGE_BUILDS` picks the builds) |
 | `make model` | the rumur protocol and filter-pipeline models (outside CI) |
 | `make synth` | synthesis and timing of the full-size builds, with a table by unit; `SYNTH_TOP` synthesizes one unit alone (outside CI) |
@@ -124,18 +124,20 @@ longest tests take the longest. The top-level testbench is compiled at
 and the unit testbenches at `-O0`. Both instrumented tops are compiled at
 once, each with half of the cores,
 and the tests of a build start as soon as its binary is ready, those listed
-in `dv/coverage/long_tests.list` first. `make lint` and `make elab` run
-beside the builds. `make formal` then starts with a slot for every core but
-two, and `make mutants-equiv` runs beside it. Once the instrumented builds
+in `dv/coverage/long_tests.list` first. `make formal`, with a slot for every core but
+two, and `make mutants-equiv`, three proofs at a time, start with it, and
+`make lint` and `make elab` run beside the builds. Once the instrumented builds
 are done, `make mutants` runs, and `make test-build` compiles the large
 build's unit testbenches beside it, because `make mutants` builds only the
 small build's ones unmutated. The proofs run at
 the priority of the simulations (`NICE=0`), because their limits are
-wall-clock times. `make test REUSE_COVERAGE=1 REUSE_MUTANTS=1` comes last.
-It takes each top-level verdict from the coverage run, so every top-level
-test runs once, and it runs the small build's unit tests on the unmutated
-binaries of `make mutants`, which are compiled with `--output-groups 0
--fno-dfg`. Nothing is kept from one run to the next. The run ends with the
+wall-clock times. `make test` runs in two parts. The unit tests
+(`REUSE_MUTANTS=1`) start as soon as their testbenches are built, and run
+the small build's unit tests on the unmutated binaries of `make mutants`,
+which are compiled with `--output-groups 0 -fno-dfg`. The top-level tests
+(`REUSE_COVERAGE=1`) follow the coverage run and take its verdicts, so
+every top-level test runs once. The run adds both summaries into one
+line. Nothing is kept from one run to the next. The run ends with the
 CPU time of every step it waited for, from which you can estimate its
 length on fewer cores.
 
