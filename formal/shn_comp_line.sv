@@ -346,10 +346,13 @@ module shn_comp_line
 
   // Decide only a tracker with a lookup in flight. Act on a speculative
   // lookup only while the tracker is not chained, and on a replay only while
-  // the tracker has not waited since it was handed over.
+  // the tracker has not waited since it was handed over. Never act on the
+  // line of an eviction in the hazard unit's insert stage, because the victim
+  // left the same set at most two cycles before.
   assign dec_valid = dec_go_i && pending_q[dec_i.trk] &&
-      (dec_i.retry || (spec_op_q[dec_i.trk] ? !hz_chained[dec_i.trk] :
-                       !stale_q[dec_i.trk] && !hz_waiting[dec_i.trk]));
+      (dec_i.retry || ((spec_op_q[dec_i.trk] ? !hz_chained[dec_i.trk] :
+                        !stale_q[dec_i.trk] && !hz_waiting[dec_i.trk]) &&
+                       !(evict_ins_last_q && evict_ins_last_addr_q == u_hazard.trk_addr_q[dec_i.trk])));
 
   // Complete only a memory read that the tracker has sent, never in the
   // cycle its R beat is announced, and pass its data straight to the
