@@ -373,17 +373,20 @@ each is given in `syn/README.rst`.
   an agent that breaks agent rule 5, which `owner_rerequest` does on
   purpose.
 - `.ci/run` misses the aim of half an hour, but is within 45 minutes. Its
-  run on a clean clone of commit 8bb2c9f with an empty HOME passed in 44 minutes 52 s on 8 cores, with
-  two flat syntheses of the same commit (one core each) beside it, and
-  used 200 minutes 41 s of CPU time. `make lint` and `make elab` took 25 s, the two
-  instrumented builds 10 minutes 1 s, `make mutants` 12 minutes 22 s (79
-  rows: 69 killed, 9 proved equivalent, 1 waived), `make coverage` 28
-  minutes 15 s (99.5% line and at least 98.2% branch in each build and
-  merged, 119 of 119 cover bins), `make formal` 29 minutes 38 s (every
-  task passed or listed) and the final `make test` 1 minute 48 s (249
-  passed, 0 failed, and the 2 listed known failures). `make
-  mutants-equiv` ran last, one proof at a time beside the rest, and set
-  the end of the run.
+  run on a clean clone of commit 6b44ba8 with an empty HOME took 26 minutes
+  54 s on 8 cores, with two flat syntheses (one core each) beside it, and
+  used 173 minutes 41 s of CPU time. Lint and elaboration took 59 s, the
+  instrumented builds 9 minutes 34 s, `make mutants` 11 minutes 38 s (69
+  killed, 9 equivalent, 1 waived), `make mutants-equiv` 109 s (10 of 10
+  equivalent), `make coverage` 26 minutes 53 s (99.5% line, at least 98.1%
+  branch, 119 of 119 bins) and `make test` 255 passed, 0 failed, with the
+  two listed known failures. `make formal` failed on one task: the
+  Verilator run of the line harness fired the hazard unit's new assertion
+  `lookup_apart_from_evict_a`, because the harness let a lookup name the
+  line of an eviction in the insert stage. Commit 377b778 constrains the
+  harness as the hazard harness is constrained, and that task and the
+  harness's cover task were run again alone and pass. The whole run was
+  not repeated on 377b778.
 - The RAM wrappers' assertions are not disabled during reset, so a unit
   testbench that holds reset low from time 0 without a clock edge sees
   `raddr_in_range_a` fire on random initial values. The testbenches drive
