@@ -518,12 +518,10 @@ Test                         What it shows
 ``case:<name>``              A case file of ``dv/tests/cases/``, described below.
 ============================ ================================================================
 
-On commit 367f962 ``io_streams_all`` passes in both builds and
-``maint_saturated`` passes in the small build. In the large build
-``maint_saturated`` fails, because at 100% R-channel use the flush ended
-only 453 cycles after the stream stopped and the offboarding of slice 0
-stayed in step 2 until 16,837 cycles after it. This failure is listed in
-``dv/tests/known_failures.list``. ``offboard_power_down`` passes in both
+``io_streams_all`` and ``maint_saturated`` pass in both builds. Before a
+waiting maintenance operation took S0 ahead of new requests, the large
+build's ``maint_saturated`` failed, because at 100% R-channel use the flush
+ended only 453 cycles after the stream stopped. ``offboard_power_down`` passes in both
 builds on commit 43806a6. On its first commit it failed its memory check,
 because the agent's slice 1 lines were also the traffic's lines, and the
 other agents took the dirty line away and rewrote it before the
