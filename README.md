@@ -175,8 +175,8 @@ each is given in `syn/README.rst`.
 | One line hammered with ReadUnique for 20,000 cycles, completions per agent max minus min | at most 1, no request retried twice | 1 | 1 | `make test` (`top perf_hammer`) |
 | The same with the trackers exhausted by background reads | at most 1, no request retried twice | 1, with 3,404 RetryAck and CreditGrant | 1, with 5,245 RetryAck and CreditGrant | `make test` (`top hammer_retry`) |
 | Writes of one I/O stream in flight at once (150-cycle snoop answers) | at least 8 (test plan) | 13 | 13 | `make test` (`top io_stream_rate`) |
-| Worst setup slack at 600 MHz, before placement | 0 or more | +136.1 ps (commit 8bb2c9f) | +52.0 ps (commit 17f604a) | `make synth` (`SYNTH_BY_UNIT=0`) |
-| Cells, flops, RAM macros, one slice, flat | about 60,000 cells to route whole | **153,076**, 25,647, 116 (commit 8bb2c9f) | **332,271** cells, 47,397 flops, 234 macros (commit 17f604a) | `make synth` (`SYNTH_BY_UNIT=0`) |
+| Worst setup slack at 600 MHz, before placement | 0 or more | +33.4 ps (commit 9b641fc) | +52.0 ps (commit 17f604a) | `make synth` (`SYNTH_BY_UNIT=0`) |
+| Cells, flops, RAM macros, one slice, flat | about 60,000 cells to route whole | **172,166**, 29,474, 74 (commit 9b641fc) | **332,271** cells, 47,397 flops, 234 macros (commit 17f604a) | `make synth` (`SYNTH_BY_UNIT=0`) |
 | Gate-level run of the synthesized netlist from X | passes | passes on the flat netlist of commit 8bb2c9f (153,076 cells), every control output known after reset | | `scripts/run_gls.sh` |
 | Layout | every net routed, no DRC error, no negative slack at WC and BC | **not finished**: the whole slice of commit ae3c6ba ran alone on the machine and was stopped in global routing after 1 h 43 min; after clock tree synthesis and repair -694.4 ps setup and -1,042.4 ps hold at WC, mostly port paths carrying the clock tree's insertion delay (-411.9 ps between registers); the write queue, the port reference and the clock pin that follow were not placed | unit by unit: **3 of 12 pass** (`shn_rsp_rx`, `shn_maint`, `shn_egress`, commit 07cb23b); `shn_snoop` and `shn_databuf` were stopped in routing, seven units were not placed | `make pnr` (`DESIGNS=slice_layout UNITS=...`) |
 | Coverage of the design | 90% line and branch | 99.5% line, 98.3% branch, 95.7% toggle (110 top-level tests) | 99.5% line, 98.2% branch, 96.2% toggle (106 top-level tests) | `make coverage` (Verilator's statement blocks, commit 8bb2c9f) |
