@@ -128,6 +128,17 @@ on ``hz_rereport``, a port of its own, so that allocations in every cycle
 cannot hold the report back, and it sends no wake for that tracker before
 the report.
 
+The hazard unit places an eviction entry by the lookups recorded up to the
+cycle before its insert stage. A lookup acted on in that same cycle is not
+seen, because the filter decision arrives too late to feed the chain update.
+The filter pipeline guarantees that a lookup never names the line of an
+eviction in the hazard unit's insert stage. The victim and that line share a
+set, and the pipeline holds a set from S1 to S5, so no lookup on the set is
+decided in that cycle. Without this rule the entry would go ahead of a
+tracker that has already acted on its filter decision, and the tracker and
+the back-invalidation would both work on the line. The hazard unit checks
+the rule with the assertion ``lookup_apart_from_evict_a``.
+
 Release and wake-up
 ~~~~~~~~~~~~~~~~~~~
 
