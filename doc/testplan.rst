@@ -518,11 +518,11 @@ Test                         What it shows
 ``case:<name>``              A case file of ``dv/tests/cases/``, described below.
 ============================ ================================================================
 
-``io_streams_all`` and ``maint_saturated`` pass in both builds. Before a
-waiting maintenance operation took S0 ahead of new requests, the large
-build's ``maint_saturated`` failed, because at 100% R-channel use the flush
-ended only 453 cycles after the stream stopped. ``offboard_power_down`` passes in both
-builds on commit 43806a6. On its first commit it failed its memory check,
+On commit 9b641fc ``io_streams_all`` and ``maint_saturated`` pass in both
+builds (``make test``). Before a waiting maintenance operation took S0 ahead
+of new requests, the large build's ``maint_saturated`` failed, because at
+100% R-channel use the flush ended only 453 cycles after the stream stopped.
+``offboard_power_down`` passes in both builds on commit 43806a6. On its first commit it failed its memory check,
 because the agent's slice 1 lines were also the traffic's lines, and the
 other agents took the dirty line away and rewrote it before the
 offboarding started.
