@@ -348,21 +348,22 @@ RetryAck, DataReq, Comp and CompData and never interprets it.
 
 The state granted to a requester is:
 
-====================================== =========================================
-Request and data source                ``state``
-====================================== =========================================
-ReadShared, from memory on I           E
-ReadShared, from memory on S           S
-ReadShared, after a forwarding snoop   S
-ReadUnique, from memory                E
-ReadUnique, forwarded by SnpUniqueFwd  E, or M when the owner held it dirty
-CleanUnique, Comp                      M
-ReadOnce                               I
-Atomic                                 I
-WriteBack, Evict                       I
-WriteFull, WritePartial                I
-any request answered with ``err``      I
-====================================== =========================================
+========================================= =========================================
+Request and data source                   ``state``
+========================================= =========================================
+ReadShared, from memory on I              E
+ReadShared, from memory on S              S
+ReadShared, after a forwarding snoop      S
+ReadUnique, from memory                   E
+ReadUnique, forwarded by SnpUniqueFwd     E, or M when the owner held it dirty
+CleanUnique, Comp                         M
+ReadOnce                                  I
+Atomic                                    I
+WriteBack, Evict                          I
+WriteFull, WritePartial                   I
+a request with a request error (Errors)   I
+a read whose memory read failed           the state of its row above, with ``err``
+========================================= =========================================
 
 A caching requester sends CompAck for ReadShared, ReadUnique and
 CleanUnique, also when the answer carried ``err``. No other request is
