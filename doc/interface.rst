@@ -251,8 +251,8 @@ Field           Large  Small  Meaning
 ``src``         7      5      sending node
 ``tgt``         7      5      receiving node
 ``txn``         8      8      transaction ID of the receiver
-``dbid``        8      8      home transaction ID, carried back in CompAck or
-                              WriteData
+``dbid``        8      8      home transaction ID, which the agent returns in
+                              ``txn`` of CompAck or WriteData
 ``state``       3      3      cache state (``cstate_e``)
 ``fwd``         1      1      the snooped agent forwarded the line
 ``err``         1      1      error flag
@@ -270,7 +270,8 @@ Field           Large  Small  Meaning
 ``src``         7      5      sending node
 ``tgt``         7      5      receiving node
 ``txn``         8      8      transaction ID of the receiver
-``dbid``        8      8      home transaction ID, carried back in CompAck
+``dbid``        8      8      home transaction ID, which the agent returns in
+                              ``txn`` of CompAck
 ``state``       3      3      cache state (``cstate_e``)
 ``dirty``       1      1      the line differs from memory
 ``err``         1      1      error flag
