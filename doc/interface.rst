@@ -714,10 +714,13 @@ agent down only when it also has no request of its own outstanding, that
 is, every request it sent has received its Comp or CompData.
 
 To bring an agent back, first make sure that its caches hold no line (it
-was powered down or reset after its offboarding ended), then set its bit in
-``SHN_ACTIVE_LO`` or ``SHN_ACTIVE_HI`` in every slice, and only then let it
-send requests. A request that reaches a slice before its bit is set there
-is answered with the error flag.
+was powered down or reset after its offboarding ended). Power the agent up
+before you set its bit, because a slice can snoop it from then on. A
+transaction that is already under way can send it the SnpInv of a coarse
+group bit (large build), and the agent must answer it like any other snoop,
+with SnpResp I. Then set its bit in ``SHN_ACTIVE_LO`` or ``SHN_ACTIVE_HI``
+in every slice, and only then let it send requests. A request that reaches
+a slice before its bit is set there is answered with the error flag.
 
 Reset
 -----
@@ -962,5 +965,7 @@ Where requests meet
    * - APB and fabric traffic
      - Independent, apart from the effect of the active mask and of a
        running offboarding on later requests and snoops. A change of the
-       active mask applies to requests that reach the REQ port after the
-       write, and for a request already in the REQ buffer the order is free.
+       active mask applies to every snoop sent after the write, also for a
+       transaction that looked up before it, and to every request that
+       reaches the REQ port after it. For a request already in the REQ
+       buffer the order is free.
