@@ -480,8 +480,11 @@ request, so it can be sent before any tracker is free. The order and
 pools of the grants are given in :doc:`protocol` (Retry and credit grant).
 
 A request with ``allow_retry`` clear is a resend when its agent and class
-have a CreditGrant outstanding, and it uses up one of them. A resend is
-never retried. It waits at the head of the REQ buffer until a tracker of
+have a grant outstanding, and it uses up one of them. A grant is
+outstanding from the cycle in which the home decides it, which can be
+before its CreditGrant leaves on RSP. A request with ``allow_retry`` clear
+that reaches the REQ port in between is also taken as the resend. A resend
+is never retried. It waits at the head of the REQ buffer until a tracker of
 the pool that its grant counted on is free, and holds back the requests
 behind it meanwhile.
 
