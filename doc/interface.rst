@@ -425,6 +425,10 @@ The home relies on the agents to behave as follows. Rules 2, 5 and 8 to 12
 amend the architecture (Fabric interface). Rule 5 lets an agent drop a clean
 E line silently, because a mandatory Evict would cost a second request and a
 second filter operation per streaming read and hold R-channel use near 50%.
+Rule 6 is needed because the home looks up a read or CleanUnique from the
+recorded owner as if that owner had dropped a clean E line, and serves it
+from memory. A second request sent while the first was outstanding would get
+stale data if the agent had written the line that the first granted it.
 Rule 8 closes a hole in which a copy dropped during an upgrade lost the only
 dirty data. Rule 9 is needed because a write or an Atomic never snoops its
 own requester. Rules 10 to 12 keep every busy tracker able to complete, on
@@ -447,8 +451,10 @@ which the progress of the requests at the REQ head rests (Retry and grant).
 5. S and E lines may be dropped silently. M and O lines leave only by
    WriteBack. An E line may also leave by Evict.
 6. An agent never requests a line that it owns (E, M or O) or has a
-   WriteBack or Evict outstanding for. An agent sends WriteData only after
-   DataReq, and always sends it once DataReq has arrived.
+   WriteBack or Evict outstanding for. A caching agent never sends a
+   request for a line while another of its requests for that line is
+   outstanding. An agent sends WriteData only after DataReq, and always
+   sends it once DataReq has arrived.
 7. An I/O agent issues write N of a stream only after write N-1 of that
    stream was accepted (answered with anything but RetryAck). Across slices
    it orders a stream by waiting for Comp.
@@ -890,8 +896,8 @@ Where requests meet
    * - different lines
      - Independent. Completion order is free.
    * - one agent, two requests
-     - Independent unless they are on one line, in which case they are
-       ordered as above.
+     - Independent when they are on different lines. On one line, only the
+       I/O agent can have two, and they are ordered as above.
    * - a snoop and a request of the snooped agent
      - The agent answers the snoop while its request waits (agent rule 1).
        Between CompData or Comp of a request and the arrival of its CompAck
