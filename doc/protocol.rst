@@ -69,6 +69,11 @@ architecture (Directory state), in which a group bit covering the owner
 would have sent it SnpInv, destroying its dirty data in the first phase of
 a ReadUnique on O or before SnpCleanInv.
 
+A recorded owner whose active bit is clear is not snooped either, and the
+transaction goes on as if that owner had answered SnpResp I without the
+line (Forwarding without data). Such an owner is left when an agent drops
+a clean E line silently and its bit is then cleared directly.
+
 Transactions
 ------------
 
