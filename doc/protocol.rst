@@ -120,11 +120,13 @@ WritePartial     E or O                SnpCleanInv to the owner, SnpInv  Comp, a
 
 Any request but WriteBack and Evict from the agent recorded as owner is
 looked up as if that owner were absent. An entry in E is then treated as I,
-and an entry in O as S with the same sharers. WriteBack and Evict see the
-owner as recorded. The agent can only have dropped a clean E line silently,
-so memory is current. This and the silent drop of E lines amend the
-architecture (Fabric interface, rule 5), because a mandatory Evict would
-cost a second request and filter operation per streaming read.
+and an entry in O as S with the same sharers. The entry is written as it
+was treated, and a ReadOnce from the owner of an E entry therefore leaves
+it I. WriteBack and Evict see the owner as recorded. The agent can only
+have dropped a clean E line silently, so memory is current. This and the
+silent drop of E lines amend the architecture (Fabric interface, rule 5),
+because a mandatory Evict would cost a second request and filter operation
+per streaming read.
 
 Removing R leaves E as I, O owned by R as S, the last sharer of S as I, and
 the last sharer of O as E.
