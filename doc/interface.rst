@@ -494,13 +494,15 @@ is never retried. It waits at the head of the REQ buffer until a tracker of
 the pool that its grant counted on is free, and holds back the requests
 behind it meanwhile.
 
-A request that is not a resend can never be retried when it comes from a
-caching agent whose active bit is clear or from the agent being
-offboarded, or when it has ``allow_retry`` clear. It never receives
-RetryAck. It waits at the head of the REQ buffer until a
-tracker that it may use is free (a shared one, or its class's reserved one)
-and then takes it, even if a CreditGrant counts on that tracker. The resends
-behind it then wait until a tracker of their pool is free again.
+A request that is not a resend can never be retried when it comes from an
+undefined node (Node identifiers), from a caching agent whose active bit is
+clear or from the agent being offboarded, or when it has ``allow_retry``
+clear. It never receives RetryAck. It waits at the head of the REQ buffer
+until a tracker that it may use is free (a shared one, or its class's
+reserved one) and then takes it, even if a CreditGrant counts on that
+tracker. The resends behind it then wait until a tracker of their pool is
+free again. A request from an undefined node is answered with the error
+flag once it has its tracker (``ErrReqAgent``, Errors).
 
 Every request at the head of the REQ buffer gets a tracker. A busy tracker
 completes without any further request, because its completion depends

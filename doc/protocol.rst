@@ -501,18 +501,21 @@ grant outstanding to its agent and class is an error (``ErrReqAgent``).
 Requests that are never retried
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Besides a resend, three kinds of request never receive RetryAck: a request
+Besides a resend, four kinds of request never receive RetryAck: a request
 from a caching agent whose active bit is clear, a request from the agent
-being offboarded, and a request with ``allow_retry`` clear and no grant
-outstanding. A resend of the first two kinds is handled as a resend. At the
-head of the REQ buffer such a request takes any free tracker that it may
-use, which is a shared one or its class's reserved one, even a tracker that
-a grant counts on. It takes an available tracker first, a shared one before
-the reserved one. When it takes a tracker that a grant counts on, that pool
-is over-promised by one more, once for each such request, and no grant and
-no new request is served from the pool until its available count is positive
-again. No grant is made in the cycle in which such a request takes a
-tracker. While no tracker that it may use is free, it waits at the head.
+being offboarded, a request from an undefined node (a source that is
+neither a caching agent nor the I/O agent), and a request with
+``allow_retry`` clear and no grant outstanding. A resend of the first two
+kinds is handled as a resend. At the head of the REQ buffer such a request
+takes any free tracker that it may use, which is a shared one or its
+class's reserved one, even a tracker that a grant counts on. It takes an
+available tracker first, a shared one before the reserved one. When it
+takes a tracker that a grant counts on, that pool is over-promised by one
+more, once for each such request, and no grant and no new request is served
+from the pool until its available count is positive again. No grant is made
+in the cycle in which such a request takes a tracker. While no tracker that
+it may use is free, it waits at the head. A request from an undefined node
+is answered with the error flag (``ErrReqAgent``) once it has its tracker.
 
 Every request at the head of the REQ buffer gets a tracker in bounded time.
 A busy tracker completes without any further REQ flit, because its
