@@ -54,9 +54,9 @@ endif
 ifeq ($(SHN_UNIT),shn_egress)
 export CORE_UTILIZATION ?= 15
 endif
-# Leave the maintenance unit room for its hold buffers. Its last run added
-# 4,059 of them to 7,130 cells, and detailed routing still had 3,066
-# violations after its first pass.
+# Leave the maintenance unit room for its hold buffers. A run with the port
+# delays counted from clk_i added 4,059 of them to 7,130 cells, and detailed
+# routing still had 3,066 violations after its first pass.
 ifeq ($(SHN_UNIT),shn_maint)
 export CORE_UTILIZATION ?= 20
 endif
@@ -72,11 +72,12 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
 # Hold repair
-# Raise the hold buffer limit of a unit placed alone, because every unit
-# input keeps the slice's minimum input delay and reaches its flops ahead
-# of the clock tree.
-# The clock tree hooks also count the port delays from a reference flop,
-# as for the whole slice.
+# Raise the hold buffer limit of a unit placed alone. Its port delays count
+# from its median flop once the tree exists, so an input that reaches a
+# later-clocked flop through little logic still fails hold by that flop's
+# skew, and a unit has hundreds of such inputs against few cells.
+# The clock tree hooks count the port delays from that reference flop, as
+# for the whole slice.
 export PRE_CTS_TCL = $(SHN_ROOT)/syn/slice_layout/pre_cts.tcl
 export POST_CTS_TCL = $(SHN_ROOT)/syn/port_reference.tcl
 export IO_CONSTRAINTS = $(SHN_ROOT)/syn/clock_pin.tcl
