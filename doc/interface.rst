@@ -745,7 +745,11 @@ interrupt status, and loses the contents of the filter. Because the filter
 is lost, you must reset the agents and the memory side together with the
 home. An agent that kept lines across a reset of the home would hold them
 unrecorded, and a memory that still returned R or B beats for the home's
-old IDs would complete transactions that no longer exist.
+old IDs would complete transactions that no longer exist. The fabric links
+must be reset with the home as well, so that no flit or credit sent before
+the reset is delivered after it. A credit pulse of the home that reached an
+agent after the reset would let that agent send more flits than the
+receive buffer holds.
 
 After reset the filter pipeline runs the initialization sweep, which writes
 every set free in ``SfSets / 4`` cycles (2,048 large, 256 small).
