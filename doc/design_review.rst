@@ -363,6 +363,177 @@ Maintenance under load
        request passed over is replayed.
      - ``maint_saturated``
 
+Link credit review
+------------------
+
+Rate measurements at the ports with both fabric hops inside the inbound
+credit loops found DR-25, DR-26 and DR-28, and a directed run found DR-27.
+A review of the changes that fix them, made in the same way as that of
+the architecture, found DR-29 to DR-33. With 4-cycle hops, a credit
+pulse that a receiver sends in cycle c reaches the sender in c+4 and is
+spent in c+5, and the flit it pays for reaches the receiver's port in c+9.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 38 8 30 17
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-25
+     - With both hops inside the credit loop, REQ carried 12 flits in 13
+       cycles (0.923 a cycle) in both builds. A flit at the port in cycle t
+       reached ``req_credit_o`` only in t+4, so the loop was 13 cycles
+       against 12 entries, and the large build's sequential stream reached
+       92.3% R-channel use instead of 100%.
+     - medium
+     - The credit leaves in the cycle after the flit leaves the REQ
+       buffer, at t+3, so the loop is 12 cycles and the 12 entries cover
+       it. The path from request to AR is unchanged.
+     - ``link_req_rate`` (small, large), ``perf_stream``
+   * - DR-26
+     - DAT returned 4 credits against a loop of 12 cycles, so a burst of
+       WriteData crossed at 0.357 flits a cycle in the small build and
+       0.349 in the large build. In a full filter whose victims are still
+       held in E, every line read brings one SnpRespData, and R-channel use
+       stopped at 33.33% in both builds.
+     - high
+     - A DAT flit is held only in the input register, which empties in
+       every cycle, and DAT returns 12 credits. A flit at the port in t
+       returns its credit in t+3, so DAT carries one flit a cycle. Each RSP
+       lane keeps its 12 credits.
+     - ``link_dat_burst``, ``perf_stream_held`` (small, large)
+   * - DR-27
+     - With every tracker of a small-build slice busy, node 9, which is
+       undefined, sent ReadShared with ``allow_retry`` set and received
+       RetryAck. Retries are counted only for defined agents, so no class
+       held it and no CreditGrant could ever reach node 9. The request was
+       never answered and ``ErrReqAgent`` was never logged. Node 65 does
+       the same in the large build.
+     - medium
+     - A request from a node that is neither a caching agent nor the I/O
+       agent is never retried. It waits at the REQ head for a tracker, as
+       the other requests that are never retried do, and is answered with
+       the error flag (``ErrReqAgent``).
+     - ``retry_undefined_node`` (small, large)
+   * - DR-28
+     - The top-level testbench let an inbound flit wait out its hop before
+       it spent a credit at the port, and a credit returned by the home was
+       usable at once. No hop lay inside any inbound credit loop, so every
+       rate was measured on a faster link than the one the targets name,
+       and DR-25 and DR-26 did not show.
+     - high
+     - The testbench link spends the credit as the flit enters the fabric,
+       delivers the flit one hop later and passes each credit of the home
+       on one hop after its pulse. Every rate test uses this link, and the
+       stream with held victims is measured in both builds.
+     - ``link_req_rate``, ``link_dat_burst``, ``perf_stream_held``
+       (small, large), ``perf_stream``, ``perf_stream_full``
+   * - DR-29
+     - An agent may return from 1 to 15 credits on each outbound link, but
+       the targets hold only with as many credits as the loop is long. With
+       4-cycle hops and an agent that returns a credit in the cycle after
+       the flit reaches it, the loop is 10 cycles on RSP and DAT and 11 on
+       SNP. Agents that return 8 SNP credits allow 0.73 snoops a cycle, so
+       a full-filter stream of the large build, which needs one SnpCleanInv
+       a line, stays below 73% against 85%. The small build sends a
+       RetryAck and a CreditGrant for every line and needs 0.9 RSP flits a
+       cycle. The testbench exchanges outbound credits at the port, so no
+       test could see this.
+     - high
+     - The interface states the outbound loops and the credit counts that
+       the targets assume, at least 11 on SNP and 10 on RSP and DAT. The
+       testbench link puts both hops inside the outbound loops as well and
+       returns those counts in the rate tests.
+     - ``perf_stream_held`` and ``perf_stream_full`` (small, large) on
+       that link
+   * - DR-30
+     - Every SnpRespData is written to its slot, even the clean line of an
+       eviction, which is then dropped. In the large build's full-filter
+       stream with held victims at 100%, inbound DAT therefore takes the
+       data buffer's write port in every cycle. An Atomic from the I/O
+       agent to an uncached line must write its memory line to the slot, so
+       its R beat waits for a cycle without inbound DAT and the R channel
+       stops behind it. Inbound DAT pauses only when the trackers have run
+       out and the last victims have answered, about 60 cycles later. A
+       read whose CompData finds no DAT credit stops the R channel in the
+       same way.
+     - medium
+     - A clean SnpRespData for an eviction entry is counted and never
+       written. Memory data and atomic results get a write path of their
+       own, so they never wait for inbound data.
+     - ``dat_run_slots``, ``perf_stream_held`` (small, large)
+   * - DR-31
+     - The reset rules ask for the agents and the memory side to be reset
+       with the home and say nothing of the fabric between them. With the
+       hops inside the credit loops, a REQ credit that the home returned
+       just before a reset shorter than a hop is still in the fabric and
+       reaches an agent after it has left reset. Once the home has returned
+       its 12 credits after the sweep, the agents hold more credits than
+       the REQ buffer has entries and can overrun it while a request waits
+       at the head. Outbound credits on their way to the home are counted
+       after its reset in the same way.
+     - medium
+     - The interface (Reset) requires every flit and credit in flight on
+       the fabric links to be dropped by a reset of the home, and the
+       testbench link clears its hops on reset.
+     - ``reset_mid``, ``reset_ports`` and ``lanes_reset`` on the link of
+       DR-28, by the check that no sender holds more credits than the
+       receiver's depth
+   * - DR-32
+     - After the sweep the home returns its 12 REQ credits in cycles s to
+       s+11. A sender at the port spends the first one in s+1, the flit
+       leaves the buffer in s+3 and its credit falls due in s+4, a cycle
+       that already carries an initial credit. If the credit of a pop always
+       leaves in the next cycle, with no count to hold it, one of the two
+       is lost, and a link whose loop is L cycles long, with L below 12,
+       loses 12 minus L credits at every reset. With both 4-cycle hops in
+       the loop the first such credit falls in s+12, so the rate tests
+       never reach this window.
+     - medium
+     - A credit that falls due in a cycle that already carries one waits
+       in a count and leaves in the next free cycle. Only the initial
+       credits can meet a pop credit, so the loop keeps its 12 cycles in
+       steady state.
+     - ``reset_first`` with the sender at the port, which sends a queued
+       REQ in the cycle after the first credit, and the slice proof of
+       link credit conservation
+   * - DR-33
+     - Every tracker of a small-build slice was busy with an I/O WriteFull
+       whose WriteData was held back, and caching agents 0 to 7 had each
+       been retried once, in all four classes. Node 9 then sent Evict in
+       class 0 at every REQ credit, and its requests, never retried, took
+       each released tracker at the head. Writes and errored Evicts are
+       released without a grantable report, so each tracker was taken again
+       before its pool could grant, and once the trackers of node 9
+       recycled it took one in every cycle at one REQ flit a cycle. No
+       grant is made in a cycle with such a take, so from then on no
+       CreditGrant was sent in any class while node 9 kept sending, even
+       while the reserved trackers of classes 1 to 3 were free. A stream
+       from an inactive agent, or of requests with ``allow_retry`` clear
+       and no grant, does the same.
+     - medium
+     - A grant that a pool can make goes ahead of a request that is never
+       retried, which takes its tracker in a later cycle. Grants stop once
+       the available trackers are promised, so that request still gets a
+       tracker.
+     - ``retry_undefined_node`` (small, large), with a stream of Evicts
+       from the undefined node while retries wait
+
+With these loops and the fixes above, the budgets are met. In the stream
+with held victims every line brings one REQ flit (two in the small build,
+with the resend), one SnpCleanInv, one SnpRespData, one CompData and one
+CompAck. At 85% the large build holds 85 of its 125 usable trackers and 18
+of its 32 eviction entries, and at 45% the small build holds 45 of 45
+trackers and 10 of 16 entries, with a tracker hold of 100 cycles and an
+eviction hold of 21. Each inbound link carries one flit a cycle on 12
+credits. A request from an undefined node with ``allow_retry`` clear
+matches no grant, because grants are counted only for defined agents. It
+owes neither CompAck nor WriteData, so it holds a reserved tracker only
+until its answer has left.
+
 Protocol model
 --------------
 
