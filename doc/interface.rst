@@ -146,27 +146,46 @@ credits, one a cycle, once it can take flits, and afterwards one credit per
 flit that leaves its buffer. A credit can be spent in the cycle after its
 pulse.
 
-The home receives REQ with 12 entries, each of the two RSP lanes with 12
-entries of its own and DAT with 4. After the initialization sweep it
-returns 12 credits on ``req_credit_o``, 12 on each lane of
-``rsp_credit_o`` and 4 on ``dat_credit_o``. A lane's credits are spent and
-returned on that lane alone. Twelve entries cover the credit round trip of
-two 4-cycle fabric hops, so REQ and each RSP lane can carry one flit a
-cycle. It returns none before, which keeps every flit out while its filter
-is being cleared. When you act as the agents, you
-may return from 1 to 15 credits on each of ``snp_credit_i``,
-``rsp_credit_i`` and ``dat_credit_i``, starting in the cycle after the
-home leaves reset (see Reset).
+The home receives REQ into a buffer of 12 entries, and each of the two RSP
+lanes and DAT on 12 credits of its own. After the initialization sweep it
+returns 12 credits on ``req_credit_o``, on each lane of ``rsp_credit_o``
+and on ``dat_credit_o``, one a cycle on each. It returns none before, which
+keeps every flit out while its filter is being cleared. A lane's credits
+are spent and returned on that lane alone.
 
 The home takes each RSP and DAT flit without waiting for a request-side
 resource, because each expected response has its place reserved when the
-transaction starts. The heads of both RSP lanes and of DAT are taken in the
-same cycle, so the three links run at one flit a cycle each. The credit for
-an inbound RSP or DAT flit therefore returns within 8 cycles of the flit,
-whatever the REQ channel, the other lane and the outbound credits are
-doing. The credit for a REQ flit can be held back,
-for example while a request waits at the head of the buffer for a free
-tracker or while a RetryAck waits for an outbound RSP credit.
+transaction starts. The heads of both RSP lanes and of DAT leave their
+input registers in the cycle after they reach the port, whatever the REQ
+channel, the other lane and the outbound credits are doing. A REQ flit
+leaves the buffer when its request takes a tracker or is answered, so its
+credit can be held back, for example while a request waits at the head for
+a free tracker or while a RetryAck waits for an outbound RSP credit.
+
+=============================== ==============================================
+Inbound flit at the port in t   Its credit pulse
+=============================== ==============================================
+RSP (either lane) or DAT        t+3
+REQ                             the cycle after the flit leaves the head of
+                                the buffer, t+3 at the earliest
+=============================== ==============================================
+
+A credit that falls due in a cycle that still returns one of the initial
+credits of its link waits for the next cycle without one. With a 4-cycle
+fabric hop each way, a credit pulsed in cycle c reaches the agent in c+4
+and can be spent in c+5, and its flit reaches the port in c+9. Each inbound
+loop is therefore 12 cycles, so REQ, each RSP lane and DAT carry one flit a
+cycle.
+
+When you act as the agents, you may return from 1 to 15 credits on each of
+``snp_credit_i``, ``rsp_credit_i`` and ``dat_credit_i``, starting in the
+cycle after the home leaves reset (see Reset). The home sends an RSP flit,
+or memory data on DAT, at the earliest in the cycle after a credit pulse,
+and an SNP flit or slot data on DAT two cycles after it. An outbound link
+runs at one flit a cycle only with as many credits as its loop is long.
+With 4-cycle hops and a credit returned in the cycle after the flit reaches
+the agent, that is 10 cycles on RSP and 11 on SNP and DAT, and the
+throughput targets assume at least 11 credits on each outbound link.
 
 Responses in one cycle
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -868,6 +887,8 @@ Latency and throughput
 
 The targets below are measured at the slice ports. A request counts from
 the cycle in which ``req_valid_i`` is high.
+The throughput targets of the requirements hold with a 4-cycle fabric hop
+each way and at least 11 credits on each outbound link (Link credits).
 
 =================================================== ==========
 Unloaded case                                       Bound
