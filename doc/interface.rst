@@ -986,8 +986,9 @@ Where requests meet
        that have looked up come first, and those that have not look up
        after the removal has ended.
    * - a maintenance operation and requests on other lines
-     - Independent. The operation takes only filter pipeline cycles that no
-       replay or new request uses.
+     - Independent. The operation takes filter pipeline cycles that no
+       replay or new request uses, and once it has waited two cycles it
+       goes ahead of both, so it ends within a bound while traffic runs.
    * - offboarding of an agent and that agent's requests
      - A request that reaches the REQ port after the ``SHN_OFFBOARD`` write
        is handled by the offboarding rules. For one already in the REQ
