@@ -515,8 +515,48 @@ Test                         What it shows
                              slice must snoop it and both lines must reach memory. After
                              both ends the agent stops answering snoops, the traffic runs
                              3,000 more cycles and must drain.
+``maint_urgent_held_set``    Seven agents (eight in the large build) hammer one set of slice
+                             0 and seven more sets of its bank with reads, stores, WriteBacks
+                             and Evicts, so that lookups of the set are held at S0 or read
+                             from the write queue. A dirty line of the set, held by an agent
+                             outside the hammer, is flushed 24 times, each flush started 0 to
+                             11 cycles after a request of the set reaches the REQ port. Each
+                             flush must send SnpCleanInv to the holder, write the line to
+                             memory and end within the flush bound below. The holder is then
+                             offboarded twice while the hammer runs, and each offboarding of
+                             slice 0 must end within ``4 x SfSets + 2,000`` cycles. The test
+                             prints how many flushes waited while requests of the set arrived
+                             and the write queue stalled (``wq_stall``), and fails if none
+                             did.
+``maint_urgent_replay``      Agent 1 holds a line with its CompAck held back, and a
+                             ReadShared of agent 2 waits behind it in the line's chain. The
+                             CompAck is released and a flush of the set is started from 8
+                             cycles before to 15 cycles after it, in 48 runs on fresh sets,
+                             while four agents stream read misses into slice 0 so that the
+                             flush waits until it is urgent. Even runs flush the woken line,
+                             odd runs a dirty line of agent 3 in the same set. A flush of the
+                             woken line that goes first sends SnpCleanInv to agent 1, and the
+                             ReadShared then gets E. One that goes second follows the
+                             ReadShared, which agent 1 forwards, and invalidates both agents.
+                             Memory must hold the dirty line after every run, and every flush
+                             must end within the flush bound, counted from the CompAck of the
+                             ReadShared when the flush follows it. Both orders must occur,
+                             and at least one run must bring the flush and the replay to S0
+                             within 2 cycles of each other, as estimated from their latencies
+                             on the idle slice.
 ``case:<name>``              A case file of ``dv/tests/cases/``, described below.
 ============================ ================================================================
+
+The flush bound of the ``maint_urgent`` tests follows from
+:doc:`microarchitecture` (Maintenance, Eviction engine). An urgent operation
+whose set is held waits at most 13 cycles for S0: 3 until it is taken from a
+free set, 5 for S1 to S5, 4 for the write queue to drain an older image of
+the set and 1 before the set can be read. Traffic can then add up to 80
+cycles, for eight snoop jobs of up to eight snoops ahead of the flush's own
+and one B round trip of a full writeback buffer. A flush under traffic must
+therefore end within 93 cycles more than the same flush of a dirty line on
+the idle slice, counted from its APB write to the rise of ``irq_o`` with
+only the flush interrupt enabled.
 
 On commit 9b641fc ``io_streams_all`` and ``maint_saturated`` pass in both
 builds (``make test``). Before a waiting maintenance operation took S0 ahead

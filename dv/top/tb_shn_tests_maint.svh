@@ -477,6 +477,593 @@ task automatic test_offboard_reset();
   wait_cycles(2000);
 endtask
 
+// ------------------------------------------------------------------
+// Urgent maintenance on a busy set
+// ------------------------------------------------------------------
+
+// S0 wait of an urgent operation on a held set: three cycles until it is taken from a free set,
+// five of S1 to S5, four for the write queue to drain an older image of the set, and one more
+// before the drained set can be read.
+localparam int UrgentS0Bound = 3 + 5 + 4 + 1;
+
+// Delay that traffic can add to a flush after S0, beyond the same flush on an idle slice: eight
+// snoop jobs ahead of its own with up to eight snoops each, and one B round trip of a full
+// writeback buffer.
+localparam int UrgentQueueBound = 8 * 8 + 16;
+
+// Offboarding of one slice under the hammer: one sweep operation per set, each taken within four
+// cycles, and 2,000 cycles for the drain steps.
+localparam int UrgentOffbBound = 4 * SfSets + 2000;
+
+// S0 to the first snoop on the link, for an eviction (S0 to S4, S4 to the wake, job to SNP flit)
+// and for a lookup's own snoop job (S0 to S4, job to SNP flit)
+localparam int EvictSnoopLatency = 4 + 4 + 3;
+localparam int LookupSnoopLatency = 4 + 3;
+
+// Slice 0 port events of one run, dated by the watcher's own edge count. The flush end is dated
+// by the rise of irq_o while only the flush interrupt is enabled. Snoops count only for the
+// flushed line and the line of the woken read, because the background traffic can evict other
+// lines of the set.
+bit urgent_on = 1'b0;
+int urgent_set = -1;
+line_t urgent_target;
+line_t urgent_woken;
+int urgent_ack_agent = -1;
+int urgent_wait_agent = -1;
+longint urgent_edge = 0;
+longint urgent_apb_at;
+longint urgent_ack_at;
+longint urgent_wait_ack_at;
+longint urgent_irq_at;
+longint urgent_evict_at;
+line_t urgent_evict_line;
+snp_op_e urgent_evict_op;
+int urgent_evict_target;
+longint urgent_lookup_at;
+line_t urgent_lookup_line;
+snp_op_e urgent_lookup_op;
+int urgent_lookup_target;
+longint urgent_requests[$];
+longint urgent_arrivals[$];
+longint urgent_stalls[$];
+bit urgent_irq_q = 1'b0;
+
+always @(posedge clk) begin
+  urgent_edge++;
+  if (rst_n && urgent_on && env != null) begin
+    if (psel && penable && pwrite && (paddr == 15'(RegFlush) || paddr == 15'(RegOffboard)))
+      urgent_apb_at = urgent_edge;
+    for (int l = 0; l < RspInLanes; l++) begin
+      if (!rsp_valid[0][l] || rsp_flit[0][l].op != RspCompAck) continue;
+      if (int'(rsp_flit[0][l].src) == urgent_ack_agent && urgent_ack_at < 0)
+        urgent_ack_at = urgent_edge;
+      if (int'(rsp_flit[0][l].src) == urgent_wait_agent) urgent_wait_ack_at = urgent_edge;
+    end
+    if (snp_valid[0]) begin
+      if (env.ref_model.is_evict_htxn(int'(snp_flit[0].txn))) begin
+        if (urgent_evict_at < 0 && snp_flit[0].addr == urgent_target) begin
+          urgent_evict_at = urgent_edge;
+          urgent_evict_line = snp_flit[0].addr;
+          urgent_evict_op = snp_flit[0].op;
+          urgent_evict_target = int'(snp_flit[0].tgt);
+        end
+      end else if (urgent_lookup_at < 0 && snp_flit[0].addr == urgent_woken) begin
+        urgent_lookup_at = urgent_edge;
+        urgent_lookup_line = snp_flit[0].addr;
+        urgent_lookup_op = snp_flit[0].op;
+        urgent_lookup_target = int'(snp_flit[0].tgt);
+      end
+    end
+    if (req_valid[0]) urgent_arrivals.push_back(urgent_edge);
+    if (req_valid[0] && set_of(req_flit[0].addr) == urgent_set)
+      urgent_requests.push_back(urgent_edge);
+    if (u_dut.g_slice[0].u_slice.u_sf_pipe.wq_stall) urgent_stalls.push_back(urgent_edge);
+    if (irq && !urgent_irq_q && urgent_irq_at < 0) urgent_irq_at = urgent_edge;
+  end
+  urgent_irq_q = irq;
+end
+
+function automatic void urgent_arm(line_t target, line_t woken, int ack_agent, int wait_agent);
+  urgent_set = set_of(target);
+  urgent_target = target;
+  urgent_woken = woken;
+  urgent_ack_agent = ack_agent;
+  urgent_wait_agent = wait_agent;
+  urgent_apb_at = -1;
+  urgent_ack_at = -1;
+  urgent_wait_ack_at = -1;
+  urgent_irq_at = -1;
+  urgent_evict_at = -1;
+  urgent_lookup_at = -1;
+  urgent_requests.delete();
+  urgent_arrivals.delete();
+  urgent_stalls.delete();
+  urgent_on = 1'b1;
+endfunction
+
+function automatic int urgent_count(longint edges[$], longint from, longint to);
+  int n;
+  n = 0;
+  foreach (edges[i]) if (edges[i] >= from && edges[i] <= to) n++;
+  return n;
+endfunction
+
+// flush a way of slice 0 and return the cycles from the APB write to its snoop and to its end
+task automatic urgent_flush(int set, int way, string what, output longint to_snoop,
+                            output longint to_end);
+  flush_start(0, set, way, what);
+  flush_wait(0, what);
+  to_snoop = (urgent_evict_at < 0) ? -1 : urgent_evict_at - urgent_apb_at;
+  to_end = (urgent_irq_at < 0) ? -1 : urgent_irq_at - urgent_apb_at;
+  if (to_end < 0) fail($sformatf("%s: the flush end raised no interrupt", what));
+endtask
+
+// wait until memory holds the line's dirty data
+task automatic urgent_expect_memory(line_t line, data_t dirty, string what);
+  int n;
+  n = 0;
+  while (env.mem_of(line) != dirty && n < 2000) begin
+    @(posedge clk);
+    n++;
+  end
+  if (env.mem_of(line) != dirty)
+    fail($sformatf("%s: the dirty data of %s never reached memory", what, hex_line(line)));
+endtask
+
+// wait until an agent has no request left
+task automatic urgent_agent_idle(int agent, string what);
+  int n;
+  n = 0;
+  while (env.ag[agent].outstanding() > 0 && n < 5000) begin
+    @(posedge clk);
+    n++;
+  end
+  if (env.ag[agent].outstanding() > 0)
+    fail($sformatf("%s: agent %0d still has %0d requests", what, agent,
+                   env.ag[agent].outstanding()));
+endtask
+
+// A flush of a dirty line in a set that seven agents (eight in the large build) hammer with reads,
+// stores, WriteBacks and Evicts, alongside seven more sets of its bank, started at a swept delay
+// after a request of the set. The other sets keep the bank read in most cycles, so that the set's
+// images stay in the write queue. Then the holder of the line is offboarded while the hammer goes
+// on.
+task automatic test_maint_urgent_held_set();
+  string what;
+  int set;
+  int holder;
+  int agents;
+  int runs;
+  int met_requests;
+  int met_stalls;
+  int met_both;
+  int delayed;
+  int requests_in;
+  int stalls_in;
+  int bound;
+  int n;
+  line_t hot[$];
+  line_t same_bank[$];
+  line_t more[$];
+  line_t cold;
+  line_t other;
+  data_t dirty;
+  sf_hit_t hit;
+  logic [31:0] irq_enable;
+  longint idle_snoop;
+  longint idle_end;
+  longint to_snoop;
+  longint to_end;
+  longint s0_at;
+  longint worst;
+  longint started;
+  longint took;
+
+  what = "maint_urgent_held_set";
+  holder = NumCaching - 1;
+  agents = (NumCaching > 8) ? 8 : NumCaching - 1;
+  runs = 24;
+  set = SfSets - 9;
+  lines_of_set(0, set, 9, hot);
+  cold = hot.pop_back();
+  for (int k = 1; k < 8; k++) begin
+    lines_of_set(0, set - 4 * k, 4, more);
+    same_bank = {same_bank, more};
+  end
+  other = fresh_line(1);
+  apb_read(0, RegIrqEnable, irq_enable);
+  apb_write(0, RegIrqEnable, 32'(1) << 10);
+
+  // time the flush of a dirty line on the idle slice
+  note($sformatf("%s: agent %0d holds %s of set %0d dirty, flushed on the idle slice", what,
+                 holder, hex_line(cold), set));
+  request(holder, ReqReadUnique, cold);
+  store_line(holder, cold);
+  dirty = env.shadow_of(cold);
+  hit = sf_lookup(0, cold);
+  urgent_arm(cold, cold, -1, -1);
+  urgent_flush(set, hit.way, what, idle_snoop, idle_end);
+  wait_quiet(2000);
+  void'(line_gone(cold, what));
+  void'(expect_state(holder, cold, CsI));
+  if (env.mem_of(cold) != dirty) fail($sformatf("%s: the idle flush did not write the line", what));
+  if (idle_snoop < 0) fail($sformatf("%s: the idle flush sent no snoop", what));
+  bound = int'(idle_end) + UrgentS0Bound + UrgentQueueBound;
+  note($sformatf("%s: idle flush snoops after %0d cycles and ends after %0d, bound %0d", what,
+                 idle_snoop, idle_end, bound));
+
+  // hammer the set and seven more sets of its bank
+  note($sformatf("%s: %0d agents hammer %0d lines of set %0d and %0d lines of sets %0d to %0d of its bank",
+                 what, agents, hot.size(), set, same_bank.size(), set - 28, set - 4));
+  env.cfg.mem_fixed = 0;
+  env.cfg.mem_lat_min = 4;
+  env.cfg.mem_lat_max = 12;
+  env.cfg.b_lat = 8;
+  env.cfg.jitter = 2;
+  env.cfg.qos_mix = 4;
+  env.cfg.req_pct = 100;
+  env.cfg.store_pct = 60;
+  env.cfg.evict_pct = 30;
+  env.cfg.silent_pct = 0;
+  env.cfg.ru_pct = 40;
+  env.cfg.max_out = 6;
+  env.cfg.capacity = 6;
+  env.cfg.lines = {hot, same_bank};
+  env.cfg.traffic = 1;
+  for (int a = 0; a < agents; a++) env.ag[a].enabled = 1;
+  wait_cycles(500);
+
+  // sweep the flush start over 12 cycles after a request of the set
+  met_requests = 0;
+  met_stalls = 0;
+  met_both = 0;
+  delayed = 0;
+  worst = 0;
+  for (int run = 0; run < runs; run++) begin
+    lanes_issue_wait(holder, ReqReadUnique, cold);
+    store_line(holder, cold);
+    dirty = env.shadow_of(cold);
+    wait_cycles(20);
+    hit = sf_lookup(0, cold);
+    if (!hit.found) begin
+      fail($sformatf("%s: run %0d, %s has no filter entry to flush", what, run, hex_line(cold)));
+      continue;
+    end
+
+    // start the flush a swept delay after a request of the set reaches the REQ port
+    urgent_arm(cold, cold, -1, -1);
+    n = 0;
+    while (urgent_requests.size() == 0 && n < 2000) begin
+      @(posedge clk);
+      n++;
+    end
+    if (urgent_requests.size() == 0) fail($sformatf("%s: run %0d, the set saw no request", what, run));
+    wait_cycles(run % 12);
+    urgent_flush(set, hit.way, what, to_snoop, to_end);
+
+    // count what the set saw while the flush waited
+    s0_at = urgent_evict_at - EvictSnoopLatency;
+    requests_in = urgent_count(urgent_requests, urgent_apb_at - 4, s0_at);
+    stalls_in = urgent_count(urgent_stalls, urgent_apb_at, s0_at);
+    if (requests_in > 0) met_requests++;
+    if (stalls_in > 0) met_stalls++;
+    if (requests_in > 0 && stalls_in > 0) met_both++;
+    if (to_snoop - idle_snoop >= 3) delayed++;
+    if (to_end > worst) worst = to_end;
+    note($sformatf(
+         "%s: run %0d, start %0d cycles after a request of the set, snoop after %0d, end after %0d, %0d requests of the set and %0d write queue stalls while it waited",
+         what, run, run % 12, to_snoop, to_end, requests_in, stalls_in));
+
+    // check the flushed line
+    if (urgent_evict_at < 0 || urgent_evict_line != cold || urgent_evict_op != SnpCleanInv ||
+        urgent_evict_target != holder)
+      fail($sformatf("%s: run %0d, the flush did not send SnpCleanInv for %s to agent %0d", what,
+                     run, hex_line(cold), holder));
+    if (to_end > bound)
+      fail($sformatf("%s: run %0d, the flush ended after %0d cycles, bound %0d", what, run, to_end,
+                     bound));
+    void'(expect_state(holder, cold, CsI));
+    void'(line_gone(cold, what));
+    urgent_expect_memory(cold, dirty, what);
+    if (run % 6 == 5) check_filter_covers(1);
+  end
+  note($sformatf(
+       "%s: %0d runs, %0d with requests of the set and %0d with write queue stalls while the flush waited (%0d with both), %0d snooped at least 3 cycles later than on the idle slice, longest %0d cycles",
+       what, runs, met_requests, met_stalls, met_both, delayed, worst));
+  if (met_both == 0)
+    fail($sformatf("%s: no flush waited while its set was both requested and queued", what));
+
+  // offboard the holder of the line while the hammer goes on
+  for (int round = 0; round < 2; round++) begin
+    lanes_issue_wait(holder, ReqReadUnique, cold);
+    store_line(holder, cold);
+    dirty = env.shadow_of(cold);
+    lanes_issue_wait(holder, ReqReadShared, other);
+    wait_cycles(20 + 5 * round);
+    urgent_arm(cold, cold, -1, -1);
+    started = cycle;
+    offboard_all(holder, what);
+    offboard_finish(holder, what);
+    took = env.ref_model.offb_done_at[0] - started;
+    s0_at = urgent_evict_at - EvictSnoopLatency;
+    requests_in = urgent_count(urgent_requests, s0_at - 16, s0_at);
+    stalls_in = urgent_count(urgent_stalls, s0_at - 16, s0_at);
+    note($sformatf(
+         "%s: offboarding %0d of slice 0 ended after about %0d cycles, %0d requests of the set and %0d write queue stalls in the 16 cycles before the sweep took it",
+         what, round, took, requests_in, stalls_in));
+    if (urgent_evict_at < 0 || urgent_evict_line != cold || urgent_evict_op != SnpCleanInv ||
+        urgent_evict_target != holder)
+      fail($sformatf("%s: the sweep did not send SnpCleanInv for %s to agent %0d", what,
+                     hex_line(cold), holder));
+    if (took > UrgentOffbBound)
+      fail($sformatf("%s: offboarding of slice 0 took %0d cycles, bound %0d", what, took,
+                     UrgentOffbBound));
+    void'(line_gone(cold, what));
+    urgent_expect_memory(cold, dirty, what);
+    reactivate_agent(holder);
+  end
+
+  env.stop_traffic();
+  wait_quiet(20000);
+  urgent_on = 1'b0;
+  apb_write(0, RegIrqEnable, irq_enable);
+endtask
+
+// Read misses streamed into slice 0 by the last urgent_streams agents, only while a run's flush
+// and woken read are due, so that the stream's silently dropped lines never fill a set.
+int urgent_streams = 0;
+
+function automatic void urgent_stream(bit on);
+  for (int a = NumCaching - urgent_streams; a < NumCaching; a++) begin
+    env.ag[a].enabled = 1;
+    env.ag[a].stream = on;
+    env.ag[a].drop_fills = 1;
+    env.ag[a].stream_slice = 0;
+    env.ag[a].stream_max = 10;
+  end
+endfunction
+
+// Agent 1 holds line L of a fresh set with its CompAck held back, and agent 2 waits on L in the
+// hazard chain. The CompAck is released, and a flush of the set starts a given number of cycles
+// later, so that the woken ReadShared and the flush want S0 for the set together. The flush
+// takes L's way (FlushOwn), the way of a dirty line of agent 3 in the same set (FlushOther), or
+// is left out (FlushNone).
+typedef enum int {
+  FlushNone,
+  FlushOwn,
+  FlushOther
+} urgent_flush_e;
+
+task automatic urgent_replay_run(int set, int delay, urgent_flush_e mode, string what,
+                                 output bit flush_first, output longint to_end);
+  line_t pair[$];
+  line_t line;
+  line_t cold;
+  line_t target;
+  data_t dirty;
+  data_t dirty_cold;
+  sf_hit_t hit;
+  int owner;
+  int requester;
+  int waiter;
+  int holder;
+  longint to_snoop;
+
+  owner = 0;
+  requester = 1;
+  waiter = 2;
+  holder = 3;
+  flush_first = 0;
+  to_end = 0;
+  lines_of_set(0, set, 2, pair);
+  line = pair[0];
+  cold = pair[1];
+
+  // give the owner M, then the requester, with its CompAck held
+  lanes_issue_wait(owner, ReqReadUnique, line);
+  store_line(owner, line);
+  lanes_issue_wait(holder, ReqReadUnique, cold);
+  store_line(holder, cold);
+  dirty_cold = env.shadow_of(cold);
+  env.ag[requester].ack_delay = 1 << 20;
+  lanes_issue_wait(requester, ReqReadUnique, line);
+  env.ag[requester].ack_delay = 0;
+  dirty = env.shadow_of(line);
+  if (env.ag[requester].ack_wait.size() != 1)
+    fail($sformatf("%s: agent %0d holds %0d CompAcks, expected one", what, requester,
+                   env.ag[requester].ack_wait.size()));
+
+  // chain the waiter behind the requester
+  void'(env.ag[waiter].issue(ReqReadShared, line));
+  wait_cycles(40);
+  if (env.ag[waiter].outstanding() != 1)
+    fail($sformatf("%s: the ReadShared of agent %0d did not wait on %s", what, waiter,
+                   hex_line(line)));
+  target = (mode == FlushOwn) ? line : cold;
+  hit = sf_lookup(0, target);
+  if (!hit.found) fail($sformatf("%s: %s has no filter entry to flush", what, hex_line(target)));
+
+  // release the CompAck, and start the flush delay cycles later
+  urgent_arm(target, line, requester, waiter);
+  if (urgent_streams > 0) begin
+    urgent_stream(1'b1);
+    wait_cycles(30);
+  end
+  if (env.ag[requester].ack_wait.size() > 0) env.ag[requester].ack_wait[0].due = cycle + 16;
+  wait_cycles(16 + delay);
+  if (mode != FlushNone) urgent_flush(set, hit.way, what, to_snoop, to_end);
+  urgent_stream(1'b0);
+  urgent_agent_idle(waiter, what);
+  wait_cycles(100);
+  if (urgent_ack_at < 0) fail($sformatf("%s: set %0d, the CompAck never reached the home", what, set));
+
+  // check L, flushed ahead of the woken read or behind it
+  if (mode == FlushOwn) begin
+    flush_first = urgent_lookup_at < 0 || urgent_evict_at < urgent_lookup_at;
+    if (urgent_evict_at < 0) fail($sformatf("%s: set %0d, the flush sent no snoop", what, set));
+    if (flush_first) begin
+      if (urgent_evict_op != SnpCleanInv || urgent_evict_target != requester)
+        fail($sformatf("%s: set %0d, first flush snoop %s to agent %0d", what, set,
+                       urgent_evict_op.name(), urgent_evict_target));
+      if (urgent_lookup_at >= 0)
+        fail($sformatf("%s: set %0d, %s after the flush took the line", what, set,
+                       urgent_lookup_op.name()));
+      void'(expect_state(requester, line, CsI));
+      void'(expect_state(waiter, line, CsE));
+      env.ag[waiter].load(line);
+    end else begin
+      if (urgent_lookup_op != SnpSharedFwd || urgent_lookup_target != requester)
+        fail($sformatf("%s: set %0d, the woken read sent %s to agent %0d", what, set,
+                       urgent_lookup_op.name(), urgent_lookup_target));
+      if (!(urgent_evict_op == SnpCleanInv && urgent_evict_target == requester) &&
+          !(urgent_evict_op == SnpInv && urgent_evict_target == waiter))
+        fail($sformatf("%s: set %0d, first flush snoop %s to agent %0d", what, set,
+                       urgent_evict_op.name(), urgent_evict_target));
+      if (urgent_wait_ack_at < 0 || urgent_irq_at < urgent_wait_ack_at)
+        fail($sformatf("%s: set %0d, the flush ended before the read it follows", what, set));
+      void'(expect_state(requester, line, CsI));
+      void'(expect_state(waiter, line, CsI));
+      void'(line_gone(line, what));
+    end
+    urgent_expect_memory(line, dirty, what);
+    return;
+  end
+
+  // check the woken read, forwarded by the requester
+  if (urgent_lookup_at < 0 || urgent_lookup_op != SnpSharedFwd || urgent_lookup_target != requester)
+    fail($sformatf("%s: set %0d, the woken read sent %s to agent %0d", what, set,
+                   urgent_lookup_op.name(), urgent_lookup_target));
+  void'(expect_state(requester, line, CsO));
+  void'(expect_state(waiter, line, CsS));
+  env.ag[waiter].load(line);
+  if (mode == FlushNone) return;
+
+  // check the other line, flushed on its own
+  flush_first = urgent_evict_at - EvictSnoopLatency < urgent_lookup_at - LookupSnoopLatency;
+  if (urgent_evict_at < 0 || urgent_evict_line != cold || urgent_evict_op != SnpCleanInv ||
+      urgent_evict_target != holder)
+    fail($sformatf("%s: set %0d, first flush snoop %s to agent %0d for %s", what, set,
+                   urgent_evict_op.name(), urgent_evict_target, hex_line(urgent_evict_line)));
+  void'(expect_state(holder, cold, CsI));
+  void'(line_gone(cold, what));
+  urgent_expect_memory(cold, dirty_cold, what);
+endtask
+
+task automatic test_maint_urgent_replay();
+  string what;
+  int runs;
+  int first_delay;
+  int delay;
+  int met;
+  int met_flush_first;
+  int own_flush_first;
+  int other_flush_first;
+  int bound;
+  int streams;
+  int set;
+  bit flush_first;
+  urgent_flush_e mode;
+  logic [31:0] irq_enable;
+  longint to_end;
+  longint gap;
+  longint idle_end;
+  longint idle_snoop;
+  longint replay_snoop;
+  longint worst;
+  int arrivals;
+  string target_text;
+  string order_text;
+  sf_hit_t hit;
+  line_t pair[$];
+
+  what = "maint_urgent_replay";
+  runs = 48;
+  first_delay = -8;
+  streams = 4;
+  set = SfSets / 2;
+  apb_read(0, RegIrqEnable, irq_enable);
+  apb_write(0, RegIrqEnable, 32'(1) << 10);
+
+  // time a flush and a woken read on the idle slice
+  lines_of_set(0, set, 1, pair);
+  request(3, ReqReadUnique, pair[0]);
+  store_line(3, pair[0]);
+  hit = sf_lookup(0, pair[0]);
+  urgent_arm(pair[0], pair[0], -1, -1);
+  urgent_flush(set, hit.way, what, idle_snoop, idle_end);
+  wait_quiet(2000);
+  set++;
+  urgent_replay_run(set, 0, FlushNone, what, flush_first, to_end);
+  replay_snoop = urgent_lookup_at - urgent_ack_at;
+  set++;
+  bound = int'(idle_end) + UrgentS0Bound + UrgentQueueBound;
+  note($sformatf(
+       "%s: on the idle slice a flush snoops %0d cycles and ends %0d cycles after its APB write, bound %0d, and a woken read snoops %0d cycles after the CompAck",
+       what, idle_snoop, idle_end, bound, replay_snoop));
+
+  // stream read misses into slice 0 around every flush
+  note($sformatf("%s: agents %0d to %0d stream read misses into slice 0 during each flush", what,
+                 NumCaching - streams, NumCaching - 1));
+  env.cfg.mem_fixed = 1;
+  env.cfg.mem_lat = 16;
+  urgent_streams = streams;
+
+  // sweep the flush start against the CompAck release, each delay with both flush targets
+  met = 0;
+  met_flush_first = 0;
+  own_flush_first = 0;
+  other_flush_first = 0;
+  worst = 0;
+  for (int run = 0; run < runs; run++) begin
+    mode = (run % 2 == 0) ? FlushOwn : FlushOther;
+    delay = first_delay + run / 2;
+    urgent_replay_run(set + run, delay, mode, what, flush_first, to_end);
+
+    // Estimate both S0 cycles from the APB write and the CompAck with the idle latencies. The
+    // flush is taken a cycle later than on the idle slice, because the stream keeps it waiting
+    // until it is urgent.
+    gap = (urgent_apb_at + idle_snoop - EvictSnoopLatency + 1) -
+        (urgent_ack_at + replay_snoop - LookupSnoopLatency);
+    if (mode == FlushOwn && flush_first) own_flush_first++;
+    if (mode == FlushOther && flush_first) other_flush_first++;
+    if (mode == FlushOwn && gap >= -2 && gap <= 2) begin
+      met++;
+      if (flush_first) met_flush_first++;
+    end
+    if (to_end > worst) worst = to_end;
+    arrivals = urgent_count(urgent_arrivals, urgent_apb_at, urgent_apb_at + idle_snoop);
+    target_text = (mode == FlushOwn) ? "the woken line" : "another line";
+    order_text = flush_first ? "flush" : "replay";
+    note($sformatf(
+         "%s: run %0d, flush of %s %0d cycles after the CompAck release, %0d requests at the REQ port in its first %0d cycles, S0 about %0d cycles after the replay, %s first, end after %0d cycles",
+         what, run, target_text, delay, arrivals, idle_snoop, gap, order_text, to_end));
+
+    // bound a flush behind the woken read from the end of that read
+    if (mode == FlushOwn && !flush_first) begin
+      if (urgent_irq_at - urgent_wait_ack_at > bound)
+        fail($sformatf("%s: run %0d, the flush ended %0d cycles after the read ahead of it, bound %0d",
+                       what, run, urgent_irq_at - urgent_wait_ack_at, bound));
+    end else if (to_end > bound) begin
+      fail($sformatf("%s: run %0d, the flush ended after %0d cycles, bound %0d", what, run, to_end,
+                     bound));
+    end
+    if (run % 8 == 7) check_filter_covers(1);
+  end
+  note($sformatf(
+       "%s: %0d runs, flush first in %0d of %0d on the woken line and %0d of %0d on another line, %0d runs on the woken line met the replay within 2 cycles at S0 (flush first in %0d), longest flush %0d cycles",
+       what, runs, own_flush_first, runs / 2, other_flush_first, runs / 2, met, met_flush_first,
+       worst));
+  if (met == 0) fail($sformatf("%s: the flush and the replay never met at S0", what));
+  if (own_flush_first == 0 || own_flush_first == runs / 2)
+    fail($sformatf("%s: the flushes of the woken line never saw both orders", what));
+
+  urgent_streams = 0;
+  env.stop_traffic();
+  wait_quiet(20000);
+  urgent_on = 1'b0;
+  apb_write(0, RegIrqEnable, irq_enable);
+endtask
+
 task automatic run_maint_tests(string name, output bit found);
   found = 1;
   case (name)
@@ -484,6 +1071,8 @@ task automatic run_maint_tests(string name, output bit found);
     "offboard": test_offboard();
     "offboard_inflight": test_offboard_inflight();
     "offboard_reset": test_offboard_reset();
+    "maint_urgent_held_set": test_maint_urgent_held_set();
+    "maint_urgent_replay": test_maint_urgent_replay();
     default: found = 0;
   endcase
 endtask
