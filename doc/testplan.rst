@@ -558,6 +558,18 @@ therefore end within 93 cycles more than the same flush of a dirty line on
 the idle slice, counted from its APB write to the rise of ``irq_o`` with
 only the flush interrupt enabled.
 
+On commit d9c9dff both ``maint_urgent`` tests pass in both builds
+(``make test``). In ``maint_urgent_held_set`` every flush under the hammer
+ends within 46 cycles against the bound of 128, and 11 of the 24 flushes in
+the small build and 9 in the large build waited while requests of their set
+arrived and the write queue stalled. The offboardings of slice 0 take about
+3,600 cycles in the small build and 25,700 in the large build. In
+``maint_urgent_replay`` the stream brings a request to the REQ port in each
+of the first 13 cycles of every flush. The flush goes first when it is
+started up to 5 cycles after the CompAck release and second from 6 cycles
+on, and 5 runs bring the flush and the replay to S0 within 2 cycles of each
+other. The longest flush takes 56 cycles, behind the woken ReadShared.
+
 On commit 9b641fc ``io_streams_all`` and ``maint_saturated`` pass in both
 builds (``make test``). Before a waiting maintenance operation took S0 ahead
 of new requests, the large build's ``maint_saturated`` failed, because at
