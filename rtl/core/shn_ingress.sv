@@ -305,7 +305,6 @@ module shn_ingress
   logic rsp_room_one;
   logic rsp_room_two;
   logic retry;
-  logic retry_queue;
   logic pop;
   logic head_caching;
   logic head_offb;
@@ -319,7 +318,9 @@ module shn_ingress
   // Refuse an offboarding agent's reads at the head, because the sequencer
   // counts on no read of that agent taking a tracker after its command.
   // Never retry that agent, an inactive agent or a request sent with
-  // allow_retry clear, which has no grant when it reaches this path.
+  // allow_retry clear, which has no grant when it reaches this path. Never
+  // retry an undefined node either, because no class FIFO can hold it and
+  // its retry would never be granted.
   always_comb begin
     head_caching = is_caching(head.flit.src);
     head_offb = head_caching && offb_valid_i && agent_t'(head.flit.src) == offb_agent_i;
@@ -327,8 +328,8 @@ module shn_ingress
         (!active_i[agent_t'(head.flit.src)] ||
          (head_offb && head.flit.op inside {ReqReadShared, ReqReadUnique,
                                             ReqCleanUnique, ReqReadOnce, ReqAtomic}));
-    head_no_retry = (head_caching && (head_offb || !active_i[agent_t'(head.flit.src)])) ||
-        !head.flit.allow_retry;
+    head_no_retry = !head.queueable || !head.flit.allow_retry ||
+        (head_caching && (head_offb || !active_i[agent_t'(head.flit.src)]));
   end
 
   always_comb begin
@@ -382,7 +383,6 @@ module shn_ingress
     end
     alloc_o.trk = take_shared ? shared_pick : trk_t'(head.qos_class);
     new_take = alloc_valid_o && !head.resend;
-    retry_queue = retry && head.queueable;
     pop = alloc_valid_o || retry;
   end
 
@@ -432,10 +432,10 @@ module shn_ingress
   // decrement, and the agent stays queued behind every other waiter.
   always_comb begin
     retry_old  = retry_count_q[head.qos_class][head.agent];
-    retry_push = retry_queue && retry_old == '0;
+    retry_push = retry && retry_old == '0;
     for (int k = 0; k < NumQos; k++) begin
       head_count[k] = retry_count_q[k][wait_head_q[k]];
-      head_same[k] = retry_queue && head.qos_class == class_t'(k) && head.agent == wait_head_q[k];
+      head_same[k] = retry && head.qos_class == class_t'(k) && head.agent == wait_head_q[k];
       wait_pop[k] = grant_valid && grant_class == class_t'(k);
       wait_requeue[k] = wait_pop[k] && (head_same[k] || head_count[k] != retry_count_t'(1));
       wait_push[k] = retry_push && head.qos_class == class_t'(k);
@@ -671,7 +671,7 @@ module shn_ingress
       for (int k = 0; k < NumQos; k++) begin
         if (wait_pop[k] && !head_same[k]) retry_count_q[k][wait_head_q[k]] <= head_count[k] - 1'b1;
       end
-      if (retry_queue && !grant_same) retry_count_q[head.qos_class][head.agent] <= retry_old + 1'b1;
+      if (retry && !grant_same) retry_count_q[head.qos_class][head.agent] <= retry_old + 1'b1;
     end
   end
 
@@ -848,6 +848,8 @@ module shn_ingress
               grant_valid && !grant_shared |-> promised_reserved_q[grant_class] == 0)
   `SHN_ASSERT(resend_never_retried_a, !(retry && head.resend))
   `SHN_ASSERT(offb_never_retried_a, !(retry && head_no_retry))
+  `SHN_ASSERT(retry_queued_a, retry |-> head.queueable)
+  `SHN_ASSERT(retry_held_a, retry |=> retry_count_q[$past(head.qos_class)][$past(head.agent)] != '0)
   `SHN_ASSERT(free_busy_disjoint_a, (free_q & busy_q) == '0 && (free_q | busy_q) == '1)
   `SHN_ASSERT(grantable_busy_a, (grantable_q & ~busy_q) == '0)
   `SHN_ASSERT(avail_shared_a, int'(avail_shared_q) == $countones(free_q & SharedMask) + $countones
@@ -855,7 +857,7 @@ module shn_ingress
   `SHN_ASSERT(release_distinct_a, &trk_free_valid_i |-> trk_free_i[0] != trk_free_i[NumRelease-1])
   `SHN_ASSERT(grantable_when_busy_a,
               trk_grantable_valid_i |-> busy_now[trk_grantable_i] && !grantable_q[trk_grantable_i])
-  `SHN_ASSERT(retry_count_bound_a, !(retry_queue && !grant_same && retry_old == '1))
+  `SHN_ASSERT(retry_count_bound_a, !(retry && !grant_same && retry_old == '1))
   `SHN_ASSERT(grant_count_bound_a,
               !(grant_valid && grant_shared && grant_shared_q[grant_class][grant_agent] == '1))
   `SHN_ASSERT(resend_count_bound_a, !(claim_valid && int'(resend_count_q[in_agent]) == ReqBufDepth))

@@ -144,6 +144,7 @@ module tb_shn_ingress;
     req_flit_t flit;
     trk_t      trk;
     longint    at;
+    req_err_e  err;
   } alloc_rec_t;
 
   typedef struct {
@@ -371,7 +372,7 @@ module tb_shn_ingress;
     err_evt_t evt;
     if (!alloc_valid) return;
     t = int'(alloc.trk);
-    alloc_log.push_back('{alloc.req, alloc.trk, cycle});
+    alloc_log.push_back('{alloc.req, alloc.trk, cycle, alloc.err});
 
     // match the oldest undecided request; any skipped one must be retried
     index = -1;
@@ -455,8 +456,11 @@ module tb_shn_ingress;
     pending[index].done = 1'b1;
     retry_per_class[cls]++;
 
-    // the agent keeps the request until a grant arrives
-    if (is_agent(flit.tgt)) begin
+    // A retry of an undefined node could never be granted
+    if (!is_agent(flit.tgt)) begin
+      fail($sformatf("RetryAck to undefined node %0d txn %0d", flit.tgt, flit.txn));
+    end else begin
+      // the agent keeps the request until a grant arrives
       agent = int'(flit.tgt);
       again = pending[index].flit;
       again.allow_retry = 1'b1;
@@ -1264,6 +1268,50 @@ module tb_shn_ingress;
     drain();
   endtask
 
+  task automatic test_undefined_source();
+    req_flit_t flit;
+    int undefined;
+    int freed;
+    int agent_errors;
+    $display("[%0d] case: a request from an undefined node waits for a tracker", cycle);
+    start_full();
+    resend_delay_max = 2;
+    undefined = IoNode + 1;
+    agent_errors = err_seen[ErrReqAgent];
+
+    // queue the undefined node's request ahead of a caching agent's
+    alloc_log.delete();
+    flit = make_req(2, ReqReadShared, 3);
+    flit.src = node_t'(undefined);
+    send(flit);
+    send(make_req(2, ReqReadShared, 3));
+    step(40);
+    if (rsp_log.size() != 0)
+      fail($sformatf("%0d responses while the undefined node's request waited", rsp_log.size()));
+    if (alloc_log.size() != 0) fail("allocated while all trackers were busy");
+
+    // a freed shared tracker takes it with the agent error
+    freed = NumQos + 5;
+    free_one(freed);
+    wait_allocs(1);
+    checks++;
+    if (int'(alloc_log[0].flit.src) != undefined || int'(alloc_log[0].trk) != freed ||
+        alloc_log[0].err != ReqErrAgent)
+      fail($sformatf(
+           "tracker %0d went to node %0d with %s",
+           alloc_log[0].trk,
+           alloc_log[0].flit.src,
+           alloc_log[0].err.name()
+           ));
+
+    // the caching agent behind it is retried as usual
+    wait_rsps(1);
+    expect_rsp(0, RspRetryAck, 2, 3);
+    drain();
+    if (err_seen[ErrReqAgent] - agent_errors != 1)
+      fail($sformatf("%0d agent errors reported", err_seen[ErrReqAgent] - agent_errors));
+  endtask
+
   // ------------------------------------------------------------------
   // Random traffic
   // ------------------------------------------------------------------
@@ -1357,6 +1405,7 @@ module tb_shn_ingress;
     test_errors();
     test_resend_without_grant();
     test_backpressure();
+    test_undefined_source();
 
     set_quiet();
     send_pct = 70;
