@@ -448,6 +448,10 @@ module shn_ingress
   // Receive buffer and link credits
   // ------------------------------------------------------------------
 
+  logic credit_d;
+
+  assign credit_d = !init_busy_i && (pop || owed_q != '0);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       buf_wr_q <= '0;
@@ -460,9 +464,12 @@ module shn_ingress
       if (pop) buf_rd_q <= buf_ptr_next(buf_rd_q);
       buf_count_q <= buf_count_q + BufCountW'(in_valid_q) - BufCountW'(pop);
 
-      // return the buffer depth once the sweep ends, then one per flit taken
-      credit_q <= !init_busy_i && owed_q != '0;
-      owed_q <= owed_q + BufCountW'(pop) - BufCountW'(!init_busy_i && owed_q != '0);
+      // Return the credit of a popped flit in the next cycle, so that the
+      // buffer depth covers the 12-cycle loop over two 4-cycle hops. The
+      // owed count keeps only the credits that could not go out at once,
+      // such as the buffer depth after the sweep.
+      credit_q <= credit_d;
+      owed_q <= owed_q + BufCountW'(pop) - BufCountW'(credit_d);
     end
   end
 

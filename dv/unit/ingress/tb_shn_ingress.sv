@@ -8,6 +8,10 @@ module tb_shn_ingress;
   localparam int NumAgents = NumCaching + 1;
   localparam longint Watchdog = 3_000_000;
   localparam int Timeout = 20_000;
+  localparam int LinkHop = 4;
+  localparam int RateWarmup = 100;
+  localparam int RateFlits = 200;
+  localparam int RateSlack = 2;
 
   // ------------------------------------------------------------------
   // DUT
@@ -158,6 +162,12 @@ module tb_shn_ingress;
   sched_t resend_q[$];
   int credits = 0;
   int credit_pulses = 0;
+  int port_flits = 0;
+
+  // fabric hops: credits on their way to the agent, flits on their way here
+  int link_hop = 0;
+  longint credit_due[$];
+  sched_t link_q[$];
 
   // agents
   req_flit_t retried[NumAgents][NumQos][$];
@@ -305,6 +315,8 @@ module tb_shn_ingress;
     resend_q.delete();
     err_exp.delete();
     free_now.delete();
+    credit_due.delete();
+    link_q.delete();
     credits = 0;
     for (int a = 0; a < NumAgents; a++) begin
       for (int k = 0; k < NumQos; k++) begin
@@ -538,6 +550,16 @@ module tb_shn_ingress;
     int due;
     bit granted;
     req_valid <= 1'b0;
+
+    // deliver credits and flits that have crossed their hop
+    while (credit_due.size() != 0 && credit_due[0] <= cycle) begin
+      void'(credit_due.pop_front());
+      credits++;
+    end
+    if (link_q.size() != 0 && link_q[0].due <= cycle) begin
+      req_valid <= 1'b1;
+      req_flit  <= link_q.pop_front().flit;
+    end
     if (credits == 0 || int'($urandom_range(99)) >= send_pct) return;
 
     // resends first, then queued requests, then random traffic
@@ -573,6 +595,10 @@ module tb_shn_ingress;
     entry.done = 1'b0;
     pending.push_back(entry);
     credits--;
+    if (link_hop != 0) begin
+      link_q.push_back('{flit, cycle + longint'(link_hop)});
+      return;
+    end
     req_valid <= 1'b1;
     req_flit  <= flit;
   endtask
@@ -640,11 +666,16 @@ module tb_shn_ingress;
       observe_alloc();
       observe_rsp();
       observe_err();
+      if (req_valid) port_flits++;
       drive_tracker();
       drive_req();
+
+      // A credit pulse reaches the agent one hop later and is spent in the
+      // next cycle, and its flit reaches the port one hop after that.
       if (req_credit) begin
-        credits++;
         credit_pulses++;
+        if (link_hop == 0) credits++;
+        else credit_due.push_back(cycle + longint'(link_hop));
       end
       if (credits > ReqBufDepth) fail($sformatf("sender holds %0d credits", credits));
     end
@@ -712,6 +743,7 @@ module tb_shn_ingress;
 
   function automatic bit idle();
     if (pending.size() != 0 || send_q.size() != 0 || resend_q.size() != 0) return 1'b0;
+    if (credit_due.size() != 0 || link_q.size() != 0) return 1'b0;
     for (int k = 0; k < NumQos; k++) if (model_fifo[k].size() != 0) return 1'b0;
     for (int t = 0; t < NumTrk; t++) if (trk_busy[t]) return 1'b0;
     return !rsp_valid && err_exp.size() == 0;
@@ -1312,6 +1344,38 @@ module tb_shn_ingress;
       fail($sformatf("%0d agent errors reported", err_seen[ErrReqAgent] - agent_errors));
   endtask
 
+  // Both hops sit inside the credit loop, and the sender always has a
+  // request ready, so every cycle must carry a flit once credits flow.
+  task automatic test_link_rate();
+    longint start_at;
+    longint took;
+    int retries_then;
+    $display("[%0d] case: REQ link rate with two %0d-cycle hops", cycle, LinkHop);
+    set_quiet();
+    auto_free = 1'b1;
+    life_min = 4;
+    life_max = 20;
+    link_hop = LinkHop;
+    retries_then = retry_per_class.sum();
+    for (int i = 0; i < RateWarmup + RateFlits + 4 * ReqBufDepth; i++)
+      send(make_req(NumCaching, ReqReadOnce, i % NumQos));
+
+    // time a window of flits after the warm-up
+    port_flits = 0;
+    while (port_flits < RateWarmup) step(1);
+    start_at = cycle;
+    while (port_flits < RateWarmup + RateFlits) step(1);
+    took = cycle - start_at;
+    $display("[%0d]   %0d flits in %0d cycles", cycle, RateFlits, took);
+    checks++;
+    if (took > RateFlits + RateSlack)
+      fail($sformatf("REQ carried %0d flits in %0d cycles", RateFlits, took));
+    if (send_q.size() == 0) fail("sender ran dry inside the window");
+    if (retry_per_class.sum() != retries_then) fail("requests were retried in the link rate case");
+    drain();
+    link_hop = 0;
+  endtask
+
   // ------------------------------------------------------------------
   // Random traffic
   // ------------------------------------------------------------------
@@ -1406,6 +1470,7 @@ module tb_shn_ingress;
     test_resend_without_grant();
     test_backpressure();
     test_undefined_source();
+    test_link_rate();
 
     set_quiet();
     send_pct = 70;
