@@ -235,6 +235,9 @@ module shn_ingress
   class_t in_class;
   agent_idx_t in_agent;
   logic in_queueable;
+  logic in_own;
+  logic [NumQos-1:0][NumAgents-1:0] in_shared_hit;
+  logic [NumQos-1:0][NumAgents-1:0] in_grant_hit;
   logic in_shared_match;
   logic in_reserved_match;
   logic in_reserved_first;
@@ -268,7 +271,18 @@ module shn_ingress
     // match a resend to the oldest unused grant of its agent and class
     in_reserved_match = in_queueable && grant_reserved_q[in_class] &&
                         reserved_agent_q[in_class] == in_agent;
-    in_shared_match = in_queueable && grant_shared_q[in_class][in_agent] != '0;
+
+    // Test every shared grant counter in place instead of selecting one,
+    // because a select over every class and agent is too slow to gate the
+    // counter updates.
+    for (int k = 0; k < NumQos; k++) begin
+      for (int a = 0; a < NumAgents; a++) begin
+        in_own = in_class == class_t'(k) && in_agent == agent_idx_t'(a);
+        in_shared_hit[k][a] = in_queueable && in_own && grant_shared_q[k][a] != '0;
+        in_grant_hit[k][a] = (in_own && in_reserved_match) || in_shared_hit[k][a];
+      end
+    end
+    in_shared_match = |in_shared_hit;
     in_resend = !in_flit_q.allow_retry && (in_reserved_match || in_shared_match);
     in_reserved_first = in_reserved_match && shared_ahead_q[in_class] == '0;
 
@@ -582,29 +596,19 @@ module shn_ingress
                             avail_t'(take_reserved && head.qos_class == class_t'(k));
     end
 
-    // A resend uses up one grant of its agent and class on arrival. Each
-    // counter tests its own value for the shared match instead of taking
-    // in_resend, because the select over every class and agent is too slow
-    // to gate the counter updates.
+    // use up one grant of the resend's agent and class on arrival
     claim_valid = in_valid_q && in_resend;
     claim_base = in_valid_q && !in_flit_q.allow_retry && !in_reserved_first;
     claim_reserved = in_valid_q && !in_flit_q.allow_retry && in_reserved_first;
+    resend_arrive = '0;
     for (int k = 0; k < NumQos; k++) begin
       head_shared[k] = grant_shared_q[k][wait_head_q[k]];
-      claim_hit[k] = claim_base && in_class == class_t'(k) && in_agent == wait_head_q[k] &&
-                     (in_reserved_match || (in_queueable && head_shared[k] != '0));
       for (int a = 0; a < NumAgents; a++) begin
-        claim_shared[k][a] = claim_base && in_class == class_t'(k) &&
-                             in_agent == agent_idx_t'(a) &&
-                             (in_reserved_match || (in_queueable && grant_shared_q[k][a] != '0));
+        claim_shared[k][a] = claim_base && in_grant_hit[k][a];
         grant_up[k][a] = wait_pop[k] && grant_shared && wait_head_q[k] == agent_idx_t'(a);
+        if (in_valid_q && !in_flit_q.allow_retry && in_grant_hit[k][a]) resend_arrive[a] = 1'b1;
       end
-    end
-
-    // count a resend of each agent, looking at its own class counters only
-    for (int a = 0; a < NumAgents; a++) begin
-      resend_arrive[a] = in_valid_q && !in_flit_q.allow_retry && in_agent == agent_idx_t'(a) &&
-                         (in_reserved_match || (in_queueable && grant_shared_q[in_class][a] != '0));
+      claim_hit[k] = claim_shared[k][wait_head_q[k]];
     end
   end
 
@@ -877,8 +881,25 @@ module shn_ingress
     `SHN_ASSERT(free_when_busy_a, trk_free_valid_i[r] |-> busy_q[trk_free_i[r]])
   end
 
+  // A claim never takes a shared grant count below zero
+  logic grant_claim_empty;
+
+  always_comb begin
+    grant_claim_empty = 1'b0;
+    for (int k = 0; k < NumQos; k++) begin
+      for (int a = 0; a < NumAgents; a++) begin
+        if (claim_shared[k][a] && !grant_up[k][a] && grant_shared_q[k][a] == '0)
+          grant_claim_empty = 1'b1;
+      end
+    end
+  end
+
+  `SHN_ASSERT(grant_claim_counted_a, !grant_claim_empty)
+
   for (genvar k = 0; k < NumQos; k++) begin : gen_class_check
     `SHN_ASSERT(wait_no_overflow_a, int'(wait_count_q[k]) <= NumAgents)
+    `SHN_ASSERT(shared_ahead_counted_a,
+                grant_reserved_q[k] |-> grant_shared_q[k][reserved_agent_q[k]] >= shared_ahead_q[k])
     `SHN_ASSERT(avail_reserved_a,
                 int'(avail_reserved_q[k]) == int'(free_q[k]) + int'(grantable_q[k]) -
                 promised_reserved_q[k])

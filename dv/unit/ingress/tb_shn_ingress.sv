@@ -683,6 +683,18 @@ module tb_shn_ingress;
     active <= active_model;
   end
 
+  // Count resends that use a shared grant while their agent also holds the
+  // reserved grant of the class, and those that arrive with that grant.
+  int claim_under_reserved = 0;
+  int claim_at_reserved_grant = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.in_valid_q && !dut.in_flit_q.allow_retry && dut.in_reserved_match &&
+        !dut.in_reserved_first)
+      claim_under_reserved++;
+    if (rst_n && !dut.grant_shared && |(dut.wait_pop & dut.claim_hit)) claim_at_reserved_grant++;
+  end
+
   // ------------------------------------------------------------------
   // Test steps
   // ------------------------------------------------------------------
@@ -1376,6 +1388,51 @@ module tb_shn_ingress;
     link_hop = 0;
   endtask
 
+  // Sweep the reserved grant across the arrival of a resend that uses an
+  // earlier shared grant of the same agent and class.
+  task automatic test_claim_race();
+    int shared_trk;
+    int under_then;
+    int same_then;
+    $display("[%0d] case: a shared resend meets the reserved grant of its class", cycle);
+    under_then = claim_under_reserved;
+    same_then  = claim_at_reserved_grant;
+    shared_trk = NumQos + 2;
+    for (int gap = 0; gap <= 12; gap++) begin
+      start_full();
+      resend_delay_min = 6;
+      resend_delay_max = 6;
+      retry_one(2, ReqReadShared, 1);
+      retry_one(2, ReqReadUnique, 1);
+
+      // grant a shared tracker, then the reserved one after the gap
+      alloc_log.delete();
+      free_one(shared_trk);
+      wait_rsps(3);
+      expect_rsp(2, RspCreditGrant, 2, 1);
+      step(gap);
+      free_one(1);
+      wait_rsps(4);
+      expect_rsp(3, RspCreditGrant, 2, 1);
+
+      // each resend takes a tracker of the pool its grant counted on
+      wait_allocs(2);
+      checks++;
+      if (int'(alloc_log[0].trk) != shared_trk || int'(alloc_log[1].trk) != 1)
+        fail($sformatf(
+             "gap %0d: resends took trackers %0d and %0d", gap, alloc_log[0].trk, alloc_log[1].trk
+             ));
+      if (alloc_log[0].err != ReqOk || alloc_log[1].err != ReqOk)
+        fail($sformatf("gap %0d: a resend was refused", gap));
+      drain();
+    end
+    $display("[%0d]   %0d shared claims under a reserved grant, %0d in the cycle of the grant",
+             cycle, claim_under_reserved - under_then, claim_at_reserved_grant - same_then);
+    if (claim_under_reserved == under_then) fail("no shared claim met a reserved grant");
+    if (claim_at_reserved_grant == same_then)
+      fail("no claim fell in the cycle of a reserved grant");
+  endtask
+
   // ------------------------------------------------------------------
   // Random traffic
   // ------------------------------------------------------------------
@@ -1471,6 +1528,7 @@ module tb_shn_ingress;
     test_backpressure();
     test_undefined_source();
     test_link_rate();
+    test_claim_race();
 
     set_quiet();
     send_pct = 70;
