@@ -113,6 +113,21 @@ only into the register of the entry behind the head, and the head checks
 start from flops. A pop never waits for a read, and a flit still becomes
 the head in the cycle after it enters an empty buffer.
 
+A flit leaves the REQ buffer when it takes a tracker or receives RetryAck,
+and its credit is on ``req_credit_o`` in the next cycle. A flit at the REQ
+port in cycle t is in the input register in t+1, can head the buffer and
+leave it in t+2, and its credit is then returned in t+3. Over two 4-cycle
+fabric hops, a credit pulse in cycle c reaches the agent in c+4, is spent
+in c+5, and its flit reaches the port in c+9. The credit loop is therefore
+12 cycles, and the 12 entries of the large and small builds let REQ carry
+one flit a cycle. At most one credit goes out a cycle. The owed count
+(``owed_q``) holds only the credits that could not go out in the cycle
+after their pop. These are the buffer depth, returned one a cycle after
+the initialization sweep, and any pop that falls within that return. The
+credits at the sender, the credit pulse, the input register, the buffer
+entries and the owed count always add up to the buffer depth
+(``credit_conserved_a``).
+
 The filter pipeline registers the request in the allocation cycle and may
 take it into S0 in the next cycle. ``alloc_spec_taken`` with
 ``alloc_spec_trk`` tells the tracker table in that cycle that it did. A
@@ -218,10 +233,21 @@ by one for each such request, and the pool then makes no grant and takes no
 new request until it is positive again. A reserved tracker is promised to at
 most one grant, so each class has one reserved grant register.
 
+The class FIFOs and the retry counts have a place for each caching agent
+and the I/O agent only. A request from an undefined node is therefore never
+retried. It waits at the head for a tracker that it may use, like the other
+requests in :doc:`protocol` (Requests that are never retried), and takes
+it with ``ReqErrAgent``, which is counted, logged and signalled like any
+other agent error. The assertion ``retry_queued_a`` checks that every
+retried request has a place in its class FIFO.
+
 A request with ``allow_retry`` clear is matched in the cycle after it
 reaches the port, against the grant registers of its agent and class. It
 uses up the oldest unused grant of its agent and class, and the REQ buffer
-entry records its pool. The reserved grant register keeps the number of the
+entry records its pool. Every shared grant count is compared in place
+rather than selected, and the entry's resend flag, the grant claims and
+the resend counts all come from that one match. The reserved grant
+register keeps the number of the
 agent's shared grants made before it (``shared_ahead_q``) for this, because
 a resend must not use up a grant that is still on its way to the agent. The
 resend count of the agent lets ``offb_clear`` wait for the resends that have
