@@ -515,6 +515,17 @@ Test                         What it shows
                              slice must snoop it and both lines must reach memory. After
                              both ends the agent stops answering snoops, the traffic runs
                              3,000 more cycles and must drain.
+``retry_undefined_node``     The I/O agent takes every tracker of slice 0 with ReadOnce, the
+                             shared trackers in class 0 and then one in each class, while
+                             memory holds every R beat. A ReadShared with ``allow_retry`` set
+                             from the first undefined node (``IoNode + 1``) and then one from
+                             agent 2, both of class 3, arrive before memory lets the reads
+                             go. The undefined node must get no RetryAck and no CreditGrant,
+                             and one CompData with the error flag after the release.
+                             ``ErrReqAgent`` must be counted once, logged with its ``txn``,
+                             source and opcode, and raise the interrupt. Agent 2's read may
+                             be retried once and is then granted, and every ReadOnce
+                             completes.
 ``case:<name>``              A case file of ``dv/tests/cases/``, described below.
 ============================ ================================================================
 

@@ -610,6 +610,222 @@ task automatic test_offboard_buffered();
   env.cfg.mem_fixed = 0;
 endtask
 
+// ------------------------------------------------------------------
+// Request from an undefined node with every tracker busy
+// ------------------------------------------------------------------
+
+// answers from slice 0 to the undefined node and to one caching agent
+bit undefined_watch = 1'b0;
+int undefined_node = 0;
+int undefined_retry_acks = 0;
+int undefined_grants = 0;
+int undefined_other_rsp = 0;
+int undefined_answers = 0;
+int undefined_bad_answers = 0;
+longint undefined_answer_at = -1;
+int watched_agent = 0;
+int watched_retry_acks = 0;
+int watched_grants = 0;
+
+always @(posedge clk) begin
+  if (rst_n && undefined_watch && rspo_valid[0]) begin
+    if (int'(rspo_flit[0].tgt) == undefined_node) begin
+      if (rspo_flit[0].op == RspRetryAck) undefined_retry_acks++;
+      else if (rspo_flit[0].op == RspCreditGrant) undefined_grants++;
+      else undefined_other_rsp++;
+    end
+    if (int'(rspo_flit[0].tgt) == watched_agent && rspo_flit[0].op == RspRetryAck)
+      watched_retry_acks++;
+    if (int'(rspo_flit[0].tgt) == watched_agent && rspo_flit[0].op == RspCreditGrant)
+      watched_grants++;
+  end
+  if (rst_n && undefined_watch && dato_valid[0] && int'(dato_flit[0].hdr.tgt) == undefined_node)
+  begin
+    undefined_answers++;
+    if (undefined_answer_at < 0) undefined_answer_at = cycle;
+    if (dato_flit[0].hdr.op != DatCompData || !dato_flit[0].hdr.err ||
+        dato_flit[0].hdr.state != CsI || dato_flit[0].data != '0)
+      undefined_bad_answers++;
+  end
+end
+
+// The I/O agent takes every tracker of slice 0 with ReadOnce while memory holds every R beat.
+// A ReadShared with allow_retry set from an undefined node and then one from caching agent 2,
+// both of class 3, arrive before memory lets the reads go. The undefined node must never get
+// RetryAck and must be answered with the error flag once a tracker frees.
+task automatic test_retry_undefined_node();
+  string what;
+  int reads[$];
+  line_t read_lines[$];
+  int shared;
+  int retries_at;
+  int txn;
+  int n;
+  int left;
+  longint released_at;
+  line_t stray_line;
+  line_t agent_line;
+  req_flit_t f;
+  qos_req_t mine;
+  bit retried;
+  logic [31:0] v;
+
+  what = "retry_undefined_node";
+  shared = NumTrk - NumQos;
+  undefined_node = IoNode + 1;
+  watched_agent = 2;
+  if (!$test$plusargs("TIMEOUT")) timeout = 100000;
+  note($sformatf("%s: %0d trackers, undefined node %0d", what, NumTrk, undefined_node));
+
+  // clear the error log and hold every memory read
+  apb_write(0, 'h30, 0);
+  env.cfg.mem_fixed = 1;
+  env.cfg.mem_lat = 1000000;
+  retries_at = env.ref_model.retries;
+
+  // take every shared tracker, then each class's reserved tracker
+  for (int i = 0; i < NumTrk; i++) begin
+    read_lines.push_back(fresh_line(0));
+    txn = env.io.issue(ReqReadOnce, read_lines[i], qos_t'(i < shared ? 0 : i - shared));
+    reads.push_back(txn);
+  end
+  wait_cycles(NumTrk + 100);
+
+  // check that every read holds a tracker
+  n = 0;
+  foreach (read_lines[i]) if (env.mem[0].ar_at.exists(read_lines[i])) n++;
+  if (n != NumTrk || env.ref_model.retries != retries_at)
+    fail($sformatf(
+         "%s: %0d of %0d ReadOnce reached memory and %0d were retried",
+         what,
+         n,
+         NumTrk,
+         env.ref_model.retries - retries_at
+         ));
+  else note($sformatf("%s: %0d ReadOnce wait on memory", what, n));
+
+  // send the undefined node's ReadShared, then agent 2's
+  undefined_watch = 1;
+  stray_line = fresh_line(0);
+  f = '0;
+  f.op = ReqReadShared;
+  f.src = node_t'(undefined_node);
+  f.tgt = home_node(0);
+  f.txn = 8'd23;
+  f.addr = stray_line;
+  f.qos = qos_t'(NumQos - 1);
+  f.allow_retry = 1;
+  env.stray_answers++;
+  env.send_req(0, f);
+  wait_cycles(10);
+  agent_line = fresh_line(0);
+  mine.agent = watched_agent;
+  mine.txn   = env.ag[watched_agent].issue(ReqReadShared, agent_line, qos_t'(NumQos - 1));
+  wait_cycles(100);
+  note($sformatf(
+       "%s: before the release, undefined node %0d RetryAck %0d answers, agent %0d %0d RetryAck",
+       what,
+       undefined_retry_acks,
+       undefined_answers,
+       watched_agent,
+       watched_retry_acks
+       ));
+  if (undefined_answers != 0)
+    fail($sformatf("%s: undefined node answered while every tracker was busy", what));
+
+  // release memory
+  env.cfg.mem_lat = 80;
+  release_reads(0);
+  released_at = cycle;
+  note($sformatf("%s: memory released", what));
+
+  // wait for every read, agent 2's ReadShared and the undefined node's answer
+  n = 0;
+  retried = 0;
+  do begin
+    @(posedge clk);
+    n++;
+    left = 0;
+    foreach (reads[i]) if (env.io.reqs.exists(reads[i])) left++;
+    if (in_flight(mine)) begin
+      left++;
+      if (was_retried(mine)) retried = 1;
+    end
+    if (undefined_answers == 0) left++;
+    if (n % 1000 == 0) note($sformatf("%s: %0d requests open after %0d cycles", what, left, n));
+  end while (left > 0 && n < 5000);
+  if (left > 0)
+    fail($sformatf("%s: %0d requests still open %0d cycles after the release", what, left, n));
+  else note($sformatf("%s: every request answered %0d cycles after the release", what, n));
+
+  // check the undefined node's answers
+  if (undefined_retry_acks != 0)
+    fail($sformatf(
+         "%s: undefined node %0d got %0d RetryAck", what, undefined_node, undefined_retry_acks));
+  if (undefined_grants != 0 || undefined_other_rsp != 0)
+    fail($sformatf(
+         "%s: undefined node %0d got %0d CreditGrant and %0d other RSP flits",
+         what,
+         undefined_node,
+         undefined_grants,
+         undefined_other_rsp
+         ));
+  if (undefined_answers != 1 || undefined_bad_answers != 0)
+    fail($sformatf(
+         "%s: undefined node %0d got %0d CompData, %0d of them not an error answer",
+         what,
+         undefined_node,
+         undefined_answers,
+         undefined_bad_answers
+         ));
+  else if (undefined_answer_at <= released_at)
+    fail($sformatf("%s: undefined node answered before any tracker was free", what));
+  else
+    note($sformatf(
+         "%s: undefined node answered with the error flag %0d cycles after the release",
+         what,
+         undefined_answer_at - released_at
+         ));
+
+  // check agent 2's ReadShared, retried at most once
+  if (watched_retry_acks > 1)
+    fail($sformatf("%s: agent %0d got %0d RetryAck", what, watched_agent, watched_retry_acks));
+  if (watched_grants != watched_retry_acks)
+    fail($sformatf(
+         "%s: agent %0d got %0d CreditGrant for %0d RetryAck",
+         what,
+         watched_agent,
+         watched_grants,
+         watched_retry_acks
+         ));
+  if (!in_flight(mine) && expect_state(watched_agent, agent_line, CsE)) begin
+    if (env.ag[watched_agent].cache[agent_line].data != init_data(agent_line))
+      fail($sformatf("%s: agent %0d read wrong data", what, watched_agent));
+  end
+  note($sformatf(
+       "%s: agent %0d %s, %0d CreditGrant",
+       what,
+       watched_agent,
+       retried ? "retried and served on its resend" : "served without a retry",
+       watched_grants
+       ));
+
+  // check the count, the log and the interrupt of ErrReqAgent
+  wait_quiet(5000);
+  if (env.stray_answers != 0)
+    fail($sformatf("%s: the undefined node's answer is still owed", what));
+  expect_err_exact(7, 1);
+  apb_read(0, 'h30, v);
+  if (!v[31] || v[3:0] != 4'd7) fail($sformatf("%s: error log code reads 0x%0h", what, v));
+  apb_read(0, 'h34, v);
+  if (v[7:0] != 8'd23 || int'(v[15:8]) != undefined_node || v[19:16] != 4'(ReqReadShared))
+    fail($sformatf("%s: error log info reads 0x%0h", what, v));
+  else note($sformatf("%s: error log holds ErrReqAgent with info 0x%0h", what, v));
+  expect_irq(7);
+  undefined_watch   = 0;
+  env.cfg.mem_fixed = 0;
+endtask
+
 task automatic run_grant_tests(string name, output bit found);
   found = 1;
   case (name)
@@ -619,6 +835,7 @@ task automatic run_grant_tests(string name, output bit found);
     "head_block_reserved": head_block_reserved(name, 0);
     "head_block_late_ack": head_block_reserved(name, 1);
     "offboard_buffered": test_offboard_buffered();
+    "retry_undefined_node": test_retry_undefined_node();
     default: found = 0;
   endcase
 endtask
