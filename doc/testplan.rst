@@ -526,6 +526,17 @@ Test                         What it shows
                              source and opcode, and raise the interrupt. Agent 2's read may
                              be retried once and is then granted, and every ReadOnce
                              completes.
+``dat_run_slots``            Agents 5 to 7 (5 to 12 in the large build) send eight WriteFull
+                             each to lines that nobody holds while the fabric holds every DAT
+                             flit to slice 0 and memory holds every read. Eight Atomics of
+                             every kind go with them, four on lines owned by agents 0 and 1
+                             (one in O) and four on lines nobody holds, as do WritePartials
+                             to an E and an O line and 8 read misses (16 large). DAT is then
+                             let go at the rate its credits allow, and memory returns its
+                             reads 6 cycles later. Every request must complete, none may get
+                             RetryAck twice, every line must read back as the test computes
+                             it, and each Atomic must return the line before it. The test
+                             prints the DAT use of the run and the longest completion time.
 ``case:<name>``              A case file of ``dv/tests/cases/``, described below.
 ============================ ================================================================
 

@@ -450,12 +450,316 @@ task automatic test_inbound_full_rate();
   if (env.in_paused[0][ChDat] == 0) fail("inbound_full_rate: late credits never held back DAT");
 endtask
 
+// ------------------------------------------------------------------
+// Slot writes under a run of inbound data
+// ------------------------------------------------------------------
+
+// DAT flits, R beats and RetryAcks of slice 0 during the run
+bit slot_watch = 1'b0;
+int slot_dat_flits = 0;
+longint slot_dat_first = -1;
+longint slot_dat_last = -1;
+int slot_r_beats = 0;
+int slot_overlap = 0;
+int slot_retry_acks[int];
+
+always @(posedge clk) begin
+  bit r_beat;
+  int key;
+  if (rst_n && slot_watch) begin
+    r_beat = r_valid[0] && r_ready[0];
+    if (dat_valid[0]) begin
+      slot_dat_flits++;
+      if (slot_dat_first < 0) slot_dat_first = cycle;
+      slot_dat_last = cycle;
+    end
+    if (r_beat) slot_r_beats++;
+    if (dat_valid[0] && r_beat) slot_overlap++;
+    if (rspo_valid[0] && rspo_flit[0].op == RspRetryAck) begin
+      key = int'(rspo_flit[0].tgt) * 256 + int'(rspo_flit[0].txn);
+      slot_retry_acks[key] = slot_retry_acks.exists(key) ? slot_retry_acks[key] + 1 : 1;
+    end
+  end
+end
+
+typedef struct {
+  string kind;
+  int agent;
+  int txn;
+  int seq;
+  line_t line;
+  data_t want;
+  longint sent;
+  longint done;
+} slot_req_t;
+
+// transaction ID that the I/O agent gave to an operation
+function automatic int io_txn_of(int seq);
+  foreach (env.io.ops[t]) if (env.io.ops[t].seq == seq) return t;
+  return -1;
+endfunction
+
+function automatic bit slot_done(slot_req_t r);
+  if (r.agent == IoNode) return env.io.op_done(r.seq);
+  return !env.ag[r.agent].reqs.exists(r.txn);
+endfunction
+
+// Caching agents send WriteFull to lines that nobody holds while their WriteData is held in the
+// fabric, together with Atomics of every kind, WritePartials to owned lines and read misses.
+// Memory holds every read. The fabric then lets DAT go at the rate its credits allow and memory
+// returns its reads a few cycles later, so memory data, atomic results and merges are written to
+// their slots while the WriteData run goes on.
+task automatic test_dat_run_slots();
+  string what;
+  slot_req_t reqs[$];
+  slot_req_t r;
+  line_t owned[$];
+  data_t base[line_t];
+  int owners[$];
+  int writers[$];
+  int per_writer;
+  int reads_per_op;
+  int dat_expected;
+  int retries_at;
+  int resends_at;
+  int n;
+  int left;
+  int retried;
+  longint released_at;
+  longint longest;
+  longint after_release;
+  int longest_at;
+  bit size64;
+  int offset;
+  logic [63:0] value;
+  logic [63:0] compare;
+  logic [63:0] old;
+  data_t wdata;
+  data_t data;
+  be_t be;
+  atomic_op_e aop;
+
+  what = "dat_run_slots";
+  per_writer = 8;
+  reads_per_op = (NumTrk >= 128) ? 4 : 2;
+  for (int a = 5; a < ((NumCaching > 13) ? 13 : NumCaching); a++) writers.push_back(a);
+  if (!$test$plusargs("TIMEOUT")) timeout = 200000;
+  note($sformatf(
+       "%s: %0d agents send %0d WriteFull each, with 8 Atomics, 2 WritePartials and %0d reads",
+       what,
+       writers.size(),
+       per_writer,
+       4 * reads_per_op
+       ));
+
+  // give agents 0 and 1 dirty lines, and agent 2 a share of two of them
+  for (int i = 0; i < 6; i++) begin
+    owned.push_back(fresh_line(0));
+    owners.push_back(i % 2);
+    base[owned[i]] = random_data();
+    set_line(owners[i], owned[i], base[owned[i]], 0);
+  end
+  request(2, ReqReadShared, owned[3]);
+  request(2, ReqReadShared, owned[5]);
+  foreach (owned[i])
+    if (env.ref_model.get_dir(owned[i]).st != (i == 3 || i == 5 ? SfO : SfE))
+      fail($sformatf("%s: owned line %0d is %s", what, i, env.ref_model.get_dir(owned[i]).st.name()
+           ));
+  note($sformatf("%s: 6 lines owned by agents 0 and 1, two of them shared by agent 2", what));
+
+  // hold every memory read and every inbound DAT flit of slice 0
+  retries_at = env.ref_model.retries;
+  resends_at = env.ref_model.resends;
+  env.cfg.mem_fixed = 1;
+  env.cfg.mem_lat = 1000000;
+  env.dat_allow[0] = 0;
+  foreach (slot_retry_acks[k]) slot_retry_acks.delete(k);
+
+  // send Atomics of every kind, four to owned lines and four to lines nobody holds
+  for (int i = 0; i < 8; i++) begin
+    r.kind  = "Atomic";
+    r.agent = IoNode;
+    r.line  = i < 4 ? owned[i] : fresh_line(0);
+    if (!base.exists(r.line)) base[r.line] = init_data(r.line);
+    aop = atomic_op_e'(i % 7);
+    size64 = i % 2;
+    offset = $urandom_range(size64 ? 7 : 15, 0) * (size64 ? 8 : 4);
+    value = {$urandom, $urandom};
+    compare = $urandom_range(1, 0) ?
+        get_operand(base[r.line], offset, size64) : {$urandom, $urandom};
+    wdata = put_operand(put_operand('0, offset, size64, value), offset ^ 32, size64, compare);
+    r.want = atomic_line(base[r.line], aop, size64, offset, wdata, old);
+    r.seq = env.io.atomic(r.line, aop, size64, offset, value, compare);
+    r.txn = io_txn_of(r.seq);
+    r.sent = cycle;
+    r.done = -1;
+    reqs.push_back(r);
+  end
+
+  // send WritePartials to the last two owned lines, one held E and one held O
+  for (int i = 4; i < 6; i++) begin
+    r.kind = "WritePartial";
+    r.agent = IoNode;
+    r.line = owned[i];
+    data = random_data();
+    be = {$urandom, $urandom};
+    r.want = merge_bytes(base[r.line], data, be);
+    r.seq = env.io.write(ReqWritePartial, r.line, data, be, i - 4);
+    r.txn = io_txn_of(r.seq);
+    r.sent = cycle;
+    r.done = -1;
+    reqs.push_back(r);
+  end
+
+  // send ReadShared and ReadUnique misses from agents 3 and 4
+  for (int i = 0; i < 4 * reads_per_op; i++) begin
+    r.kind  = i % 2 ? "ReadUnique" : "ReadShared";
+    r.agent = 3 + (i / 2) % 2;
+    r.line  = fresh_line(0);
+    r.want  = init_data(r.line);
+    r.seq   = -1;
+    r.txn   = env.ag[r.agent].issue(i % 2 ? ReqReadUnique : ReqReadShared, r.line);
+    r.sent  = cycle;
+    r.done  = -1;
+    reqs.push_back(r);
+  end
+
+  // send the WriteFull bursts, one agent after the other
+  for (int i = 0; i < per_writer * writers.size(); i++) begin
+    r.kind  = "WriteFull";
+    r.agent = writers[i%writers.size()];
+    r.line  = fresh_line(0);
+    r.want  = random_data();
+    r.seq   = -1;
+    r.txn   = env.ag[r.agent].io_request(ReqWriteFull, r.line, r.want, '1);
+    r.sent  = cycle;
+    r.done  = -1;
+    reqs.push_back(r);
+  end
+
+  // wait until every WriteData, operand and recalled line waits in the fabric
+  dat_expected = per_writer * writers.size() + 8 + 2 + 4 + 2;
+  n = 0;
+  while (env.dati_q[0].size() < dat_expected && n < 5000) begin
+    @(posedge clk);
+    n++;
+  end
+  if (env.dati_q[0].size() < dat_expected)
+    fail($sformatf(
+         "%s: %0d DAT flits held in the fabric, expected %0d",
+         what,
+         env.dati_q[0].size(),
+         dat_expected
+         ));
+  else note($sformatf("%s: %0d DAT flits held after %0d cycles", what, dat_expected, n));
+  wait_cycles(20);
+
+  // let DAT go, then memory a few cycles later
+  slot_watch = 1;
+  env.dat_allow[0] = -1;
+  released_at = cycle;
+  wait_cycles(6);
+  env.cfg.mem_lat = 80;
+  release_reads(0);
+  note($sformatf("%s: DAT released, memory released 6 cycles later", what));
+
+  // wait for every request
+  n = 0;
+  do begin
+    @(posedge clk);
+    n++;
+    left = 0;
+    foreach (reqs[i]) begin
+      if (reqs[i].done < 0) begin
+        if (slot_done(reqs[i])) reqs[i].done = cycle;
+        else left++;
+      end
+    end
+    if (n % 1000 == 0)
+      note($sformatf("%s: %0d of %0d open after %0d cycles", what, left, reqs.size(), n));
+  end while (left > 0 && n < 20000);
+  slot_watch = 0;
+  if (left > 0) fail($sformatf("%s: %0d of %0d requests still open", what, left, reqs.size()));
+
+  // report the run
+  note($sformatf(
+       "%s: %0d DAT flits in %0d cycles, %0d R beats, %0d cycles with a DAT flit and an R beat",
+       what,
+       slot_dat_flits,
+       slot_dat_last - slot_dat_first + 1,
+       slot_r_beats,
+       slot_overlap
+       ));
+  report_figure("DAT use during the run",
+                100.0 * slot_dat_flits / (slot_dat_last - slot_dat_first + 1), "%");
+  longest = 0;
+  longest_at = 0;
+  after_release = 0;
+  foreach (reqs[i]) begin
+    if (reqs[i].done - reqs[i].sent > longest) begin
+      longest = reqs[i].done - reqs[i].sent;
+      longest_at = i;
+    end
+    if (reqs[i].done - released_at > after_release) after_release = reqs[i].done - released_at;
+  end
+  note($sformatf(
+       "%s: longest completion %0d cycles from its send, %s to %s, held %0d cycles before the release",
+       what,
+       longest,
+       reqs[longest_at].kind,
+       hex_line(
+           reqs[longest_at].line
+       ),
+       released_at - reqs[longest_at].sent
+       ));
+  report_figure("longest completion time from the send", real'(longest), " cycles");
+  report_figure("last completion after the release", real'(after_release), " cycles");
+  if (slot_overlap == 0) fail($sformatf("%s: no R beat arrived during the DAT run", what));
+
+  // check that nothing was retried twice and every retry was resent once
+  retried = 0;
+  foreach (slot_retry_acks[k]) begin
+    retried++;
+    if (slot_retry_acks[k] > 1)
+      fail($sformatf(
+           "%s: node %0d txn %0d retried %0d times", what, k / 256, k % 256, slot_retry_acks[k]));
+  end
+  if (env.ref_model.resends - resends_at != env.ref_model.retries - retries_at)
+    fail($sformatf(
+         "%s: %0d RetryAck and %0d resends",
+         what,
+         env.ref_model.retries - retries_at,
+         env.ref_model.resends - resends_at
+         ));
+  note($sformatf("%s: %0d requests retried, none twice", what, retried));
+
+  // check the data and state of every line
+  wait_quiet(20000);
+  env.cfg.mem_fixed = 0;
+  foreach (reqs[i]) begin
+    if (reqs[i].kind == "ReadShared" || reqs[i].kind == "ReadUnique") begin
+      if (!expect_state(reqs[i].agent, reqs[i].line, CsE)) continue;
+      if (env.ag[reqs[i].agent].cache[reqs[i].line].data != reqs[i].want)
+        fail($sformatf(
+             "%s: %s of %s returned wrong data", what, reqs[i].kind, hex_line(reqs[i].line)));
+      continue;
+    end
+    if (reqs[i].kind == "Atomic" && env.io.result[reqs[i].seq] != base[reqs[i].line])
+      fail($sformatf(
+           "%s: Atomic on %s did not return the line before it", what, hex_line(reqs[i].line)));
+    expect_no_holder(reqs[i].line, what);
+    expect_line(reqs[i].line, reqs[i].want, $sformatf("%s %s", what, reqs[i].kind));
+  end
+  note($sformatf("%s: %0d lines read back", what, reqs.size()));
+endtask
+
 task automatic run_stress_tests(string name, output bit found);
   found = 1;
   case (name)
     "wq_set_order": test_wq_set_order();
     "evict_chain_full": test_evict_chain_full();
     "inbound_full_rate": test_inbound_full_rate();
+    "dat_run_slots": test_dat_run_slots();
     default: found = 0;
   endcase
 endtask
