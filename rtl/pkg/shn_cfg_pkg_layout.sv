@@ -23,7 +23,7 @@ package shn_cfg_pkg;
   // two 4-cycle fabric hops so that one flit a cycle can flow
   localparam int ReqBufDepth = 12;
   localparam int RspInDepth = 12;
-  localparam int DatInDepth = 4;
+  localparam int DatInDepth = 12;
 
   // internal queues
   localparam int IngressRspDepth = 4;

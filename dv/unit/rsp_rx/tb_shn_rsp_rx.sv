@@ -6,6 +6,9 @@ module tb_shn_rsp_rx;
   localparam int NumEntries = NumTrk + NumEvict;
   localparam int EvictBase = 1 << TrkW;
   localparam int CreditBound = 8;
+  localparam int CreditLatency = 3;
+  localparam int SweepToCredit = 2;
+  localparam int FabricHop = 4;
   localparam int PhaseCycles = 4000;
   localparam int Watchdog = 400_000;
   localparam int PortDat = 0;
@@ -116,6 +119,18 @@ module tb_shn_rsp_rx;
   int lane_taken_at[RspInLanes][$];
   int dat_taken_at[$];
   bit credits_open;
+  int open_at;
+  int lane_credit_at[RspInLanes];
+  int dat_credit_at;
+
+  // fabric between the agents and the port, one hop each way
+  int hop = 0;
+  int lane_credit_due[RspInLanes][$];
+  int dat_credit_due[$];
+  rsp_flit_t lane_wire[RspInLanes][$];
+  int lane_wire_at[RspInLanes][$];
+  dat_flit_t dat_wire[$];
+  int dat_wire_at[$];
 
   // registered outputs due next cycle
   head_out_t due[SnpRspPorts];
@@ -245,13 +260,21 @@ module tb_shn_rsp_rx;
       lane_returned[lane] = 0;
       lane_taken_at[lane].delete();
       lane_plan[lane] = 0;
+      lane_credit_due[lane].delete();
+      lane_wire[lane].delete();
+      lane_wire_at[lane].delete();
+      lane_credit_at[lane] = -1;
     end
     dat_buf.delete();
     dat_credits  = 0;
     dat_returned = 0;
     dat_taken_at.delete();
     dat_plan = 0;
-    credits_open = 0;
+    dat_credit_due.delete();
+    dat_wire.delete();
+    dat_wire_at.delete();
+    dat_credit_at = -1;
+    credits_open  = 0;
     foreach (due[p]) begin
       due[p].snp = 0;
       due[p].err = 0;
@@ -442,40 +465,80 @@ module tb_shn_rsp_rx;
     end
     for (int i = 0; i < NumEvict; i++) snp_exp_evict[i] = owed[NumTrk+i] > 0;
 
+    // credits that have crossed the fabric
+    for (int lane = 0; lane < RspInLanes; lane++) begin
+      while (lane_credit_due[lane].size() > 0 && lane_credit_due[lane][0] < cycle) begin
+        void'(lane_credit_due[lane].pop_front());
+        lane_credits[lane]++;
+      end
+    end
+    while (dat_credit_due.size() > 0 && dat_credit_due[0] < cycle) begin
+      void'(dat_credit_due.pop_front());
+      dat_credits++;
+    end
+
     // agents: directed flits first, then random traffic under credit
     for (int lane = 0; lane < RspInLanes; lane++) begin
-      rsp_valid[lane] = 1'b0;
-      rsp_flit[lane]  = random_rsp();
+      bit send;
+      rsp_flit_t flit;
+      send = 0;
+      flit = random_rsp();
       if (lane_plan[lane]) begin
         if (lane_credits[lane] == 0)
           fail($sformatf("directed flit on lane %0d without credit", lane));
-        rsp_valid[lane] = 1'b1;
-        rsp_flit[lane]  = lane_plan_flit[lane];
+        send = 1;
+        flit = lane_plan_flit[lane];
         lane_plan[lane] = 0;
       end else if (random_on && !held_lane[lane] && lane_credits[lane] > 0 && $urandom_range(
               99
           ) < lane_pct[lane]) begin
-        rsp_valid[lane] = 1'b1;
-        rsp_flit[lane]  = random_lane_flit();
+        send = 1;
+        flit = random_lane_flit();
       end
-      if (rsp_valid[lane]) begin
+      if (send) begin
         lane_credits[lane]--;
+        lane_wire[lane].push_back(flit);
+        lane_wire_at[lane].push_back(cycle + hop);
+      end
+    end
+    begin
+      bit send;
+      dat_flit_t flit;
+      send = 0;
+      flit = random_dat();
+      if (dat_plan) begin
+        if (dat_credits == 0) fail("directed DAT flit without credit");
+        send = 1;
+        flit = dat_plan_flit;
+        dat_plan = 0;
+      end else if (random_on && dat_credits > 0 && $urandom_range(99) < dat_pct) begin
+        send = 1;
+        flit = random_dat_flit();
+      end
+      if (send) begin
+        dat_credits--;
+        dat_wire.push_back(flit);
+        dat_wire_at.push_back(cycle + hop);
+      end
+    end
+
+    // flits that reach the port in this cycle
+    for (int lane = 0; lane < RspInLanes; lane++) begin
+      rsp_valid[lane] = 1'b0;
+      rsp_flit[lane]  = random_rsp();
+      if (lane_wire[lane].size() > 0 && lane_wire_at[lane][0] <= cycle) begin
+        rsp_valid[lane] = 1'b1;
+        rsp_flit[lane]  = lane_wire[lane].pop_front();
+        void'(lane_wire_at[lane].pop_front());
         lane_sent[lane]++;
       end
     end
     dat_valid = 1'b0;
     dat_flit  = random_dat();
-    if (dat_plan) begin
-      if (dat_credits == 0) fail("directed DAT flit without credit");
+    if (dat_wire.size() > 0 && dat_wire_at[0] <= cycle) begin
       dat_valid = 1'b1;
-      dat_flit  = dat_plan_flit;
-      dat_plan  = 0;
-    end else if (random_on && dat_credits > 0 && $urandom_range(99) < dat_pct) begin
-      dat_valid = 1'b1;
-      dat_flit  = random_dat_flit();
-    end
-    if (dat_valid) begin
-      dat_credits--;
+      dat_flit  = dat_wire.pop_front();
+      void'(dat_wire_at.pop_front());
       dat_sent++;
     end
   endtask
@@ -519,8 +582,13 @@ module tb_shn_rsp_rx;
     for (int lane = 0; lane < RspInLanes; lane++) begin
       if (rsp_credit[lane] === 1'b1) begin
         if (!credits_open) fail($sformatf("RSP lane %0d credit before the sweep ended", lane));
+        if (lane_returned[lane] == 0 && cycle != open_at + SweepToCredit)
+          fail($sformatf(
+               "RSP lane %0d first credit %0d cycles after the sweep ended", lane, cycle - open_at
+               ));
         lane_returned[lane]++;
-        lane_credits[lane]++;
+        lane_credit_due[lane].push_back(cycle + hop);
+        lane_credit_at[lane] = cycle;
         if (lane_returned[lane] > RspInDepth) begin
           if (lane_taken_at[lane].size() == 0) begin
             fail($sformatf("RSP lane %0d credit for no flit", lane));
@@ -540,15 +608,19 @@ module tb_shn_rsp_rx;
       if (lane_taken_at[lane].size() > 0 && lane_taken_at[lane][0] >= 0 &&
           cycle - lane_taken_at[lane][0] > CreditBound)
         fail($sformatf("RSP lane %0d credit overdue", lane));
-      if (lane_credits[lane] + lane_buf[lane].size() > RspInDepth)
+      if (lane_credits[lane] + lane_credit_due[lane].size() + lane_wire[lane].size() +
+              lane_buf[lane].size() > RspInDepth)
         fail($sformatf("RSP lane %0d: more credits than entries", lane));
     end
 
     // credits of DAT
     if (dat_credit === 1'b1) begin
       if (!credits_open) fail("DAT credit before the sweep ended");
+      if (dat_returned == 0 && cycle != open_at + SweepToCredit)
+        fail($sformatf("DAT first credit %0d cycles after the sweep ended", cycle - open_at));
       dat_returned++;
-      dat_credits++;
+      dat_credit_due.push_back(cycle + hop);
+      dat_credit_at = cycle;
       if (dat_returned > DatInDepth) begin
         if (dat_taken_at.size() == 0) fail("DAT credit for no flit");
         else void'(dat_taken_at.pop_front());
@@ -556,7 +628,8 @@ module tb_shn_rsp_rx;
     end
     if (dat_taken_at.size() > 0 && dat_taken_at[0] >= 0 && cycle - dat_taken_at[0] > CreditBound)
       fail("DAT credit overdue");
-    if (dat_credits + dat_buf.size() > DatInDepth) fail("DAT: more credits than entries");
+    if (dat_credits + dat_credit_due.size() + dat_wire.size() + dat_buf.size() > DatInDepth)
+      fail("DAT: more credits than entries");
   endtask
 
   task automatic observe();
@@ -707,7 +780,11 @@ module tb_shn_rsp_rx;
       if (rsp_valid[lane]) lane_buf[lane].push_back(rsp_flit[lane]);
     end
     if (dat_valid) dat_buf.push_back(dat_flit);
-    if (init_busy == 1'b0) credits_open = 1;
+    // The unit saw the sweep end in the cycle before the model does.
+    if (init_busy == 1'b0 && !credits_open) begin
+      credits_open = 1;
+      open_at = cycle - 1;
+    end
   endtask
 
   task automatic step();
@@ -955,6 +1032,78 @@ module tb_shn_rsp_rx;
              cycles);
   endtask
 
+  // Send one dropped flit on each lane and on DAT at rest, and require each
+  // credit back exactly CreditLatency cycles after its flit was at the port.
+  task automatic case_credit_latency();
+    int sent_at;
+    bit was_on;
+    was_on = random_on;
+    random_on = 0;
+    repeat (CreditBound) step();
+    wait_credits();
+    for (int lane = 0; lane < RspInLanes; lane++) begin
+      lane_plan[lane] = 1;
+      lane_plan_flit[lane] = random_rsp();
+      lane_plan_flit[lane].op = RspComp;
+    end
+    dat_plan = 1;
+    dat_plan_flit = random_dat();
+    dat_plan_flit.hdr.op = DatCompData;
+    step();
+    sent_at = cycle;
+    repeat (CreditLatency + 1) step();
+    for (int lane = 0; lane < RspInLanes; lane++) begin
+      if (lane_credit_at[lane] != sent_at + CreditLatency)
+        fail($sformatf(
+             "RSP lane %0d credit %0d cycles after its flit, expected %0d",
+             lane,
+             lane_credit_at[lane] - sent_at,
+             CreditLatency
+             ));
+    end
+    if (dat_credit_at != sent_at + CreditLatency)
+      fail($sformatf(
+           "DAT credit %0d cycles after its flit, expected %0d",
+           dat_credit_at - sent_at,
+           CreditLatency
+           ));
+    $display("[%0d] credit latency: flit at the port in cycle %0d, credits in cycle %0d", cycle,
+             sent_at, dat_credit_at);
+    random_on = was_on;
+  endtask
+
+  // Put a FabricHop-cycle hop on the flits and on the credits, so a credit
+  // pulsed in cycle c is spent in c + FabricHop + 1 and its flit reaches the
+  // port FabricHop cycles later. Every link must still carry one flit a cycle.
+  task automatic run_looped(input int cycles);
+    int sent_before[RspInLanes];
+    int dat_before;
+    int loop;
+    hop = FabricHop;
+    loop = CreditLatency + 2 * FabricHop + 1;
+    random_on = 1;
+    bad_pct = 15;
+    lane_pct[0] = 100;
+    lane_pct[1] = 100;
+    dat_pct = 100;
+    repeat (4 * loop) step();
+    foreach (sent_before[l]) sent_before[l] = lane_sent[l];
+    dat_before = dat_sent;
+    for (int c = 0; c < cycles; c++) step();
+    for (int lane = 0; lane < RspInLanes; lane++) begin
+      $display("[%0d] two %0d-cycle hops: lane %0d carried %0d flits in %0d cycles, %0d credits",
+               cycle, FabricHop, lane, lane_sent[lane] - sent_before[lane], cycles, RspInDepth);
+      if (lane_sent[lane] - sent_before[lane] != cycles)
+        fail($sformatf("lane %0d below one flit a cycle over a %0d-cycle credit loop", lane, loop));
+    end
+    $display("[%0d] two %0d-cycle hops: DAT carried %0d flits in %0d cycles, %0d credits", cycle,
+             FabricHop, dat_sent - dat_before, cycles, DatInDepth);
+    if (dat_sent - dat_before != cycles)
+      fail($sformatf("DAT below one flit a cycle over a %0d-cycle credit loop", loop));
+    settle();
+    hop = 0;
+  endtask
+
   task automatic run_random(input string name, input int cycles);
     random_on = 1;
     for (int c = 0; c < cycles; c++) step();
@@ -978,8 +1127,9 @@ module tb_shn_rsp_rx;
     dat_sent = 0;
     foreach (held_lane[l]) held_lane[l] = 0;
     foreach (trk[t]) trk[t].since = -10;
-    $display("rsp_rx: build %s, %0d trackers, %0d eviction entries, %0d RSP lanes of %0d",
-             BuildName, NumTrk, NumEvict, RspInLanes, RspInDepth);
+    $display(
+        "rsp_rx: build %s, %0d trackers, %0d eviction entries, %0d RSP lanes of %0d, DAT of %0d",
+        BuildName, NumTrk, NumEvict, RspInLanes, RspInDepth, DatInDepth);
 
     for (int round = 0; round < 3; round++) begin
       reset_unit(round == 1 ? 0 : $urandom_range(30, 5));
@@ -1009,6 +1159,8 @@ module tb_shn_rsp_rx;
       run_held(round % 2, PhaseCycles / 4);
       run_full(PhaseCycles);
       settle();
+      case_credit_latency();
+      run_looped(PhaseCycles);
       run_random("mixed traffic after rest", PhaseCycles / 2);
       // Stop in mid-traffic, except in the last round, which drains.
       if (round == 2) settle();
