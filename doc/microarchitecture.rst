@@ -479,12 +479,31 @@ heads leave in every cycle in which they are valid, so no head waits for
 another and each lane runs at one flit a cycle. A head therefore never
 stays longer than one cycle, and the input register is the whole receive
 buffer of its link. The credits advertised (``RspInDepth`` per lane and
-``DatInDepth``) cover the credit loop of the link, not storage. A flit in
-the input register holds its credit until it leaves, and the credit then
-passes the owed count and the credit register to the port. Every
-head has its own snoop response port and its own error port, and
-responses that name the same home transaction in one cycle are resolved by
-the snoop unit.
+``DatInDepth``, 12 each in the product builds) cover the credit loop of the
+link, not storage. Every head has its own snoop response port and its own
+error port, and responses that name the same home transaction in one cycle
+are resolved by the snoop unit.
+
+A flit holds its credit while it is in the input register, and the credit
+then passes the owed count (``rsp_owed_q``, ``dat_owed_q``) and the credit
+register to the port. The two RSP lanes and DAT have the same timing:
+
+======= ==========================================================
+Cycle   Flit and its credit
+======= ==========================================================
+t       flit at the port
+t+1     flit in the input register, leaves it
+t+2     credit in the owed count
+t+3     credit pulse on ``rsp_credit_o[l]`` or ``dat_credit_o``
+======= ==========================================================
+
+With a 4-cycle fabric hop each way, a credit pulsed in cycle c reaches the
+agent in c+4, can be spent in c+5, and its flit reaches the port in c+9.
+The loop from a flit at the port to the next flit on the same credit is
+therefore 12 cycles on each lane and on DAT, and 12 credits carry one flit
+a cycle. In the first cycle with ``init_busy`` low, the owed count is
+loaded with the whole depth, and its credits are pulsed one a cycle from
+two cycles later.
 
 A CompAck is taken when ``ack_exp[t]`` is set and its source is the
 requester of tracker ``t``, WriteData when ``wdata_exp[t]`` is set and its
@@ -508,12 +527,44 @@ slot.
 Data buffer
 ~~~~~~~~~~~
 
-Write port ``BufWrRx`` is never refused. A requester-data write sets the
-byte-valid bits of the bytes it writes. A fill write writes only bytes whose
-valid bit is clear, and then sets them. A read accepted in any cycle after a
-write was accepted returns data that includes that write, ``BufRdLat`` cycles
-after the read was accepted, with the byte-valid mask. A clear resets the
-mask of a slot at allocation.
+A requester-data write sets the byte-valid bits of the bytes it writes. A
+fill write writes only bytes whose valid bit is clear, and then sets them.
+A read accepted in any cycle after a write was accepted returns data that
+includes that write, ``BufRdLat`` cycles after the read was accepted, with
+the byte-valid mask. A clear resets the mask of a slot at allocation.
+
+The line RAM takes one write a cycle from three ports:
+
+================ ==================== ========================================
+Port             Source               Data
+================ ==================== ========================================
+``BufWrRx``      ``shn_rsp_rx``       WriteData as requester data, SnpRespData
+                                      as fill data
+``BufWrAtomic``  ``shn_atomic``       atomic result as requester data
+``BufWrMem``     ``shn_axi_master``   memory read or forwarded line as fill
+                                      data
+================ ==================== ========================================
+
+``BufWrRx`` is never refused and wins every cycle in which it is valid,
+because inbound DAT has no backpressure. The other two ports share the
+cycles without a receive write in round-robin order. A write held on one of
+them is therefore taken in the first cycle without a receive write, or in
+the second when both ports wait. A run of n receive writes in consecutive
+cycles delays such a write by n cycles, or n+1 for the second port.
+
+While ``BufWrMem`` waits, the AXI master keeps the beat in its data stage
+and takes no further R beat and no forwarded line. A read beat uses this
+port only when its line cannot go straight to the requester, for example
+an Atomic, a tracker whose snoop job is still open or a beat that egress
+refuses. While ``BufWrAtomic`` waits, the atomic write queue fills and X0
+stops once the queue could overflow, so the trackers of later Atomics wait
+for execution.
+
+Note that the slice sets no limit on the length of a receive run. A run
+lasts as long as the agents keep DAT busy with expected data, and WriteData
+and snoop data of writes keep arriving while R is stopped. A read beat that
+needs the slot can therefore wait for as long as DAT carries one expected
+flit in every cycle.
 
 Memory side
 ~~~~~~~~~~~

@@ -8,6 +8,8 @@ module tb_shn_databuf;
   localparam longint Watchdog = 200_000;
   localparam int ClearQuiet = 3;
   localparam int StallBound = 64;
+  localparam int LongRun = 2_000;
+  localparam int GapEvery = 12;
 
   // ------------------------------------------------------------------
   // DUT
@@ -27,20 +29,20 @@ module tb_shn_databuf;
   buf_rd_t [BufRdPorts-1:0] rd_data;
 
   shn_databuf dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .clr_valid_i    (clr_valid),
-      .clr_slot_i     (clr_slot),
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .clr_valid_i      (clr_valid),
+      .clr_slot_i       (clr_slot),
       .evict_clr_valid_i(1'b0),
       .evict_clr_slot_i ('0),
-      .wr_valid_i     (wr_valid),
-      .wr_i           (wr),
-      .wr_ready_o     (wr_ready),
-      .rd_valid_i     (rd_valid),
-      .rd_slot_i      (rd_slot),
-      .rd_ready_o     (rd_ready),
-      .rd_data_valid_o(rd_data_valid),
-      .rd_data_o      (rd_data)
+      .wr_valid_i       (wr_valid),
+      .wr_i             (wr),
+      .wr_ready_o       (wr_ready),
+      .rd_valid_i       (rd_valid),
+      .rd_slot_i        (rd_slot),
+      .rd_ready_o       (rd_ready),
+      .rd_data_valid_o  (rd_data_valid),
+      .rd_data_o        (rd_data)
   );
 
   initial clk = 1'b0;
@@ -320,6 +322,88 @@ module tb_shn_databuf;
     end
   endtask
 
+  // Offer a memory fill and an atomic result while the receive port writes
+  // in every cycle except one in every gap_every (none if zero) for
+  // run_cycles. Both must wait exactly for the receive writes, take the
+  // first idle cycles in turn, and read back from their slots.
+  task automatic rx_run(input int run_cycles, input int gap_every);
+    longint offered_at;
+    longint taken_at[BufWrPorts];
+    longint idle_at[$];
+    longint bound;
+    int n;
+    idle_inputs();
+    wr_valid[BufWrMem] = 1'b1;
+    wr[BufWrMem] = '{slot: slots[3], fill: 1'b1, be: '1, data: random_data()};
+    wr_valid[BufWrAtomic] = 1'b1;
+    wr[BufWrAtomic] = '{slot: slots[0], fill: 1'b0, be: random_be(), data: random_data()};
+    foreach (taken_at[p]) taken_at[p] = -1;
+    offered_at = cycle + 1;
+    n = 0;
+    while (taken_at[BufWrMem] < 0 || taken_at[BufWrAtomic] < 0) begin
+      @(negedge clk);
+      cycle++;
+      check_reads();
+
+      // receive writes to every used slot, the waiting writers' among them
+      wr_valid[BufWrRx] = n < run_cycles && (gap_every == 0 || n % gap_every != gap_every - 1);
+      wr[BufWrRx].slot = slots[$urandom_range(UsedSlots-1)];
+      wr[BufWrRx].fill = $urandom_range(99) < 50;
+      wr[BufWrRx].be = random_be();
+      wr[BufWrRx].data = random_data();
+      if (!wr_valid[BufWrRx]) idle_at.push_back(cycle);
+      for (int p = 0; p < BufWrPorts; p++) begin
+        if (p != BufWrRx && taken_at[p] >= 0) wr_valid[p] = 1'b0;
+      end
+      #1;
+      if (!wr_ready[BufWrRx]) fail("receive write port not ready");
+      for (int p = 0; p < BufWrPorts; p++) begin
+        if (p != BufWrRx && wr_valid[p] && wr_ready[p]) taken_at[p] = cycle;
+        if (p != BufWrRx && wr_valid[p] && wr_ready[p] && wr_valid[BufWrRx])
+          fail($sformatf("write port %0d taken beside a receive write", p));
+      end
+      take();
+      n++;
+      if (n > run_cycles + 4 * GapEvery) begin
+        fail("a waiting write was never taken");
+        break;
+      end
+    end
+    wr_valid = '0;
+
+    // Both writers take the first two idle cycles.
+    bound = idle_at.size() >= 2 ? idle_at[1] - offered_at : -1;
+    for (int p = 0; p < BufWrPorts; p++) begin
+      if (p == BufWrRx) continue;
+      if (taken_at[p] != idle_at[0] && taken_at[p] != idle_at[1])
+        fail($sformatf(
+             "write port %0d taken in cycle %0d, not in one of the first two idle cycles %0d and %0d",
+             p,
+             taken_at[p],
+             idle_at[0],
+             idle_at[1]
+             ));
+    end
+    $display(
+        "[cycle %0d] receive run of %0d cycles, a gap every %0d: memory write waited %0d, atomic write %0d, bound %0d",
+        cycle, run_cycles, gap_every, taken_at[BufWrMem] - offered_at,
+        taken_at[BufWrAtomic] - offered_at, bound);
+
+    // Read both slots back against the model.
+    for (int k = 0; k < 2; k++) begin
+      @(negedge clk);
+      cycle++;
+      check_reads();
+      wr_valid = '0;
+      rd_valid = '0;
+      rd_valid[BufRdEgress] = 1'b1;
+      rd_slot[BufRdEgress] = (k == 0) ? slots[3] : slots[0];
+      #1;
+      take();
+    end
+    drain();
+  endtask
+
   initial begin
     rst_n = 1'b0;
     idle_inputs();
@@ -381,6 +465,12 @@ module tb_shn_databuf;
     fill_pct = 10;
     run(PhaseCycles / 2);
     drain();
+
+    $display("[cycle %0d] phase 4: memory and atomic writes behind receive runs", cycle);
+    rx_run(LongRun, 0);
+    rx_run(LongRun, GapEvery);
+    rx_run(1, 0);
+    for (int k = 0; k < 20; k++) rx_run($urandom_range(4 * GapEvery), $urandom_range(GapEvery));
 
     $display("[cycle %0d] writes per port %0d %0d %0d, reads per port %0d %0d %0d", cycle,
              seen_writes[0], seen_writes[1], seen_writes[2], seen_reads[0], seen_reads[1],
