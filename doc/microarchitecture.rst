@@ -552,13 +552,13 @@ them is therefore taken in the first cycle without a receive write, or in
 the second when both ports wait. A run of n receive writes in consecutive
 cycles delays such a write by n cycles, or n+1 for the second port.
 
-While ``BufWrMem`` waits, the AXI master keeps the beat in its data stage
-and takes no further R beat and no forwarded line. A read beat uses this
-port only when its line cannot go straight to the requester, for example
-an Atomic, a tracker whose snoop job is still open or a beat that egress
-refuses. While ``BufWrAtomic`` waits, the atomic write queue fills and X0
-stops once the queue could overflow, so the trackers of later Atomics wait
-for execution.
+While ``BufWrMem`` waits, the AXI master keeps the beat in its data stage,
+so at most one more beat enters its R register and R then stops, and no
+forwarded line moves on. A read beat uses this port only when its line
+cannot go straight to the requester, for example an Atomic, a tracker whose
+snoop job is still open or a beat that egress refuses. While ``BufWrAtomic``
+waits, the atomic write queue fills and X0 stops once the queue could
+overflow, so the trackers of later Atomics wait for execution.
 
 Note that the slice sets no limit on the length of a receive run. A run
 lasts as long as the agents keep DAT busy with expected data, and WriteData
