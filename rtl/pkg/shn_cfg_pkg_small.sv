@@ -19,8 +19,9 @@ package shn_cfg_pkg;
   localparam int SfWays = 16;
   localparam bit SfPrecise = 1'b1;
 
-  // link buffers, in flits; REQ and RSP cover a credit round trip of
-  // two 4-cycle fabric hops so that one flit a cycle can flow
+  // Size each inbound link for a 12-cycle credit loop over two 4-cycle
+  // fabric hops, so that one flit a cycle can flow. RSP and DAT count
+  // credits only, because their flits leave the input register at once.
   localparam int ReqBufDepth = 12;
   localparam int RspInDepth = 12;
   localparam int DatInDepth = 12;
