@@ -36,9 +36,16 @@ Test conditions
 ---------------
 
 Unless a test says otherwise, the testbench models each fabric hop as 4
-cycles per direction and per channel, between the agent and the link
-partner at the home's port. The link partner exchanges credits with the
-home at the port without added delay. The memory answers a read 80 cycles
+cycles per direction and per channel, and credits cross the fabric as flits
+do. An agent spends a credit when its flit enters the fabric, and the flit
+reaches the home's port 4 cycles later. A credit pulse of the home in cycle
+c reaches the agent in c + 4, so the agent can spend it from c + 5 and its
+flit reaches the port in c + 9 at the earliest. The agents receive each
+outbound channel into 12 entries. An entry is freed when its flit reaches
+the agent, and its credit reaches the home's port one hop later, 9 cycles
+after the flit left the home. A test may delay each inbound flit's crossing
+by a few random cycles, in order on each lane, and each inbound credit by
+up to a number of cycles that the test states. The memory answers a read 80 cycles
 after its AR handshake and a write 80 cycles after its W handshake, and
 accepts one AR, one AW and one W a cycle. The performance and latency
 targets below assume these figures.
@@ -332,7 +339,8 @@ Test                         What it shows
                              the cycle after the release edge reads ``INIT_BUSY`` set, the
                              first REQ credit comes no earlier than ``SfSets / 4`` cycles
                              after the release edge, and a queued REQ is sent in the cycle
-                             after that credit.
+                             after that credit. The fabric hop is 0 from each reset until
+                             that REQ has been served.
 ``random_axi_err``           Random traffic over 64 lines with an RRESP or BRESP error on 5% of
                              the memory transfers. Every error is counted in its slice, and
                              the reads that failed are answered with the error flag. The

@@ -4,7 +4,7 @@ package shn_tb_pkg;
   import shn_cfg_pkg::*;
 
   localparam int TbSlices = 2;
-  localparam int OutDepth = 8;
+  localparam int OutDepth = 12;
   localparam int GroupSize = SfPrecise ? 1 : NumCaching / CoarseW;
   localparam int MaxOutstanding = 16;
 
@@ -3236,6 +3236,12 @@ package shn_tb_pkg;
     snp_flit_t f;
     longint due;
   } tb_snp_item_t;
+
+  // a credit on its way back to a sender, usable once past its hop and any added lag
+  typedef struct {
+    longint reach;
+    longint usable;
+  } tb_credit_item_t;
   typedef struct {
     longint at;
     int slice;
@@ -3258,12 +3264,21 @@ package shn_tb_pkg;
     data_t store[line_t];
     line_t stream_line = line_t'(42'h100000);
 
-    // inbound queues and the credits the fabric holds, one counter per RSP lane
+    // inbound flits waiting at their senders, and credits the home has returned and not yet
+    // received a flit for, one counter per RSP lane
     tb_req_item_t req_q[TbSlices][$];
     tb_rsp_item_t rspi_q[TbSlices][$];
     tb_dat_item_t dati_q[TbSlices][$];
     int credits[TbSlices][InChannels];
     longint last_due[TbSlices][3];
+
+    // inbound flits crossing the fabric, and home credits crossing back to the senders
+    tb_req_item_t req_wire[TbSlices][$];
+    tb_rsp_item_t rsp_wire[TbSlices][RspInLanes][$];
+    tb_dat_item_t dat_wire[TbSlices][$];
+    longint wire_last[TbSlices][InChannels];
+    tb_credit_item_t credit_q[TbSlices][InChannels][$];
+    int held[TbSlices][InChannels];
 
     // Inbound RSP and DAT flits still allowed to leave (negative for no limit), and lanes that
     // the agents leave unused
@@ -3285,12 +3300,12 @@ package shn_tb_pkg;
     longint spent[TbSlices][InChannels][$];
     int init_credits[TbSlices][InChannels];
     int to_return[TbSlices][3];
+    longint return_due[TbSlices][3][$];
     int granted[TbSlices][3];
     bit withhold[TbSlices][3];
     longint bp_until[TbSlices][3];
     bit in_hold[TbSlices][InChannels];
     longint in_until[TbSlices][InChannels];
-    longint lag_due[TbSlices][InChannels][$];
     int in_paused[TbSlices][InChannels];
 
     // driven to the DUT
@@ -3335,6 +3350,9 @@ package shn_tb_pkg;
         req_q[s].delete();
         rspi_q[s].delete();
         dati_q[s].delete();
+        req_wire[s].delete();
+        for (int l = 0; l < RspInLanes; l++) rsp_wire[s][l].delete();
+        dat_wire[s].delete();
         snp_buf[s].delete();
         rspo_buf[s].delete();
         dato_buf[s].delete();
@@ -3342,6 +3360,7 @@ package shn_tb_pkg;
           last_due[s][c] = 0;
           owed[s][c] = 0;
           to_return[s][c] = OutDepth;
+          return_due[s][c].delete();
           granted[s][c] = 0;
           withhold[s][c] = 0;
           bp_until[s][c] = 0;
@@ -3352,7 +3371,9 @@ package shn_tb_pkg;
           init_credits[s][c] = 0;
           in_hold[s][c] = 0;
           in_until[s][c] = 0;
-          lag_due[s][c].delete();
+          wire_last[s][c] = 0;
+          credit_q[s][c].delete();
+          held[s][c] = 0;
         end
         rsp_allow[s] = -1;
         dat_allow[s] = -1;
@@ -3384,12 +3405,22 @@ package shn_tb_pkg;
       store[line] = d;
     endfunction
 
+    // cycle from which a new flit may leave its sender, in order behind the flits before it
     function automatic longint due_of(int s, int c);
       longint due;
-      due = cycle + cfg.hop + (cfg.jitter > 0 ? $urandom_range(cfg.jitter, 0) : 0);
+      due = cycle;
       if (due < last_due[s][c]) due = last_due[s][c];
       last_due[s][c] = due;
       return due;
+    endfunction
+
+    // cycle in which a flit entering the fabric now reaches the home's port, in order on its lane
+    function automatic longint arrival(int s, int c);
+      longint at;
+      at = cycle + cfg.hop + (cfg.jitter > 0 ? $urandom_range(cfg.jitter, 0) : 0);
+      if (at <= wire_last[s][c]) at = wire_last[s][c] + 1;
+      wire_last[s][c] = at;
+      return at;
     endfunction
 
     function automatic void send_req(int s, req_flit_t f);
@@ -3557,17 +3588,17 @@ package shn_tb_pkg;
           if (int'(snp_buf[s][0].f.tgt) < NumCaching)
             ag[int'(snp_buf[s][0].f.tgt)].take_snp(snp_buf[s][0].f);
           void'(snp_buf[s].pop_front());
-          to_return[s][ChSnp]++;
+          free_out(s, ChSnp);
         end
         while (rspo_buf[s].size() > 0 && rspo_buf[s][0].due <= cycle) begin
           deliver_rsp(rspo_buf[s][0].f);
           void'(rspo_buf[s].pop_front());
-          to_return[s][ChRsp]++;
+          free_out(s, ChRsp);
         end
         while (dato_buf[s].size() > 0 && dato_buf[s][0].due <= cycle) begin
           deliver_dat(dato_buf[s][0].f);
           void'(dato_buf[s].pop_front());
-          to_return[s][ChDat]++;
+          free_out(s, ChDat);
         end
       end
       while (fwd_q.size() > 0 && fwd_q[0].due <= cycle) begin
@@ -3584,13 +3615,34 @@ package shn_tb_pkg;
 
       // drive inbound flits and outbound credits
       for (int s = 0; s < TbSlices; s++) begin
+        tb_req_item_t qi;
+        tb_dat_item_t di;
         req_valid[s] = 0;
         rsp_valid[s] = '0;
         dat_valid[s] = 0;
-        if (in_ready[s] && !req_paused && req_q[s].size() > 0 && req_q[s][0].due <= cycle &&
-            can_send(s, ChReq)) begin
+
+        // spend a credit as each flit enters the fabric
+        if (req_q[s].size() > 0 && req_q[s][0].due <= cycle && can_send(s, ChReq)) begin
+          qi = req_q[s].pop_front();
+          held[s][ChReq]--;
+          qi.due = arrival(s, ChReq);
+          req_wire[s].push_back(qi);
+        end
+        enter_rsp_lanes(s);
+        if (dat_allow[s] != 0 && dati_q[s].size() > 0 && dati_q[s][0].due <= cycle &&
+            can_send(s, ChDat)) begin
+          if (dat_allow[s] > 0) dat_allow[s]--;
+          di = dati_q[s].pop_front();
+          held[s][ChDat]--;
+          di.due = arrival(s, ChDat);
+          dat_wire[s].push_back(di);
+        end
+
+        // present the flits that reach the port
+        if (in_ready[s] && !req_paused && req_wire[s].size() > 0 && req_wire[s][0].due <= cycle)
+        begin
           req_valid[s] = 1;
-          req_flit[s]  = req_q[s].pop_front().f;
+          req_flit[s]  = req_wire[s].pop_front().f;
           credits[s][ChReq]--;
           spent[s][ChReq].push_back(cycle);
           last_req_cycle = cycle;
@@ -3608,18 +3660,18 @@ package shn_tb_pkg;
                  ));
           ref_model.on_req(s, req_flit[s]);
         end
-        if (in_ready[s]) send_rsp_lanes(s);
-        if (in_ready[s] && dat_allow[s] != 0 && dati_q[s].size() > 0 && dati_q[s][0].due <= cycle &&
-            can_send(s, ChDat)) begin
-          if (dat_allow[s] > 0) dat_allow[s]--;
+        if (in_ready[s]) deliver_rsp_lanes(s);
+        if (in_ready[s] && dat_wire[s].size() > 0 && dat_wire[s][0].due <= cycle) begin
           dat_valid[s] = 1;
-          dat_flit[s]  = dati_q[s].pop_front().f;
+          dat_flit[s]  = dat_wire[s].pop_front().f;
           if (dat_flit[s].hdr.op == DatSnpRespData && int'(dat_flit[s].hdr.src) < NumCaching)
             last_snp_rsp[int'(dat_flit[s].hdr.src)] = cycle;
           credits[s][ChDat]--;
           spent[s][ChDat].push_back(cycle);
           ref_model.on_dat_in(s, dat_flit[s]);
         end
+
+        // return outbound credits
         for (int c = 0; c < 3; c++) begin
           if (cfg.credit_bp && cycle >= bp_until[s][c]) begin
             withhold[s][c] = !withhold[s][c];
@@ -3640,23 +3692,18 @@ package shn_tb_pkg;
 
     // Put the due RSP flits on the lanes, each on a lane chosen at random among those that can
     // send, so that two flits go out together whenever two are due and both lanes hold a credit.
-    function automatic void send_rsp_lanes(int s);
+    function automatic void enter_rsp_lanes(int s);
       bit ready[RspInLanes];
       int open_lanes[$];
       int lane;
-      int sent;
       tb_rsp_item_t ri;
 
       // find the lanes that may send
-      if (rsp_allow[s] == 0 || rspi_q[s].size() == 0 || rspi_q[s][0].due > cycle) begin
-        lane_use[s][0]++;
-        return;
-      end
+      if (rsp_allow[s] == 0 || rspi_q[s].size() == 0 || rspi_q[s][0].due > cycle) return;
       for (int l = 0; l < RspInLanes; l++)
-        ready[l] = !lane_held[s][l] && credits[s][rsp_channel(l)] > 0 && can_send(s, rsp_channel(l));
+        ready[l] = !lane_held[s][l] && can_send(s, rsp_channel(l));
 
       // send up to one flit a lane
-      sent = 0;
       while (rspi_q[s].size() > 0 && rspi_q[s][0].due <= cycle && rsp_allow[s] != 0) begin
         open_lanes.delete();
         for (int l = 0; l < RspInLanes; l++)
@@ -3667,6 +3714,21 @@ package shn_tb_pkg;
         ready[lane] = 0;
         if (rsp_allow[s] > 0) rsp_allow[s]--;
         ri = rspi_q[s].pop_front();
+        held[s][rsp_channel(lane)]--;
+        ri.lane = lane;
+        ri.due = arrival(s, rsp_channel(lane));
+        rsp_wire[s][lane].push_back(ri);
+      end
+    endfunction
+
+    // present the RSP flits that reach the port, and count the lanes in use
+    function automatic void deliver_rsp_lanes(int s);
+      int sent;
+      tb_rsp_item_t ri;
+      sent = 0;
+      for (int lane = 0; lane < RspInLanes; lane++) begin
+        if (rsp_wire[s][lane].size() == 0 || rsp_wire[s][lane][0].due > cycle) continue;
+        ri = rsp_wire[s][lane].pop_front();
         rsp_valid[s][lane] = 1;
         rsp_flit[s][lane] = ri.f;
         credits[s][rsp_channel(lane)]--;
@@ -3738,26 +3800,36 @@ package shn_tb_pkg;
 
     // a sender spends a credit only once it has reached it, and not while it pauses
     function automatic bit can_send(int s, int c);
-      int in_flight;
+      int reached;
       if (cfg.in_bp && cycle >= in_until[s][c]) begin
         in_hold[s][c] = !in_hold[s][c];
         in_until[s][c] = cycle + $urandom_range(in_hold[s][c] ? cfg.in_bp_on : cfg.in_bp_off, 1);
       end
       if (!cfg.in_bp) in_hold[s][c] = 0;
-      while (lag_due[s][c].size() > 0 && lag_due[s][c][0] <= cycle) void'(lag_due[s][c].pop_front());
-      in_flight = lag_due[s][c].size();
-      if (credits[s][c] > 0 && (in_hold[s][c] || credits[s][c] - in_flight <= 0)) in_paused[s][c]++;
-      return !in_hold[s][c] && credits[s][c] - in_flight > 0;
+
+      // take the credits that are past their hop and lag
+      while (credit_q[s][c].size() > 0 && credit_q[s][c][0].usable <= cycle) begin
+        void'(credit_q[s][c].pop_front());
+        held[s][c]++;
+      end
+
+      // count a pause only for credits past their hop
+      reached = held[s][c];
+      foreach (credit_q[s][c][i]) if (credit_q[s][c][i].reach <= cycle) reached++;
+      if (reached > 0 && (in_hold[s][c] || held[s][c] == 0)) in_paused[s][c]++;
+      return !in_hold[s][c] && held[s][c] > 0;
     endfunction
 
+    // A credit pulse sampled in this cycle left the home in the cycle before, so it can be spent
+    // in this cycle plus one hop.
     function automatic void credit_back(int s, int c);
-      longint due;
+      tb_credit_item_t item;
       credits[s][c]++;
-      if (cfg.credit_lag > 0) begin
-        due = cycle + $urandom_range(cfg.credit_lag, 1);
-        if (lag_due[s][c].size() > 0 && due < lag_due[s][c][$]) due = lag_due[s][c][$];
-        lag_due[s][c].push_back(due);
-      end
+      item.reach  = cycle + cfg.hop;
+      item.usable = item.reach + (cfg.credit_lag > 0 ? $urandom_range(cfg.credit_lag, 1) : 0);
+      if (credit_q[s][c].size() > 0 && item.usable < credit_q[s][c][$].usable)
+        item.usable = credit_q[s][c][$].usable;
+      credit_q[s][c].push_back(item);
       if (verbose)
         note($sformatf("slice %0d credit on channel %0d, %0d held", s, c, credits[s][c]));
       // A flit sent before the receiver has returned its whole buffer gets its credit back among
@@ -3770,8 +3842,18 @@ package shn_tb_pkg;
       else fail($sformatf("slice %0d returned a credit on channel %0d that was never spent", s, c));
     endfunction
 
+    // an outbound buffer entry freed at the agent, whose credit reaches the home one hop later
+    function automatic void free_out(int s, int c);
+      to_return[s][c]++;
+      return_due[s][c].push_back(cycle + cfg.hop);
+    endfunction
+
+    // Credits still crossing the fabric are counted in to_return, so a test that adds to it
+    // returns its extra credits at once.
     function automatic logic return_credit(int s, int c, logic up);
-      if (!up || withhold[s][c] || to_return[s][c] == 0) return 0;
+      while (return_due[s][c].size() > 0 && return_due[s][c][0] <= cycle)
+        void'(return_due[s][c].pop_front());
+      if (!up || withhold[s][c] || to_return[s][c] - return_due[s][c].size() <= 0) return 0;
       to_return[s][c]--;
       granted[s][c]++;
       return 1;
@@ -3780,6 +3862,8 @@ package shn_tb_pkg;
     function automatic bit quiet();
       for (int s = 0; s < TbSlices; s++) begin
         if (req_q[s].size() > 0 || rspi_q[s].size() > 0 || dati_q[s].size() > 0) return 0;
+        if (req_wire[s].size() > 0 || dat_wire[s].size() > 0) return 0;
+        for (int l = 0; l < RspInLanes; l++) if (rsp_wire[s][l].size() > 0) return 0;
         if (snp_buf[s].size() > 0 || rspo_buf[s].size() > 0 || dato_buf[s].size() > 0) return 0;
         if (!mem[s].idle()) return 0;
       end

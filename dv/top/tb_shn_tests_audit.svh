@@ -530,6 +530,7 @@ task automatic test_reset_first();
   logic [31:0] v;
   line_t a;
   int agents;
+  int hop;
   agents = (NumCaching > 16) ? 16 : NumCaching;
   for (int round = 0; round < 3; round++) begin
     a = lines0[round];
@@ -539,6 +540,11 @@ task automatic test_reset_first();
     rst_n <= 1'b0;
     wait_cycles($urandom_range(6, 1));
     env = new();
+
+    // Take the fabric hop out until the first REQ, so that the REQ can reach the port in the
+    // cycle after the first credit.
+    hop = env.cfg.hop;
+    env.cfg.hop = 0;
     rst_n <= 1'b1;
 
     // APB setup phase and a queued REQ in the cycle after the release edge
@@ -580,6 +586,7 @@ task automatic test_reset_first();
       fail($sformatf(
            "reset_first: REQ in cycle %0d, first credit in cycle %0d", first_req_at, first_credit_at
            ));
+    env.cfg.hop = hop;
     apb_read(0, RegStatus, v);
     if (v[StInitBusy]) fail("reset_first: INIT_BUSY still set once credits came back");
     void'(expect_state(0, a, CsE));
