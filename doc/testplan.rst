@@ -78,15 +78,20 @@ result.
    * - the same, small build
      - ``perf_stream``
      - at least 45%
-   * - R-channel use with a full filter, and on random sets with an empty
-       and a full filter, large build
-     - ``perf_stream_full``, ``perf_stream_random``,
+   * - R-channel use with a full filter, with a full filter whose victims
+       are still held, and on random sets with an empty and a full filter,
+       large build
+     - ``perf_stream_full``, ``perf_stream_held``, ``perf_stream_random``,
        ``perf_stream_random_full``
      - at least 85%
    * - the same, small build
-     - ``perf_stream_full``, ``perf_stream_random``,
+     - ``perf_stream_full``, ``perf_stream_held``, ``perf_stream_random``,
        ``perf_stream_random_full``
      - at least 45%
+   * - REQ flits a cycle at one slice's port, and DAT flits a cycle over a
+       burst of WriteData, both builds
+     - ``link_req_rate``, ``link_dat_burst``
+     - at least 0.99
    * - request to AR on an unloaded filter miss
      - ``lat_ar``
      - at most 8 cycles
@@ -523,6 +528,28 @@ Test                         What it shows
                              slice must snoop it and both lines must reach memory. After
                              both ends the agent stops answering snoops, the traffic runs
                              3,000 more cycles and must drain.
+``link_req_rate``            The I/O agent keeps a ReadOnce ready for slice 0 in every cycle,
+                             to a new line and in the next QoS class each time, with memory
+                             answering after 20 cycles so that no request is retried. Over
+                             4,000 cycles after 500 of warm-up, the REQ port must carry at
+                             least 0.99 flits a cycle. The test fails if the agent ran out of
+                             requests or any request was retried.
+``link_dat_burst``           Agents 0 to 7 send 40 (small build) or 60 (large build)
+                             WriteFull to lines that nobody holds. The testbench holds their
+                             WriteData at the agents until every DataReq has been answered,
+                             and then lets them go at once. The burst must cross the DAT port
+                             at least at 0.99 flits a cycle, from its first flit to its last,
+                             and every line must hold its data afterwards.
+``perf_stream_held``         Agents 0 to 7 read every way of 64 sets of slice 0, two lines
+                             each per set, and keep the lines in E, with no eviction. They
+                             then stream ReadShared misses into those sets, 64 in flight
+                             each, and keep every line they are granted. Each miss evicts a
+                             line whose owner answers SnpCleanInv with SnpRespData, so every
+                             line read brings one DAT flit in. R-channel use is measured
+                             over 3,000 (large build) or 6,000 cycles (small build) after
+                             1,000 cycles of warm-up, against the targets of
+                             ``perf_stream``. The test fails if no SnpRespData reached the
+                             port in that window.
 ``case:<name>``              A case file of ``dv/tests/cases/``, described below.
 ============================ ================================================================
 

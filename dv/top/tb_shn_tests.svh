@@ -830,6 +830,7 @@ initial begin
       if (!found) run_grant_tests(test_name, found);
       if (!found) run_review_tests(test_name, found);
       if (!found) run_release_tests(test_name, found);
+      if (!found) run_link_tests(test_name, found);
       if (!found) run_io_test(test_name);
     end
   endcase

@@ -300,5 +300,6 @@ module tb_shn_top;
   `include "tb_shn_tests_grant.svh"
   `include "tb_shn_tests_review.svh"
   `include "tb_shn_tests_release.svh"
+  `include "tb_shn_tests_link.svh"
 
 endmodule
