@@ -235,6 +235,9 @@ module shn_ingress
   class_t in_class;
   agent_idx_t in_agent;
   logic in_queueable;
+  logic in_own;
+  logic [NumQos-1:0][NumAgents-1:0] in_shared_hit;
+  logic [NumQos-1:0][NumAgents-1:0] in_grant_hit;
   logic in_shared_match;
   logic in_reserved_match;
   logic in_reserved_first;
@@ -268,7 +271,18 @@ module shn_ingress
     // match a resend to the oldest unused grant of its agent and class
     in_reserved_match = in_queueable && grant_reserved_q[in_class] &&
                         reserved_agent_q[in_class] == in_agent;
-    in_shared_match = in_queueable && grant_shared_q[in_class][in_agent] != '0;
+
+    // Test every shared grant counter in place instead of selecting one,
+    // because a select over every class and agent is too slow to gate the
+    // counter updates.
+    for (int k = 0; k < NumQos; k++) begin
+      for (int a = 0; a < NumAgents; a++) begin
+        in_own = in_class == class_t'(k) && in_agent == agent_idx_t'(a);
+        in_shared_hit[k][a] = in_queueable && in_own && grant_shared_q[k][a] != '0;
+        in_grant_hit[k][a] = (in_own && in_reserved_match) || in_shared_hit[k][a];
+      end
+    end
+    in_shared_match = |in_shared_hit;
     in_resend = !in_flit_q.allow_retry && (in_reserved_match || in_shared_match);
     in_reserved_first = in_reserved_match && shared_ahead_q[in_class] == '0;
 
@@ -305,7 +319,6 @@ module shn_ingress
   logic rsp_room_one;
   logic rsp_room_two;
   logic retry;
-  logic retry_queue;
   logic pop;
   logic head_caching;
   logic head_offb;
@@ -319,7 +332,9 @@ module shn_ingress
   // Refuse an offboarding agent's reads at the head, because the sequencer
   // counts on no read of that agent taking a tracker after its command.
   // Never retry that agent, an inactive agent or a request sent with
-  // allow_retry clear, which has no grant when it reaches this path.
+  // allow_retry clear, which has no grant when it reaches this path. Never
+  // retry an undefined node either, because no class FIFO can hold it and
+  // its retry would never be granted.
   always_comb begin
     head_caching = is_caching(head.flit.src);
     head_offb = head_caching && offb_valid_i && agent_t'(head.flit.src) == offb_agent_i;
@@ -327,8 +342,8 @@ module shn_ingress
         (!active_i[agent_t'(head.flit.src)] ||
          (head_offb && head.flit.op inside {ReqReadShared, ReqReadUnique,
                                             ReqCleanUnique, ReqReadOnce, ReqAtomic}));
-    head_no_retry = (head_caching && (head_offb || !active_i[agent_t'(head.flit.src)])) ||
-        !head.flit.allow_retry;
+    head_no_retry = !head.queueable || !head.flit.allow_retry ||
+        (head_caching && (head_offb || !active_i[agent_t'(head.flit.src)]));
   end
 
   always_comb begin
@@ -382,7 +397,6 @@ module shn_ingress
     end
     alloc_o.trk = take_shared ? shared_pick : trk_t'(head.qos_class);
     new_take = alloc_valid_o && !head.resend;
-    retry_queue = retry && head.queueable;
     pop = alloc_valid_o || retry;
   end
 
@@ -432,10 +446,10 @@ module shn_ingress
   // decrement, and the agent stays queued behind every other waiter.
   always_comb begin
     retry_old  = retry_count_q[head.qos_class][head.agent];
-    retry_push = retry_queue && retry_old == '0;
+    retry_push = retry && retry_old == '0;
     for (int k = 0; k < NumQos; k++) begin
       head_count[k] = retry_count_q[k][wait_head_q[k]];
-      head_same[k] = retry_queue && head.qos_class == class_t'(k) && head.agent == wait_head_q[k];
+      head_same[k] = retry && head.qos_class == class_t'(k) && head.agent == wait_head_q[k];
       wait_pop[k] = grant_valid && grant_class == class_t'(k);
       wait_requeue[k] = wait_pop[k] && (head_same[k] || head_count[k] != retry_count_t'(1));
       wait_push[k] = retry_push && head.qos_class == class_t'(k);
@@ -447,6 +461,10 @@ module shn_ingress
   // ------------------------------------------------------------------
   // Receive buffer and link credits
   // ------------------------------------------------------------------
+
+  logic credit_d;
+
+  assign credit_d = !init_busy_i && (pop || owed_q != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -460,9 +478,12 @@ module shn_ingress
       if (pop) buf_rd_q <= buf_ptr_next(buf_rd_q);
       buf_count_q <= buf_count_q + BufCountW'(in_valid_q) - BufCountW'(pop);
 
-      // return the buffer depth once the sweep ends, then one per flit taken
-      credit_q <= !init_busy_i && owed_q != '0;
-      owed_q <= owed_q + BufCountW'(pop) - BufCountW'(!init_busy_i && owed_q != '0);
+      // Return the credit of a popped flit in the next cycle, so that the
+      // buffer depth covers the 12-cycle loop over two 4-cycle hops. The
+      // owed count keeps only the credits that could not go out at once,
+      // such as the buffer depth after the sweep.
+      credit_q <= credit_d;
+      owed_q <= owed_q + BufCountW'(pop) - BufCountW'(credit_d);
     end
   end
 
@@ -575,29 +596,19 @@ module shn_ingress
                             avail_t'(take_reserved && head.qos_class == class_t'(k));
     end
 
-    // A resend uses up one grant of its agent and class on arrival. Each
-    // counter tests its own value for the shared match instead of taking
-    // in_resend, because the select over every class and agent is too slow
-    // to gate the counter updates.
+    // use up one grant of the resend's agent and class on arrival
     claim_valid = in_valid_q && in_resend;
     claim_base = in_valid_q && !in_flit_q.allow_retry && !in_reserved_first;
     claim_reserved = in_valid_q && !in_flit_q.allow_retry && in_reserved_first;
+    resend_arrive = '0;
     for (int k = 0; k < NumQos; k++) begin
       head_shared[k] = grant_shared_q[k][wait_head_q[k]];
-      claim_hit[k] = claim_base && in_class == class_t'(k) && in_agent == wait_head_q[k] &&
-                     (in_reserved_match || (in_queueable && head_shared[k] != '0));
       for (int a = 0; a < NumAgents; a++) begin
-        claim_shared[k][a] = claim_base && in_class == class_t'(k) &&
-                             in_agent == agent_idx_t'(a) &&
-                             (in_reserved_match || (in_queueable && grant_shared_q[k][a] != '0));
+        claim_shared[k][a] = claim_base && in_grant_hit[k][a];
         grant_up[k][a] = wait_pop[k] && grant_shared && wait_head_q[k] == agent_idx_t'(a);
+        if (in_valid_q && !in_flit_q.allow_retry && in_grant_hit[k][a]) resend_arrive[a] = 1'b1;
       end
-    end
-
-    // count a resend of each agent, looking at its own class counters only
-    for (int a = 0; a < NumAgents; a++) begin
-      resend_arrive[a] = in_valid_q && !in_flit_q.allow_retry && in_agent == agent_idx_t'(a) &&
-                         (in_reserved_match || (in_queueable && grant_shared_q[in_class][a] != '0));
+      claim_hit[k] = claim_shared[k][wait_head_q[k]];
     end
   end
 
@@ -671,7 +682,7 @@ module shn_ingress
       for (int k = 0; k < NumQos; k++) begin
         if (wait_pop[k] && !head_same[k]) retry_count_q[k][wait_head_q[k]] <= head_count[k] - 1'b1;
       end
-      if (retry_queue && !grant_same) retry_count_q[head.qos_class][head.agent] <= retry_old + 1'b1;
+      if (retry && !grant_same) retry_count_q[head.qos_class][head.agent] <= retry_old + 1'b1;
     end
   end
 
@@ -848,6 +859,8 @@ module shn_ingress
               grant_valid && !grant_shared |-> promised_reserved_q[grant_class] == 0)
   `SHN_ASSERT(resend_never_retried_a, !(retry && head.resend))
   `SHN_ASSERT(offb_never_retried_a, !(retry && head_no_retry))
+  `SHN_ASSERT(retry_queued_a, retry |-> head.queueable)
+  `SHN_ASSERT(retry_held_a, retry |=> retry_count_q[$past(head.qos_class)][$past(head.agent)] != '0)
   `SHN_ASSERT(free_busy_disjoint_a, (free_q & busy_q) == '0 && (free_q | busy_q) == '1)
   `SHN_ASSERT(grantable_busy_a, (grantable_q & ~busy_q) == '0)
   `SHN_ASSERT(avail_shared_a, int'(avail_shared_q) == $countones(free_q & SharedMask) + $countones
@@ -855,7 +868,7 @@ module shn_ingress
   `SHN_ASSERT(release_distinct_a, &trk_free_valid_i |-> trk_free_i[0] != trk_free_i[NumRelease-1])
   `SHN_ASSERT(grantable_when_busy_a,
               trk_grantable_valid_i |-> busy_now[trk_grantable_i] && !grantable_q[trk_grantable_i])
-  `SHN_ASSERT(retry_count_bound_a, !(retry_queue && !grant_same && retry_old == '1))
+  `SHN_ASSERT(retry_count_bound_a, !(retry && !grant_same && retry_old == '1))
   `SHN_ASSERT(grant_count_bound_a,
               !(grant_valid && grant_shared && grant_shared_q[grant_class][grant_agent] == '1))
   `SHN_ASSERT(resend_count_bound_a, !(claim_valid && int'(resend_count_q[in_agent]) == ReqBufDepth))
@@ -868,8 +881,25 @@ module shn_ingress
     `SHN_ASSERT(free_when_busy_a, trk_free_valid_i[r] |-> busy_q[trk_free_i[r]])
   end
 
+  // A claim never takes a shared grant count below zero
+  logic grant_claim_empty;
+
+  always_comb begin
+    grant_claim_empty = 1'b0;
+    for (int k = 0; k < NumQos; k++) begin
+      for (int a = 0; a < NumAgents; a++) begin
+        if (claim_shared[k][a] && !grant_up[k][a] && grant_shared_q[k][a] == '0)
+          grant_claim_empty = 1'b1;
+      end
+    end
+  end
+
+  `SHN_ASSERT(grant_claim_counted_a, !grant_claim_empty)
+
   for (genvar k = 0; k < NumQos; k++) begin : gen_class_check
     `SHN_ASSERT(wait_no_overflow_a, int'(wait_count_q[k]) <= NumAgents)
+    `SHN_ASSERT(shared_ahead_counted_a,
+                grant_reserved_q[k] |-> grant_shared_q[k][reserved_agent_q[k]] >= shared_ahead_q[k])
     `SHN_ASSERT(avail_reserved_a,
                 int'(avail_reserved_q[k]) == int'(free_q[k]) + int'(grantable_q[k]) -
                 promised_reserved_q[k])

@@ -8,6 +8,10 @@ module tb_shn_ingress;
   localparam int NumAgents = NumCaching + 1;
   localparam longint Watchdog = 3_000_000;
   localparam int Timeout = 20_000;
+  localparam int LinkHop = 4;
+  localparam int RateWarmup = 100;
+  localparam int RateFlits = 200;
+  localparam int RateSlack = 2;
 
   // ------------------------------------------------------------------
   // DUT
@@ -144,6 +148,7 @@ module tb_shn_ingress;
     req_flit_t flit;
     trk_t      trk;
     longint    at;
+    req_err_e  err;
   } alloc_rec_t;
 
   typedef struct {
@@ -157,6 +162,12 @@ module tb_shn_ingress;
   sched_t resend_q[$];
   int credits = 0;
   int credit_pulses = 0;
+  int port_flits = 0;
+
+  // fabric hops: credits on their way to the agent, flits on their way here
+  int link_hop = 0;
+  longint credit_due[$];
+  sched_t link_q[$];
 
   // agents
   req_flit_t retried[NumAgents][NumQos][$];
@@ -304,6 +315,8 @@ module tb_shn_ingress;
     resend_q.delete();
     err_exp.delete();
     free_now.delete();
+    credit_due.delete();
+    link_q.delete();
     credits = 0;
     for (int a = 0; a < NumAgents; a++) begin
       for (int k = 0; k < NumQos; k++) begin
@@ -371,7 +384,7 @@ module tb_shn_ingress;
     err_evt_t evt;
     if (!alloc_valid) return;
     t = int'(alloc.trk);
-    alloc_log.push_back('{alloc.req, alloc.trk, cycle});
+    alloc_log.push_back('{alloc.req, alloc.trk, cycle, alloc.err});
 
     // match the oldest undecided request; any skipped one must be retried
     index = -1;
@@ -455,8 +468,11 @@ module tb_shn_ingress;
     pending[index].done = 1'b1;
     retry_per_class[cls]++;
 
-    // the agent keeps the request until a grant arrives
-    if (is_agent(flit.tgt)) begin
+    // A retry of an undefined node could never be granted
+    if (!is_agent(flit.tgt)) begin
+      fail($sformatf("RetryAck to undefined node %0d txn %0d", flit.tgt, flit.txn));
+    end else begin
+      // the agent keeps the request until a grant arrives
       agent = int'(flit.tgt);
       again = pending[index].flit;
       again.allow_retry = 1'b1;
@@ -534,6 +550,16 @@ module tb_shn_ingress;
     int due;
     bit granted;
     req_valid <= 1'b0;
+
+    // deliver credits and flits that have crossed their hop
+    while (credit_due.size() != 0 && credit_due[0] <= cycle) begin
+      void'(credit_due.pop_front());
+      credits++;
+    end
+    if (link_q.size() != 0 && link_q[0].due <= cycle) begin
+      req_valid <= 1'b1;
+      req_flit  <= link_q.pop_front().flit;
+    end
     if (credits == 0 || int'($urandom_range(99)) >= send_pct) return;
 
     // resends first, then queued requests, then random traffic
@@ -569,6 +595,10 @@ module tb_shn_ingress;
     entry.done = 1'b0;
     pending.push_back(entry);
     credits--;
+    if (link_hop != 0) begin
+      link_q.push_back('{flit, cycle + longint'(link_hop)});
+      return;
+    end
     req_valid <= 1'b1;
     req_flit  <= flit;
   endtask
@@ -636,16 +666,33 @@ module tb_shn_ingress;
       observe_alloc();
       observe_rsp();
       observe_err();
+      if (req_valid) port_flits++;
       drive_tracker();
       drive_req();
+
+      // A credit pulse reaches the agent one hop later and is spent in the
+      // next cycle, and its flit reaches the port one hop after that.
       if (req_credit) begin
-        credits++;
         credit_pulses++;
+        if (link_hop == 0) credits++;
+        else credit_due.push_back(cycle + longint'(link_hop));
       end
       if (credits > ReqBufDepth) fail($sformatf("sender holds %0d credits", credits));
     end
     rsp_ready <= int'($urandom_range(99)) < ready_pct;
     active <= active_model;
+  end
+
+  // Count resends that use a shared grant while their agent also holds the
+  // reserved grant of the class, and those that arrive with that grant.
+  int claim_under_reserved = 0;
+  int claim_at_reserved_grant = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.in_valid_q && !dut.in_flit_q.allow_retry && dut.in_reserved_match &&
+        !dut.in_reserved_first)
+      claim_under_reserved++;
+    if (rst_n && !dut.grant_shared && |(dut.wait_pop & dut.claim_hit)) claim_at_reserved_grant++;
   end
 
   // ------------------------------------------------------------------
@@ -708,6 +755,7 @@ module tb_shn_ingress;
 
   function automatic bit idle();
     if (pending.size() != 0 || send_q.size() != 0 || resend_q.size() != 0) return 1'b0;
+    if (credit_due.size() != 0 || link_q.size() != 0) return 1'b0;
     for (int k = 0; k < NumQos; k++) if (model_fifo[k].size() != 0) return 1'b0;
     for (int t = 0; t < NumTrk; t++) if (trk_busy[t]) return 1'b0;
     return !rsp_valid && err_exp.size() == 0;
@@ -1264,6 +1312,127 @@ module tb_shn_ingress;
     drain();
   endtask
 
+  task automatic test_undefined_source();
+    req_flit_t flit;
+    int undefined;
+    int freed;
+    int agent_errors;
+    $display("[%0d] case: a request from an undefined node waits for a tracker", cycle);
+    start_full();
+    resend_delay_max = 2;
+    undefined = IoNode + 1;
+    agent_errors = err_seen[ErrReqAgent];
+
+    // queue the undefined node's request ahead of a caching agent's
+    alloc_log.delete();
+    flit = make_req(2, ReqReadShared, 3);
+    flit.src = node_t'(undefined);
+    send(flit);
+    send(make_req(2, ReqReadShared, 3));
+    step(40);
+    if (rsp_log.size() != 0)
+      fail($sformatf("%0d responses while the undefined node's request waited", rsp_log.size()));
+    if (alloc_log.size() != 0) fail("allocated while all trackers were busy");
+
+    // a freed shared tracker takes it with the agent error
+    freed = NumQos + 5;
+    free_one(freed);
+    wait_allocs(1);
+    checks++;
+    if (int'(alloc_log[0].flit.src) != undefined || int'(alloc_log[0].trk) != freed ||
+        alloc_log[0].err != ReqErrAgent)
+      fail($sformatf(
+           "tracker %0d went to node %0d with %s",
+           alloc_log[0].trk,
+           alloc_log[0].flit.src,
+           alloc_log[0].err.name()
+           ));
+
+    // the caching agent behind it is retried as usual
+    wait_rsps(1);
+    expect_rsp(0, RspRetryAck, 2, 3);
+    drain();
+    if (err_seen[ErrReqAgent] - agent_errors != 1)
+      fail($sformatf("%0d agent errors reported", err_seen[ErrReqAgent] - agent_errors));
+  endtask
+
+  // Both hops sit inside the credit loop, and the sender always has a
+  // request ready, so every cycle must carry a flit once credits flow.
+  task automatic test_link_rate();
+    longint start_at;
+    longint took;
+    int retries_then;
+    $display("[%0d] case: REQ link rate with two %0d-cycle hops", cycle, LinkHop);
+    set_quiet();
+    auto_free = 1'b1;
+    life_min = 4;
+    life_max = 20;
+    link_hop = LinkHop;
+    retries_then = retry_per_class.sum();
+    for (int i = 0; i < RateWarmup + RateFlits + 4 * ReqBufDepth; i++)
+      send(make_req(NumCaching, ReqReadOnce, i % NumQos));
+
+    // time a window of flits after the warm-up
+    port_flits = 0;
+    while (port_flits < RateWarmup) step(1);
+    start_at = cycle;
+    while (port_flits < RateWarmup + RateFlits) step(1);
+    took = cycle - start_at;
+    $display("[%0d]   %0d flits in %0d cycles", cycle, RateFlits, took);
+    checks++;
+    if (took > RateFlits + RateSlack)
+      fail($sformatf("REQ carried %0d flits in %0d cycles", RateFlits, took));
+    if (send_q.size() == 0) fail("sender ran dry inside the window");
+    if (retry_per_class.sum() != retries_then) fail("requests were retried in the link rate case");
+    drain();
+    link_hop = 0;
+  endtask
+
+  // Sweep the reserved grant across the arrival of a resend that uses an
+  // earlier shared grant of the same agent and class.
+  task automatic test_claim_race();
+    int shared_trk;
+    int under_then;
+    int same_then;
+    $display("[%0d] case: a shared resend meets the reserved grant of its class", cycle);
+    under_then = claim_under_reserved;
+    same_then  = claim_at_reserved_grant;
+    shared_trk = NumQos + 2;
+    for (int gap = 0; gap <= 12; gap++) begin
+      start_full();
+      resend_delay_min = 6;
+      resend_delay_max = 6;
+      retry_one(2, ReqReadShared, 1);
+      retry_one(2, ReqReadUnique, 1);
+
+      // grant a shared tracker, then the reserved one after the gap
+      alloc_log.delete();
+      free_one(shared_trk);
+      wait_rsps(3);
+      expect_rsp(2, RspCreditGrant, 2, 1);
+      step(gap);
+      free_one(1);
+      wait_rsps(4);
+      expect_rsp(3, RspCreditGrant, 2, 1);
+
+      // each resend takes a tracker of the pool its grant counted on
+      wait_allocs(2);
+      checks++;
+      if (int'(alloc_log[0].trk) != shared_trk || int'(alloc_log[1].trk) != 1)
+        fail($sformatf(
+             "gap %0d: resends took trackers %0d and %0d", gap, alloc_log[0].trk, alloc_log[1].trk
+             ));
+      if (alloc_log[0].err != ReqOk || alloc_log[1].err != ReqOk)
+        fail($sformatf("gap %0d: a resend was refused", gap));
+      drain();
+    end
+    $display("[%0d]   %0d shared claims under a reserved grant, %0d in the cycle of the grant",
+             cycle, claim_under_reserved - under_then, claim_at_reserved_grant - same_then);
+    if (claim_under_reserved == under_then) fail("no shared claim met a reserved grant");
+    if (claim_at_reserved_grant == same_then)
+      fail("no claim fell in the cycle of a reserved grant");
+  endtask
+
   // ------------------------------------------------------------------
   // Random traffic
   // ------------------------------------------------------------------
@@ -1357,6 +1526,9 @@ module tb_shn_ingress;
     test_errors();
     test_resend_without_grant();
     test_backpressure();
+    test_undefined_source();
+    test_link_rate();
+    test_claim_race();
 
     set_quiet();
     send_pct = 70;
