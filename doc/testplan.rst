@@ -36,9 +36,16 @@ Test conditions
 ---------------
 
 Unless a test says otherwise, the testbench models each fabric hop as 4
-cycles per direction and per channel, between the agent and the link
-partner at the home's port. The link partner exchanges credits with the
-home at the port without added delay. The memory answers a read 80 cycles
+cycles per direction and per channel, and credits cross the fabric as flits
+do. An agent spends a credit when its flit enters the fabric, and the flit
+reaches the home's port 4 cycles later. A credit pulse of the home in cycle
+c reaches the agent in c + 4, so the agent can spend it from c + 5 and its
+flit reaches the port in c + 9 at the earliest. The agents receive each
+outbound channel into 12 entries. An entry is freed when its flit reaches
+the agent, and its credit reaches the home's port one hop later, 9 cycles
+after the flit left the home. A test may delay each inbound flit's crossing
+by a few random cycles, in order on each lane, and each inbound credit by
+up to a number of cycles that the test states. The memory answers a read 80 cycles
 after its AR handshake and a write 80 cycles after its W handshake, and
 accepts one AR, one AW and one W a cycle. The performance and latency
 targets below assume these figures.
@@ -71,15 +78,20 @@ result.
    * - the same, small build
      - ``perf_stream``
      - at least 45%
-   * - R-channel use with a full filter, and on random sets with an empty
-       and a full filter, large build
-     - ``perf_stream_full``, ``perf_stream_random``,
+   * - R-channel use with a full filter, with a full filter whose victims
+       are still held, and on random sets with an empty and a full filter,
+       large build
+     - ``perf_stream_full``, ``perf_stream_held``, ``perf_stream_random``,
        ``perf_stream_random_full``
      - at least 85%
    * - the same, small build
-     - ``perf_stream_full``, ``perf_stream_random``,
+     - ``perf_stream_full``, ``perf_stream_held``, ``perf_stream_random``,
        ``perf_stream_random_full``
      - at least 45%
+   * - REQ flits a cycle at one slice's port, and DAT flits a cycle over a
+       burst of WriteData, both builds
+     - ``link_req_rate``, ``link_dat_burst``
+     - at least 0.99
    * - request to AR on an unloaded filter miss
      - ``lat_ar``
      - at most 8 cycles
@@ -332,7 +344,8 @@ Test                         What it shows
                              the cycle after the release edge reads ``INIT_BUSY`` set, the
                              first REQ credit comes no earlier than ``SfSets / 4`` cycles
                              after the release edge, and a queued REQ is sent in the cycle
-                             after that credit.
+                             after that credit. The fabric hop is 0 from each reset until
+                             that REQ has been served.
 ``random_axi_err``           Random traffic over 64 lines with an RRESP or BRESP error on 5% of
                              the memory transfers. Every error is counted in its slice, and
                              the reads that failed are answered with the error flag. The
@@ -566,6 +579,28 @@ Test                         What it shows
                              RetryAck twice, every line must read back as the test computes
                              it, and each Atomic must return the line before it. The test
                              prints the DAT use of the run and the longest completion time.
+``link_req_rate``            The I/O agent keeps a ReadOnce ready for slice 0 in every cycle,
+                             to a new line and in the next QoS class each time, with memory
+                             answering after 20 cycles so that no request is retried. Over
+                             4,000 cycles after 500 of warm-up, the REQ port must carry at
+                             least 0.99 flits a cycle. The test fails if the agent ran out of
+                             requests or any request was retried.
+``link_dat_burst``           Agents 0 to 7 send 40 (small build) or 60 (large build)
+                             WriteFull to lines that nobody holds. The testbench holds their
+                             WriteData at the agents until every DataReq has been answered,
+                             and then lets them go at once. The burst must cross the DAT port
+                             at least at 0.99 flits a cycle, from its first flit to its last,
+                             and every line must hold its data afterwards.
+``perf_stream_held``         Agents 0 to 7 read every way of 64 sets of slice 0, two lines
+                             each per set, and keep the lines in E, with no eviction. They
+                             then stream ReadShared misses into those sets, 64 in flight
+                             each, and keep every line they are granted. Each miss evicts a
+                             line whose owner answers SnpCleanInv with SnpRespData, so every
+                             line read brings one DAT flit in. R-channel use is measured
+                             over 3,000 (large build) or 6,000 cycles (small build) after
+                             1,000 cycles of warm-up, against the targets of
+                             ``perf_stream``. The test fails if no SnpRespData reached the
+                             port in that window.
 ``case:<name>``              A case file of ``dv/tests/cases/``, described below.
 ============================ ================================================================
 
