@@ -419,7 +419,11 @@ Test                         What it shows
                              flit of slice 0 for 24 cycles out of 40 and then lets the
                              backlog go. For the last 2,000 cycles inbound credits reach
                              the senders up to 80 cycles late, outbound credits are held
-                             back in stretches and memory answers in 4 cycles. The test
+                             back in stretches and memory answers in 4 cycles. That phase
+                             starts with DAT held behind the fabric while agents 4 to 7
+                             write 24 lines that nobody holds, and then lets the backlog go,
+                             because the mix alone never spends 12 DAT credits within the
+                             lag. The test
                              fails unless R carried 4 beats back to back, DAT two, both RSP
                              lanes, DAT and R carried a flit in one cycle in at least 10
                              cycles of the burst phase, and late credits held back an RSP

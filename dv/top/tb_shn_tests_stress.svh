@@ -308,7 +308,8 @@ endtask
 // lines and the I/O agent writes full and partial lines, first with credits returned at once and
 // a reordering memory, then with inbound responses released in bursts, and last with credits
 // reaching the senders up to 80 cycles late, outbound credits held back in stretches and a 4-cycle
-// memory.
+// memory. DAT has 12 credits, more than this mix spends within the lag, so the last phase also
+// queues a backlog of WriteData behind the fabric and lets it go at once.
 // Require a third of the fewest burst-phase cycles with every lane taken that the small build
 // showed, so that a shift in stimulus timing alone cannot fail the test.
 localparam int BurstHitsMin = 10;
@@ -318,6 +319,8 @@ task automatic test_inbound_full_rate();
   int streams;
   int prompt_hits;
   int burst_hits;
+  int waited;
+  line_t write_line;
   line_t mixed[$];
 
   agents  = (NumCaching > 16) ? 16 : NumCaching;
@@ -394,6 +397,25 @@ task automatic test_inbound_full_rate();
   env.cfg.mem_fixed = 1;
   env.cfg.mem_lat = 4;
   env.cfg.b_lat = 4;
+
+  // Hold DAT while agents 4 to 7 each write six lines that nobody holds, then let it go
+  env.dat_allow[0] = 0;
+  write_line = line_t'(42'h0060_0000);
+  for (int i = 0; i < 24; i++) begin
+    write_line = env.next_line(0, write_line);
+    if (env.ag[streams + i % 4].io_request(ReqWriteFull, write_line, random_data(), '1) < 0)
+      fail($sformatf("inbound_full_rate: agent %0d could not send WriteFull %0d", streams + i % 4, i));
+    write_line++;
+  end
+  waited = 0;
+  while (env.dati_q[0].size() < 24 && waited < 2000) begin
+    wait_cycles(1);
+    waited++;
+  end
+  note($sformatf("inbound_full_rate: %0d DAT flits queued after %0d cycles", env.dati_q[0].size(),
+                 waited));
+  env.dat_allow[0] = -1;
+
   for (int i = 0; i < 2; i++) begin
     wait_cycles(1000);
     note($sformatf(
