@@ -158,8 +158,10 @@ platform.
 ## Measured results
 
 Every figure below was printed by the make target named beside it. The
-latency and throughput figures come from the top-level testbench (fabric hop
-of 4 cycles, 80-cycle memory for the streaming tests). The synthesis figures
+latency and throughput figures come from the top-level testbench, whose
+fabric hop of 4 cycles lies inside every credit loop in both directions
+(interface specification, Link credits), with 12 credits returned on each
+outbound link and an 80-cycle memory for the streaming tests. The synthesis figures
 are before placement, at the slow corner, with an ideal clock; the commit of
 each is given in `syn/README.rst`.
 
@@ -169,11 +171,14 @@ each is given in `syn/README.rst`.
 | Request to forwarding snoop | at most 9 cycles | 9 | 9 | `make test` (`top lat_snp`) |
 | R-channel use, 8 agents streaming read misses, empty filter | 45% small, 85% large | 45.0% | 100.0% | `make test` (`top perf_stream`) |
 | R-channel use as above, every filter way valid at the start | 45% small, 85% large | 45.0% | 100.0% | `make test` (`top perf_stream_full`) |
-| R-channel use, 8 agents reading random sets, empty filter | 45% small, 85% large | **44.94%** | 99.8% | `make test` (`top perf_stream_random`) |
-| R-channel use on random sets, every filter way valid at the start | 45% small, 85% large | **44.96%** | 99.7% | `make test` (`top perf_stream_random_full`) |
-| Inbound RSP lanes in use, full-filter stream | none | | 2 flits in every cycle | `make test` (`top perf_stream_full`) |
+| R-channel use, 8 agents reading random sets, empty filter | 45% small, 85% large | **44.96%** | 99.71% | `make test` (`top perf_stream_random`) |
+| R-channel use on random sets, every filter way valid at the start | 45% small, 85% large | **44.99%** | 99.85% | `make test` (`top perf_stream_random_full`) |
+| R-channel use, 8 agents streaming into 64 full sets whose victims are still held in E, so every line read recalls one line as SnpRespData | 45% small, 85% large | 45.00% | 100.0% | `make test` (`top perf_stream_held`) |
+| REQ flits a cycle at the port, I/O agent always ready | one a cycle (interface specification) | 1.000 | 1.000 | `make test` (`top link_req_rate`) |
+| DAT flits a cycle, a burst of WriteData | one a cycle (interface specification) | 1.000 | 1.000 | `make test` (`top link_dat_burst`) |
+| Inbound RSP lanes in use, full-filter stream | none | 1,200 cycles with none, 8,600 with one, 200 with two | 2 flits in every cycle | `make test` (`top perf_stream_full`) |
 | One line hammered with ReadUnique for 20,000 cycles, completions per agent max minus min | at most 1, no request retried twice | 1 | 1 | `make test` (`top perf_hammer`) |
-| The same with the trackers exhausted by background reads | at most 1, no request retried twice | 1, with 3,404 RetryAck and CreditGrant | 1, with 5,245 RetryAck and CreditGrant | `make test` (`top hammer_retry`) |
+| The same with the trackers exhausted by background reads | at most 1, no request retried twice | 1, with 3,405 RetryAck and CreditGrant | 1, with 5,238 RetryAck and CreditGrant | `make test` (`top hammer_retry`) |
 | Writes of one I/O stream in flight at once (150-cycle snoop answers) | at least 8 (test plan) | 13 | 13 | `make test` (`top io_stream_rate`) |
 | Worst setup slack at 600 MHz, before placement | 0 or more | +33.4 ps (commit 9b641fc) | +52.0 ps (commit 17f604a) | `make synth` (`SYNTH_BY_UNIT=0`) |
 | Cells, flops, RAM macros, one slice, flat | about 60,000 cells to route whole | **172,166**, 29,474, 74 (commit 9b641fc) | **332,271** cells, 47,397 flops, 234 macros (commit 17f604a) | `make synth` (`SYNTH_BY_UNIT=0`) |
@@ -228,7 +233,7 @@ each is given in `syn/README.rst`.
   copy per bank in the layout netlist. Copies that must stay apart differ
   in their cells instead (the AXI master's compare address has a reset for
   this reason).
-- The small build reaches 44.94% R-channel use on random sets and 44.96%
+- The small build reaches 44.96% R-channel use on random sets and 44.99%
   with a full filter on random sets, against its 45% target (`make test`,
   `small top perf_stream_random` and `perf_stream_random_full`), and the
   sequential streams reach exactly 45.0%. This is the best figure after
