@@ -138,6 +138,7 @@ module shn_comp_snoop
       .dat_valid_i    (dat_valid),
       .dat_flit_i     (dat_flit),
       .dat_credit_o   (dat_credit),
+      .dat_hold_i     (1'b0),
       .alloc_valid_i  (alloc_valid_i),
       .alloc_trk_i    (alloc_trk_i),
       .alloc_src_i    (alloc_src_i),

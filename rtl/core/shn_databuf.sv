@@ -14,6 +14,7 @@ module shn_databuf
     input  logic    [BufWrPorts-1:0] wr_valid_i,
     input  buf_wr_t [BufWrPorts-1:0] wr_i,
     output logic    [BufWrPorts-1:0] wr_ready_o,
+    output logic                     wr_wait_o,
     // reads, data BufRdLat cycles after the accepted request
     input  logic    [BufRdPorts-1:0] rd_valid_i,
     input  slot_t   [BufRdPorts-1:0] rd_slot_i,
@@ -79,6 +80,18 @@ module shn_databuf
   assign wr_take = |wr_grant;
   assign wr_req = wr_i[wr_sel];
   assign wr_ready_o = wr_grant | (BufWrPorts'(1) << BufWrRx);
+
+  // Flag a refused write from a flop, so the DAT credit gate in the
+  // receiver sees no arbitration path. The receive port is granted
+  // whenever it is valid and never raises the flag.
+  logic wr_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) wr_wait_q <= 1'b0;
+    else wr_wait_q <= |(wr_valid_i & ~wr_grant);
+  end
+
+  assign wr_wait_o = wr_wait_q;
 
   // advance the pointer past the last port served
   always_comb begin

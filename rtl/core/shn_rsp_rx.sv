@@ -12,6 +12,7 @@ module shn_rsp_rx
     input  logic                        dat_valid_i,
     input  dat_flit_t                   dat_flit_i,
     output logic                        dat_credit_o,
+    input  logic                        dat_hold_i,
     // new trackers
     input  logic                        alloc_valid_i,
     input  trk_t                        alloc_trk_i,
@@ -142,8 +143,13 @@ module shn_rsp_rx
   dat_count_t dat_owed_d;
   logic [RspInLanes-1:0] rsp_credit_q;
   logic dat_credit_q;
+  logic dat_send;
 
   assign start = !started_q && !init_busy_i;
+
+  // Keep DAT credits in the owed count while a data buffer write waits.
+  // The agents then run out of credits and leave the buffer an idle cycle.
+  assign dat_send = dat_owed_q != '0 && !dat_hold_i;
 
   always_comb begin
     for (int lane = 0; lane < RspInLanes; lane++) begin
@@ -156,7 +162,7 @@ module shn_rsp_rx
     dat_owed_d = dat_owed_q;
     if (start) dat_owed_d = dat_count_t'(DatInDepth);
     if (dat_pop) dat_owed_d = dat_owed_d + 1'b1;
-    if (dat_owed_q != '0) dat_owed_d = dat_owed_d - 1'b1;
+    if (dat_send) dat_owed_d = dat_owed_d - 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -173,7 +179,7 @@ module shn_rsp_rx
       for (int lane = 0; lane < RspInLanes; lane++) begin
         rsp_credit_q[lane] <= rsp_owed_q[lane] != '0;
       end
-      dat_credit_q <= dat_owed_q != '0;
+      dat_credit_q <= dat_send;
     end
   end
 
@@ -404,10 +410,12 @@ module shn_rsp_rx
   `SHN_ASSERT(
       dat_credit_held_a,
       dat_valid_i |-> started_q && int'(dat_count) + int'(dat_owed_q) + int'(dat_credit_q) < DatInDepth)
+  `SHN_ASSERT(dat_hold_credit_a, dat_hold_i |=> !dat_credit_o)
   `SHN_ASSERT(one_data_dest_a, !(buf_wr_valid_o && opnd_wr_valid_o))
   `SHN_ASSERT(one_use_per_head_a, (snp_valid_d & err_valid_d) == '0)
   `SHN_ASSERT(one_compack_per_trk_a,
               !(compack_valid_o[0] && compack_valid_o[1] && compack_trk_o[0] == compack_trk_o[1]))
+  `SHN_ASSERT_KNOWN(dat_hold_known_a, dat_hold_i)
   `SHN_ASSERT_KNOWN(valid_known_a, {rsp_credit_o, dat_credit_o, compack_valid_o, wdata_valid_o,
                                     snp_rsp_valid_o, buf_wr_valid_o, opnd_wr_valid_o, err_valid_o})
   `SHN_ASSERT_KNOWN(buf_wr_known_a, buf_wr_valid_o ? buf_wr_o.slot : '0)

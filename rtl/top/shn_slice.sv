@@ -210,6 +210,7 @@ module shn_slice
   logic [BufWrPorts-1:0] buf_wr_valid;
   buf_wr_t [BufWrPorts-1:0] buf_wr;
   logic [BufWrPorts-1:0] buf_wr_ready;
+  logic buf_wr_wait;
   logic [BufRdPorts-1:0] buf_rd_valid;
   slot_t [BufRdPorts-1:0] buf_rd_slot;
   logic [BufRdPorts-1:0] buf_rd_ready;
@@ -487,6 +488,7 @@ module shn_slice
       .dat_valid_i    (dat_valid_i),
       .dat_flit_i     (dat_flit_i),
       .dat_credit_o   (dat_credit_o),
+      .dat_hold_i     (buf_wr_wait),
       .alloc_valid_i  (alloc_valid),
       .alloc_trk_i    (alloc.trk),
       .alloc_src_i    (alloc.req.src),
@@ -546,6 +548,7 @@ module shn_slice
       .wr_valid_i     (buf_wr_valid),
       .wr_i           (buf_wr),
       .wr_ready_o     (buf_wr_ready),
+      .wr_wait_o      (buf_wr_wait),
       .rd_valid_i     (buf_rd_valid),
       .rd_slot_i      (buf_rd_slot),
       .rd_ready_o     (buf_rd_ready),

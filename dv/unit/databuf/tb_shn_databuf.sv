@@ -22,6 +22,7 @@ module tb_shn_databuf;
   logic [BufWrPorts-1:0] wr_valid;
   buf_wr_t [BufWrPorts-1:0] wr;
   logic [BufWrPorts-1:0] wr_ready;
+  logic wr_wait;
   logic [BufRdPorts-1:0] rd_valid;
   slot_t [BufRdPorts-1:0] rd_slot;
   logic [BufRdPorts-1:0] rd_ready;
@@ -38,6 +39,7 @@ module tb_shn_databuf;
       .wr_valid_i       (wr_valid),
       .wr_i             (wr),
       .wr_ready_o       (wr_ready),
+      .wr_wait_o        (wr_wait),
       .rd_valid_i       (rd_valid),
       .rd_slot_i        (rd_slot),
       .rd_ready_o       (rd_ready),
@@ -77,6 +79,8 @@ module tb_shn_databuf;
   int errors = 0;
   longint cycle = 0;
   longint checks = 0;
+  bit wait_expected;
+  int seen_wait_cycles;
   int seen_fill_over_valid;
   int seen_back_to_back;
   int seen_same_cycle_read;
@@ -179,6 +183,24 @@ module tb_shn_databuf;
       end
     end
   endtask
+
+  // The wait flag is high in exactly the cycles that follow a cycle in
+  // which a memory or atomic write was refused. Sample before the edge
+  // updates the flops, as the receiver does.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wait_expected = 1'b0;
+    end else begin
+      checks++;
+      if (wr_wait !== wait_expected)
+        fail($sformatf("wr_wait_o %b, expected %b", wr_wait, wait_expected));
+      if (wait_expected) seen_wait_cycles++;
+      wait_expected = 1'b0;
+      for (int p = 0; p < BufWrPorts; p++) begin
+        if (p != BufWrRx && wr_valid[p] && !wr_ready[p]) wait_expected = 1'b1;
+      end
+    end
+  end
 
   // ------------------------------------------------------------------
   // Stimulus
@@ -333,10 +355,6 @@ module tb_shn_databuf;
     longint bound;
     int n;
     idle_inputs();
-    wr_valid[BufWrMem] = 1'b1;
-    wr[BufWrMem] = '{slot: slots[3], fill: 1'b1, be: '1, data: random_data()};
-    wr_valid[BufWrAtomic] = 1'b1;
-    wr[BufWrAtomic] = '{slot: slots[0], fill: 1'b0, be: random_be(), data: random_data()};
     foreach (taken_at[p]) taken_at[p] = -1;
     offered_at = cycle + 1;
     n = 0;
@@ -344,6 +362,15 @@ module tb_shn_databuf;
       @(negedge clk);
       cycle++;
       check_reads();
+
+      // Offer both writes only now, because a write valid in the cycle
+      // before the loop would be taken without reaching the model.
+      if (n == 0) begin
+        wr_valid[BufWrMem] = 1'b1;
+        wr[BufWrMem] = '{slot: slots[3], fill: 1'b1, be: '1, data: random_data()};
+        wr_valid[BufWrAtomic] = 1'b1;
+        wr[BufWrAtomic] = '{slot: slots[0], fill: 1'b0, be: random_be(), data: random_data()};
+      end
 
       // receive writes to every used slot, the waiting writers' among them
       wr_valid[BufWrRx] = n < run_cycles && (gap_every == 0 || n % gap_every != gap_every - 1);
@@ -369,7 +396,6 @@ module tb_shn_databuf;
         break;
       end
     end
-    wr_valid = '0;
 
     // Both writers take the first two idle cycles.
     bound = idle_at.size() >= 2 ? idle_at[1] - offered_at : -1;
@@ -389,7 +415,8 @@ module tb_shn_databuf;
         cycle, run_cycles, gap_every, taken_at[BufWrMem] - offered_at,
         taken_at[BufWrAtomic] - offered_at, bound);
 
-    // Read both slots back against the model.
+    // Read both slots back against the model. The last write stays valid
+    // up to the clock edge that takes it.
     for (int k = 0; k < 2; k++) begin
       @(negedge clk);
       cycle++;
@@ -414,6 +441,7 @@ module tb_shn_databuf;
     seen_back_to_back = 0;
     seen_same_cycle_read = 0;
     seen_clear_then_fill = 0;
+    seen_wait_cycles = 0;
 
     // a few slots, the first and the last among them
     slots[0] = '0;
@@ -478,7 +506,9 @@ module tb_shn_databuf;
     $display(
         "[cycle %0d] fills over valid bytes %0d, back-to-back requester writes %0d, reads meeting a write %0d, clears %0d",
         cycle, seen_fill_over_valid, seen_back_to_back, seen_same_cycle_read, seen_clear_then_fill);
+    $display("[cycle %0d] cycles with a write waiting %0d", cycle, seen_wait_cycles);
     for (int p = 0; p < BufWrPorts; p++) if (seen_writes[p] == 0) fail("a write port never wrote");
+    if (seen_wait_cycles == 0) fail("no write ever waited");
     for (int p = 0; p < BufRdPorts; p++) if (seen_reads[p] == 0) fail("a read port never read");
     if (seen_fill_over_valid == 0 || seen_back_to_back == 0 || seen_same_cycle_read == 0
         || seen_clear_then_fill == 0)

@@ -9,6 +9,9 @@ module tb_shn_rsp_rx;
   localparam int CreditLatency = 3;
   localparam int SweepToCredit = 2;
   localparam int FabricHop = 4;
+  // The last DAT credit pulse before the hold is seen leaves in the first
+  // held cycle h, so its flit reaches the port in h + 2 * FabricHop + 1.
+  localparam int HoldStop = 2 * FabricHop + 2;
   localparam int PhaseCycles = 4000;
   localparam int Watchdog = 400_000;
   localparam int PortDat = 0;
@@ -25,6 +28,7 @@ module tb_shn_rsp_rx;
   logic dat_valid;
   dat_flit_t dat_flit;
   logic dat_credit;
+  logic dat_hold;
   logic alloc_valid;
   trk_t alloc_trk;
   node_t alloc_src;
@@ -57,6 +61,7 @@ module tb_shn_rsp_rx;
       .dat_valid_i    (dat_valid),
       .dat_flit_i     (dat_flit),
       .dat_credit_o   (dat_credit),
+      .dat_hold_i     (dat_hold),
       .alloc_valid_i  (alloc_valid),
       .alloc_trk_i    (alloc_trk),
       .alloc_src_i    (alloc_src),
@@ -122,6 +127,7 @@ module tb_shn_rsp_rx;
   int open_at;
   int lane_credit_at[RspInLanes];
   int dat_credit_at;
+  bit dat_hold_prev;
 
   // fabric between the agents and the port, one hop each way
   int hop = 0;
@@ -170,6 +176,8 @@ module tb_shn_rsp_rx;
   int bad_pct = 10;
   int alloc_pct = 30;
   bit random_on = 0;
+  bit hold_on = 0;
+  int hold_pct = 0;
   bit held_lane[RspInLanes];
 
   // statistics
@@ -275,6 +283,7 @@ module tb_shn_rsp_rx;
     dat_wire_at.delete();
     dat_credit_at = -1;
     credits_open  = 0;
+    dat_hold_prev = 0;
     foreach (due[p]) begin
       due[p].snp = 0;
       due[p].err = 0;
@@ -465,6 +474,9 @@ module tb_shn_rsp_rx;
     end
     for (int i = 0; i < NumEvict; i++) snp_exp_evict[i] = owed[NumTrk+i] > 0;
 
+    // data buffer write waiting
+    dat_hold = hold_on || (random_on && $urandom_range(99) < hold_pct);
+
     // credits that have crossed the fabric
     for (int lane = 0; lane < RspInLanes; lane++) begin
       while (lane_credit_due[lane].size() > 0 && lane_credit_due[lane][0] < cycle) begin
@@ -614,6 +626,7 @@ module tb_shn_rsp_rx;
     end
 
     // credits of DAT
+    if (dat_credit === 1'b1 && dat_hold_prev) fail("DAT credit in the cycle after a hold");
     if (dat_credit === 1'b1) begin
       if (!credits_open) fail("DAT credit before the sweep ended");
       if (dat_returned == 0 && cycle != open_at + SweepToCredit)
@@ -630,6 +643,12 @@ module tb_shn_rsp_rx;
       fail("DAT credit overdue");
     if (dat_credits + dat_credit_due.size() + dat_wire.size() + dat_buf.size() > DatInDepth)
       fail("DAT: more credits than entries");
+
+    // A held cycle delays every owed DAT credit by one cycle.
+    if (dat_hold) begin
+      foreach (dat_taken_at[k]) if (dat_taken_at[k] >= 0) dat_taken_at[k]++;
+    end
+    dat_hold_prev = dat_hold;
   endtask
 
   task automatic observe();
@@ -748,9 +767,14 @@ module tb_shn_rsp_rx;
         lane_taken_at[lane].push_back(lane_returned[lane] >= RspInDepth ? cycle : -1);
       end
     end
+    // Owed DAT credits leave one a cycle, so a credit queued behind held
+    // ones is due no earlier than one cycle after the credit ahead of it.
     if (dat_head) begin
+      int due_from;
       void'(dat_buf.pop_front());
-      dat_taken_at.push_back(dat_returned >= DatInDepth ? cycle : -1);
+      due_from = cycle;
+      if (dat_taken_at.size() > 0 && dat_taken_at[$] >= due_from) due_from = dat_taken_at[$] + 1;
+      dat_taken_at.push_back(dat_returned >= DatInDepth ? due_from : -1);
     end
 
     // Update the tracker table and snoop unit for the next cycle
@@ -829,6 +853,9 @@ module tb_shn_rsp_rx;
     rst_n = 1'b0;
     init_busy = 1'b1;
     random_on = 0;
+    hold_on = 0;
+    hold_pct = 0;
+    dat_hold = 1'b0;
     foreach (held_lane[l]) held_lane[l] = 0;
     model_reset();
     for (int c = 0; c < 3; c++) begin
@@ -1104,6 +1131,55 @@ module tb_shn_rsp_rx;
     hop = 0;
   endtask
 
+  // Run DAT at one flit a cycle over the two hops and raise the hold from
+  // cycle h to cycle r - 1. Flits already paid for still reach the port up
+  // to h + HoldStop - 1, none may arrive from h + HoldStop to
+  // r + HoldStop - 1, and DAT must be back at one flit a cycle from then on.
+  task automatic run_held_dat(input int held_cycles, input int cycles);
+    int rise_at;
+    int drop_at;
+    int wrong;
+    int after_rise;
+    int after_drop;
+    hop = FabricHop;
+    random_on = 1;
+    bad_pct = 15;
+    lane_pct[0] = 100;
+    lane_pct[1] = 100;
+    dat_pct = 100;
+    repeat (4 * (CreditLatency + 2 * FabricHop + 1)) step();
+
+    // hold, release, and compare every cycle
+    wrong = 0;
+    after_rise = 0;
+    after_drop = 0;
+    rise_at = cycle + 1;
+    drop_at = rise_at + held_cycles;
+    while (cycle < drop_at + HoldStop + cycles - 1) begin
+      hold_on = cycle + 1 < drop_at;
+      step();
+      if (dat_valid && cycle < rise_at + HoldStop) after_rise++;
+      if (dat_valid && cycle >= drop_at + HoldStop) after_drop++;
+      if (dat_valid != !(cycle >= rise_at + HoldStop && cycle < drop_at + HoldStop)) begin
+        wrong++;
+        if (wrong <= 4)
+          fail($sformatf("DAT valid %b in cycle %0d, held from %0d to %0d", dat_valid, cycle,
+                         rise_at, drop_at - 1));
+      end
+    end
+    hold_on = 0;
+    $display(
+        "[%0d] DAT held for %0d cycles from cycle %0d: %0d flits after the rise, %0d in %0d cycles after the release",
+        cycle, held_cycles, rise_at, after_rise, after_drop, cycles);
+    if (after_rise > DatInDepth)
+      fail($sformatf("%0d DAT flits arrived after the hold rose, more than %0d", after_rise,
+                     DatInDepth));
+    if (after_drop != cycles)
+      fail($sformatf("DAT sent %0d flits in %0d cycles after a hold", after_drop, cycles));
+    settle();
+    hop = 0;
+  endtask
+
   task automatic run_random(input string name, input int cycles);
     random_on = 1;
     for (int c = 0; c < cycles; c++) step();
@@ -1119,6 +1195,7 @@ module tb_shn_rsp_rx;
     rsp_flit = '0;
     dat_valid = 1'b0;
     dat_flit = '0;
+    dat_hold = 1'b0;
     alloc_valid = 1'b0;
     alloc_trk = '0;
     alloc_src = '0;
@@ -1161,7 +1238,10 @@ module tb_shn_rsp_rx;
       settle();
       case_credit_latency();
       run_looped(PhaseCycles);
-      run_random("mixed traffic after rest", PhaseCycles / 2);
+      run_held_dat($urandom_range(2 * HoldStop, 4 * HoldStop), PhaseCycles / 4);
+      run_held_dat(1, PhaseCycles / 8);
+      hold_pct = 20;
+      run_random("mixed traffic after rest, DAT held at random", PhaseCycles / 2);
       // Stop in mid-traffic, except in the last round, which drains.
       if (round == 2) settle();
     end
