@@ -494,7 +494,8 @@ Cycle   Flit and its credit
 t       flit at the port
 t+1     flit in the input register, leaves it
 t+2     credit in the owed count
-t+3     credit pulse on ``rsp_credit_o[l]`` or ``dat_credit_o``
+t+3     credit pulse on ``rsp_credit_o[l]`` or ``dat_credit_o``, or
+        later for DAT while a data buffer write waits
 ======= ==========================================================
 
 With a 4-cycle fabric hop each way, a credit pulsed in cycle c reaches the
@@ -504,6 +505,14 @@ therefore 12 cycles on each lane and on DAT, and 12 credits carry one flit
 a cycle. In the first cycle with ``init_busy`` low, the owed count is
 loaded with the whole depth, and its credits are pulsed one a cycle from
 two cycles later.
+
+DAT credits are also paced by the data buffer. In every cycle in which
+``dat_hold_i`` is high, the DAT credit stays in ``dat_owed_q``, and no DAT
+credit is pulsed in the next cycle. The credits held back are pulsed one a
+cycle once the hold drops, so none is lost. With the two 4-cycle hops, a
+hold that rises in cycle h lets the flits of credits pulsed up to h reach
+the port until h+9, and DAT is then absent from the port from h+10 until
+10 cycles after the hold drops. The RSP lanes are never held.
 
 A CompAck is taken when ``ack_exp[t]`` is set and its source is the
 requester of tracker ``t``, WriteData when ``wdata_exp[t]`` is set and its
@@ -560,11 +569,29 @@ snoop job is still open or a beat that egress refuses. While ``BufWrAtomic``
 waits, the atomic write queue fills and X0 stops once the queue could
 overflow, so the trackers of later Atomics wait for execution.
 
-Note that the slice sets no limit on the length of a receive run. A run
-lasts as long as the agents keep DAT busy with expected data, and WriteData
-and snoop data of writes keep arriving while R is stopped. A read beat that
-needs the slot can therefore wait for as long as DAT carries one expected
-flit in every cycle.
+A receive run lasts as long as the agents keep DAT busy with expected data.
+A waiting write is therefore bounded by pacing the DAT credits, with the two
+signals below.
+
+================ =============== ==============================================
+Signal           Unit            Meaning
+================ =============== ==============================================
+``wr_wait_o``    ``shn_databuf`` high in the cycle after one in which
+                                 ``BufWrMem`` or ``BufWrAtomic`` was valid and
+                                 not granted
+``dat_hold_i``   ``shn_rsp_rx``  driven by ``wr_wait_o``, keeps the DAT
+                                 credits in the owed count
+================ =============== ==============================================
+
+The flag is taken from a flop, so the arbitration and the write sources
+stay out of the credit path of ``shn_rsp_rx``. A write refused first in
+cycle s raises the hold from s+1. From then on, the receive port writes at
+most ``DatInDepth`` (12) more times, because no DAT credit leaves the owed
+count while the hold is high. The 13 cycles from s+1 to s+13 therefore
+contain at least one cycle without a receive write. A write that waits
+alone is taken no later than cycle s+13, and the second of two waiting
+writes no later than s+14. The hold stays high for one cycle after the last
+waiting write is taken, which delays one DAT credit by a cycle.
 
 Memory side
 ~~~~~~~~~~~

@@ -968,9 +968,14 @@ Unit               What its model checks
                    flits in one cycle, and a second WriteData behind the
                    first. Credits per lane are checked against the buffer
                    depth and the 8-cycle return bound, with one lane held and
-                   with both lanes and DAT at one flit a cycle. The unit is
-                   reset with flits offered on every port, and the first flits
-                   go out in the cycle their credits allow.
+                   with both lanes and DAT at one flit a cycle. DAT is held
+                   at one flit a cycle over two 4-cycle hops, and no DAT flit
+                   may reach the port from 10 cycles after the hold rises
+                   until 10 cycles after it drops, when one flit a cycle must
+                   resume. No DAT credit is pulsed in the cycle after a held
+                   one. The unit is reset with flits offered on every port,
+                   and the first flits go out in the cycle their credits
+                   allow.
 ``egress``         The RSP round-robin from reset, the DAT bypass and slot
                    reads against the link credits, the credit reserved for a
                    slot read, the slot flit with the bytes that were never
@@ -980,7 +985,10 @@ Unit               What its model checks
 ``databuf``        The byte-valid merge: requester data over any bytes, fill
                    data only over invalid bytes, in any order, on back-to-back
                    writes to one slot, with clears, and the read latency and
-                   returned mask on each port.
+                   returned mask on each port. Memory and atomic writes are
+                   offered behind receive runs and must be taken in the first
+                   cycles without a receive write, and ``wr_wait_o`` must be
+                   high in exactly the cycles after one of them was refused.
 ``atomic``         Every operation and size, at random aligned offsets, against
                    a byte-level computation of the new line, with boundary and
                    random operands.
