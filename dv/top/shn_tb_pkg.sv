@@ -380,6 +380,7 @@ package shn_tb_pkg;
     rsp_flit_t rsp;
     dat_flit_t dat;
     line_t line;
+    data_t latest;
   } tb_event_t;
 
   localparam int EvRspIn = 5;
@@ -1000,10 +1001,14 @@ package shn_tb_pkg;
         return;
       end
       accept(t);
-      ev.kind  = EvDat;
-      ev.slice = slice;
-      ev.dat   = f;
-      ev.line  = t.line;
+      // Take the latest value as the CompData leaves the home. The event can
+      // be held behind an earlier request on the line, and the requester may
+      // store to its copy before the event is replayed.
+      ev.kind   = EvDat;
+      ev.slice  = slice;
+      ev.dat    = f;
+      ev.line   = t.line;
+      ev.latest = env.shadow_of(t.line);
       route(ev);
     endfunction
 
@@ -1237,7 +1242,7 @@ package shn_tb_pkg;
       if (f.hdr.err && !rresp_err_lines.exists(h.line))
         fail($sformatf("%s: CompData with the error flag", h.name()));
       if (!f.hdr.err && f.be != '1) fail($sformatf("%s: CompData with partial bytes", h.name()));
-      if (!f.hdr.err && f.data != env.shadow_of(h.line))
+      if (!f.hdr.err && f.data != ev.latest)
         fail($sformatf("%s: CompData from home is stale", h.name()));
       try_done(h);
     endfunction
