@@ -443,10 +443,10 @@ spent in c+5, and the flit it pays for reaches the receiver's port in c+9.
        cycle. The testbench exchanges outbound credits at the port, so no
        test could see this.
      - high
-     - The interface states the outbound loops and the credit counts that
-       the targets assume, at least 11 on SNP and 10 on RSP and DAT. The
-       testbench link puts both hops inside the outbound loops as well and
-       returns those counts in the rate tests.
+     - The interface states the outbound loops (10 cycles on RSP, 11 on
+       SNP and DAT) and that the targets assume at least 11 credits on each
+       outbound link. The testbench link puts both hops inside the outbound
+       loops as well and returns 12 credits on each.
      - ``perf_stream_held`` and ``perf_stream_full`` (small, large) on
        that link
    * - DR-30
@@ -461,10 +461,14 @@ spent in c+5, and the flit it pays for reaches the receiver's port in c+9.
        read whose CompData finds no DAT credit stops the R channel in the
        same way.
      - medium
-     - A clean SnpRespData for an eviction entry is counted and never
-       written. Memory data and atomic results get a write path of their
-       own, so they never wait for inbound data.
-     - ``dat_run_slots``, ``perf_stream_held`` (small, large)
+     - While a memory or atomic write waits for the write port, the home
+       holds back its DAT credits, so DAT stops and the write is taken
+       within 13 cycles of its first refusal. A clean SnpRespData of an
+       eviction is still written to its slot, so in that stream such a
+       write can still stop R for up to 13 cycles. This is listed in the
+       known issues.
+     - unit ``rsp_rx`` and ``databuf`` (small, large), ``dat_run_slots``,
+       ``perf_stream_held`` (small, large)
    * - DR-31
      - The reset rules ask for the agents and the memory side to be reset
        with the home and say nothing of the fabric between them. With the
@@ -515,14 +519,13 @@ spent in c+5, and the flit it pays for reaches the receiver's port in c+9.
        from an inactive agent, or of requests with ``allow_retry`` clear
        and no grant, does the same.
      - medium
-     - A grant that a pool can make goes ahead of a request that is never
-       retried, which takes its tracker in a later cycle. Grants stop once
-       the available trackers are promised, so that request still gets a
-       tracker.
-     - ``retry_undefined_node`` (small, large), with a stream of Evicts
-       from the undefined node while retries wait
+     - None yet. A grant that a pool can make would have to go ahead of a
+       request that is never retried, which would take its tracker in a
+       later cycle. The fault is listed in the known issues.
+     - no test yet
 
-With these loops and the fixes above, the budgets are met. In the stream
+With these loops and the fixes above, the budgets are met, except under
+DR-33. In the stream
 with held victims every line brings one REQ flit (two in the small build,
 with the resend), one SnpCleanInv, one SnpRespData, one CompData and one
 CompAck. At 85% the large build holds 85 of its 125 usable trackers and 18

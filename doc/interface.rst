@@ -165,7 +165,9 @@ a free tracker or while a RetryAck waits for an outbound RSP credit.
 =============================== ==============================================
 Inbound flit at the port in t   Its credit pulse
 =============================== ==============================================
-RSP (either lane) or DAT        t+3
+RSP (either lane)               t+3
+DAT                             t+3, or later while the home holds its DAT
+                                credits (below)
 REQ                             the cycle after the flit leaves the head of
                                 the buffer, t+3 at the earliest
 =============================== ==============================================
@@ -176,6 +178,14 @@ fabric hop each way, a credit pulsed in cycle c reaches the agent in c+4
 and can be spent in c+5, and its flit reaches the port in c+9. Each inbound
 loop is therefore 12 cycles, so REQ, each RSP lane and DAT carry one flit a
 cycle.
+
+The home writes inbound data, memory read data and atomic results through
+one write port of its data buffer, and inbound data goes first. While
+memory data or an atomic result waits for that port, the home holds back
+its DAT credits and returns them afterwards, one a cycle, so none is lost.
+DAT then stops once the credits already returned are spent, and the waiting
+write is taken within 13 cycles of its first refusal. A memory read beat
+that waits for the port stops R meanwhile.
 
 When you act as the agents, you may return from 1 to 15 credits on each of
 ``snp_credit_i``, ``rsp_credit_i`` and ``dat_credit_i``, starting in the

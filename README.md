@@ -260,7 +260,12 @@ each is given in `syn/README.rst`.
   REQ buffer until a tracker of the pool completes, and every request
   behind them waits too. A long run of such requests, for example the
   WriteBacks of a departing cluster, stops the grants of its pool for its
-  length.
+  length. No grant of any class is made in a cycle in which such a request
+  takes a tracker, so a source that keeps sending never-retried requests
+  at one a cycle (an undefined node, an inactive agent, or requests with
+  `allow_retry` clear and no grant) stops every CreditGrant of the slice
+  for as long as it sends, even while reserved trackers are free (design
+  review, DR-33). No test covers this yet.
 - A line granted with an RRESP error holds the data that R returned, and
   the home ignores `err` on SnpRespData. When such a line is later recalled
   from its owner by an Atomic or a WritePartial, R's data is taken as the
@@ -400,8 +405,10 @@ each is given in `syn/README.rst`.
   cycle 38, while the same choices in Verilator end it in cycle 29. The
   cause was not found, and the offboarding start state of the end checks
   is placed by the Yosys timing.
-- The home never lowers AXI `b_ready` or `r_ready`, so `backpressure_links`
-  holds R and B back on the memory side instead.
+- The home lowers AXI `r_ready` only while a read beat waits in the AXI
+  master (for the data buffer's write port or for a read error to be
+  logged) and `b_ready` only while a write error waits to be logged, so
+  `backpressure_links` holds R and B back on the memory side instead.
 - In `retry_qos` every class is granted while all four saturate both
   slices, but in the large build a class 0 retry waited 2,726 cycles on
   average and 7,430 at most (`make test`, `large top retry_qos`). The
@@ -409,9 +416,15 @@ each is given in `syn/README.rst`.
 - `atomic_rows` takes its expected values from the same function of the
   reference model that computes atomic results. Only `atomic_corner` and
   `dr1_atomic_operand` check values worked out by hand.
-- In the data buffer, fabric data always wins its write port, so a long
-  run of inbound data can hold off the atomic unit's and the memory side's
-  slot writes.
+- In the data buffer, fabric data always wins its write port. A memory or
+  atomic write that waits makes the home hold back its DAT credits, so it
+  is taken within 13 cycles (`make test`, `unit rsp_rx` and
+  `unit databuf`), and R stops behind a waiting memory beat meanwhile.
+  A clean SnpRespData of an eviction is written to its slot although it is
+  then dropped, so in a full-filter stream whose victims are still held the
+  write port is busy in every cycle, and an Atomic or a read whose data
+  must go through its slot stops R for up to those 13 cycles (design
+  review, DR-30).
 - Offboarding waits for every tracker active when it starts, and at its
   end for every snoop response still owed to a transaction or eviction that
   owes any, not only the departing agent's. A flush waits only for its own
