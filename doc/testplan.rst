@@ -1683,6 +1683,29 @@ in part before.
      - ``offboard_buffered`` (small, large)
      - A read of the departing agent buffered at the ``SHN_OFFBOARD``
        write leaves the agent recorded nowhere at ``OFFB_DONE``.
+   * - DR-25, DR-26 and DR-28
+     - ``link_req_rate``, ``link_dat_burst``, ``perf_stream_held``
+       (small, large), unit ``ingress`` and ``rsp_rx``
+     - With both fabric hops inside every credit loop, REQ and DAT carry
+       one flit a cycle, and the stream whose victims are still held meets
+       the R-channel targets.
+   * - DR-27
+     - ``retry_undefined_node`` (small, large), unit ``ingress``
+     - A request from an undefined node gets no RetryAck and is answered
+       with the error flag.
+   * - DR-29 and DR-31
+     - every rate test and ``reset_mid``, ``reset_ports``, ``lanes_reset``
+       (small, large)
+     - The agents return 12 outbound credits across the hop, and no sender
+       holds more credits than the receiver's depth across a reset.
+   * - DR-30
+     - ``dat_run_slots`` (small, large), unit ``rsp_rx`` and ``databuf``
+     - Memory data and atomic results reach their slots under a run of
+       inbound data, and DAT credits are held while such a write waits.
+   * - DR-32
+     - ``reset_first``, ``link_req_rate`` (small, large), unit ``ingress``
+     - No REQ credit is lost when a pop meets the return of the initial
+       credits.
    * - Model counterexamples M-1, M-2, M-3 and P-1
      - ``case:owner_wb_written``, ``case:ack_before_snpresp``,
        ``case:stale_wb_late_data``, ``case:evict_buffer_full_wake``

@@ -3303,6 +3303,7 @@ package shn_tb_pkg;
     tb_late_t late_q[$];
     int owed[TbSlices][3];
     longint spent[TbSlices][InChannels][$];
+    longint dat_hold_last[TbSlices] = '{default: -1000};
     int init_credits[TbSlices][InChannels];
     int to_return[TbSlices][3];
     longint return_due[TbSlices][3][$];
@@ -3546,9 +3547,12 @@ package shn_tb_pkg;
         if (req_credit[s]) credit_back(s, ChReq);
         for (int l = 0; l < RspInLanes; l++) if (rspi_credit[s][l]) credit_back(s, rsp_channel(l));
         if (dati_credit[s]) credit_back(s, ChDat);
+        // A DAT credit may come late while the home holds its DAT credits, and
+        // the credits held then drain one a cycle, so skip the bound near a hold.
         for (int c = ChRsp; c < InChannels; c++)
         if (init_credits[s][c] == (c == ChDat ? DatInDepth : RspInDepth) &&
-            spent[s][c].size() > 0 && cycle - spent[s][c][0] == 10)
+            spent[s][c].size() > 0 && cycle - spent[s][c][0] == 10 &&
+            !(c == ChDat && dat_hold_last[s] >= spent[s][c][0] - DatInDepth - 4))
           fail($sformatf(
                "slice %0d held an inbound %s credit for more than 8 cycles",
                s,

@@ -155,6 +155,9 @@ module tb_shn_top;
         rspo_s[s] = rspo_flit[s];
         dato_s[s] = dato_flit[s];
       end
+      // note the cycles in which a slice holds its DAT credits
+      if (u_dut.g_slice[0].u_slice.buf_wr_wait) env.dat_hold_last[0] = cycle;
+      if (u_dut.g_slice[1].u_slice.buf_wr_wait) env.dat_hold_last[1] = cycle;
       env.step({Slices{1'b1}}, req_credit, rsp_credit, dat_credit, snp_valid, snp_s, rspo_valid,
                rspo_s, dato_valid, dato_s);
       for (int s = 0; s < Slices; s++) begin
