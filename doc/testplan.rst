@@ -1723,44 +1723,36 @@ in part before.
 Results
 -------
 
-The last full run of ``make test`` recorded here, in a run of ``.ci/run``,
-covered the 189 tests in ``dv/tests/tests.list`` with their seeds, eight at
-a time. 188 tests passed, and ``large top perf_stream_full`` missed its
-target, as listed in ``dv/tests/known_failures.list``.
-
-The targets measured in that run are these:
+The figures below were measured by ``make test`` with the link model of
+Test conditions, both fabric hops inside every credit loop, on the RTL that
+returns a REQ credit in the cycle after its pop and 12 DAT credits. Each
+comes from the ``measure:`` line of its test (``<build> top <test>``).
 
 =================================== ================ ============ ============
 Figure                              Target           Small build  Large build
 =================================== ================ ============ ============
-request to AR, filter miss          at most 8 cycles 7 cycles     7 cycles
-request to forwarding snoop         at most 9 cycles 8 cycles     8 cycles
-R-channel use, ``perf_stream``      at least 45%     45.5%        100.0%
+request to AR, filter miss          at most 8 cycles 8 cycles     8 cycles
+request to forwarding snoop         at most 9 cycles 9 cycles     9 cycles
+R-channel use, ``perf_stream``      at least 45%     45.00%       100.0%
                                     small, 85% large
-R-channel use, ``perf_stream_full`` at least 45%     45.0%        50.0%
-                                    small, 85% large              (missed)
+R-channel use, ``perf_stream_full`` as above         45.00%       100.0%
+R-channel use, ``perf_stream_held`` as above         45.00%       100.0%
+R-channel use,                      as above         44.96%       99.71%
+``perf_stream_random``                               (missed)
+R-channel use,                      as above         44.99%       99.85%
+``perf_stream_random_full``                          (missed)
+REQ flits a cycle,                  one a cycle      1.000        1.000
+``link_req_rate``
+DAT flits a cycle,                  one a cycle      1.000        1.000
+``link_dat_burst``
 completions per agent, max minus    at most 1        1            1
 min (``perf_hammer``)
-writes of one I/O stream in flight  at least 8       14           14
+writes of one I/O stream in flight  at least 8       13           13
 (``io_stream_rate``)
 =================================== ================ ============ ============
 
-With a full filter every line of the large build's stream needs two flits
-on the inbound RSP link, the requester's CompAck and the SnpResp of its
-victim. The link carries one flit a cycle, so R-channel use cannot pass 50%
-there.
-
-In ``inbound_full_rate`` both RSP lanes, DAT and R carried a flit in one
-cycle of slice 0 in the number of cycles below, for each phase of the test
-(``make test``, ``<build> top inbound_full_rate``, commit 0ddaa62, other
-seeds run by hand).
-
-=========== ======= ============== ============ ============
-Build       Seeds   Prompt credits Burst phase  Late credits
-=========== ======= ============== ============ ============
-small       1 to 6  1              34 to 43     0 or 1
-large       1 to 4  26 to 44       72 to 100    0 to 3
-=========== ======= ============== ============ ============
+In the large build's full-filter stream both RSP lanes carry a flit in
+every cycle, the requester's CompAck and the SnpResp of its victim.
 
 ``make coverage`` and the formal and model runs are described above and in
 :doc:`design_review` (Model and proof runs).
