@@ -1293,7 +1293,7 @@ M52  ``shn_hazard``         killed     small unit hazard 1
 M53  ``shn_hazard``         killed     small unit hazard 1
 M54  ``shn_ingress``        killed     small unit ingress 1
 M55  ``shn_hazard``         killed     small unit hazard 1
-M56  ``shn_ingress``        equivalent none, proved equivalent
+M56  ``shn_ingress``        killed     small unit ingress 1
 M57  ``shn_hazard``         killed     small unit hazard 1
 M58  ``shn_hazard``         killed     small unit hazard 1
 M59  ``shn_pkg``            killed     small unit sf_evict 1

@@ -186,7 +186,7 @@ each is given in `syn/README.rst`.
 | Layout | every net routed, no DRC error, no negative slack at WC and BC | **not finished**: the whole slice of commit ae3c6ba ran alone on the machine and was stopped in global routing after 1 h 43 min; after clock tree synthesis and repair -694.4 ps setup and -1,042.4 ps hold at WC, mostly port paths carrying the clock tree's insertion delay (-411.9 ps between registers); the write queue, the port reference and the clock pin that follow were not placed | unit by unit: **3 of 12 pass** (`shn_rsp_rx`, `shn_maint`, `shn_egress`, commit 07cb23b); `shn_snoop` and `shn_databuf` were stopped in routing, seven units were not placed | `make pnr` (`DESIGNS=slice_layout UNITS=...`) |
 | Coverage of the design | 90% line and branch | 99.5% line, 98.3% branch, 95.7% toggle (110 top-level tests) | 99.5% line, 98.2% branch, 96.2% toggle (106 top-level tests) | `make coverage` (Verilator's statement blocks, commit 8bb2c9f) |
 | Cover points of the test plan | every bin hit, or excluded with its reason | 119 of 119 bins hit in both builds together, none excluded (commit 8bb2c9f) | | `make coverage` |
-| Mutants of the table | every one killed, proved equivalent or one of at most two waived | 79 rows: 69 killed, 9 proved equivalent (M18, M19, M21, M25, M39, M46, M48, M67, M68), 1 waived (M71); M56, on the list of `make mutants-equiv` and proved equivalent by it, is now also killed by an assertion of the ingress unit test; 12.3 minutes in CI (commit 8bb2c9f) | | `make mutants`, `make mutants-equiv` |
+| Mutants of the table | every one killed, proved equivalent or one of at most two waived | 79 rows: 69 killed, 9 proved equivalent (M18, M19, M21, M25, M39, M46, M48, M67, M68), 1 waived (M71); M56 is killed by an assertion of the ingress unit test and has left the list of `make mutants-equiv`, whose eqy proof no longer closes on the rewritten resend grant match (partition `wait_head_q`); 12.3 minutes in CI (commit 8bb2c9f) | | `make mutants`, `make mutants-equiv` |
 | Protocol model, four cut-down variants | each within 5 minutes | 33,947 to 516,823 states, no error, 3 s to 46 s each (commit a4ceacd) | | `make model` |
 | Filter pipeline model, write queues of two and one | passes | 485,853 and 393,374 states, no error, 22 s and 19 s (commit a4ceacd) | | `make model` |
 | Grant model, four variants, and the bound grants of the architecture | each within 5 minutes, the bound grants deadlock | 75,663 to 205,830 states, no error, 7 s to 48 s each; the bound grants, and a never-retried request that waits for an available tracker, deadlock at 3 agents and 2 trackers (commit a4ceacd) | | `make model` |
@@ -363,7 +363,7 @@ each is given in `syn/README.rst`.
   each payload masked by its valid, and a whole-pipeline eqy proof of that
   did not finish in two minutes. M32 left the table, because its line
   moved into the shared round-robin function, where M59 plants the same
-  fault. `make mutants-equiv` proves M18, M19, M21, M25, M39 and M56
+  fault. `make mutants-equiv` proves M18, M19, M21, M25 and M39
   equivalent on the small build's parameters and M46, M48, M67 and M68 on
   the formal build's, each with the RAM wrappers read as black boxes whose
   ports are compared, and every bit of a matched net in one partition. M67 changes only the input of an assertion, which
