@@ -382,21 +382,16 @@ each is given in `syn/README.rst`.
 - The cover point bins of an owner recorded in O requesting its line need
   an agent that breaks agent rule 5, which `owner_rerequest` does on
   purpose.
-- `.ci/run` misses the aim of half an hour, but is within 45 minutes. Its
-  run on a clean clone of commit 6b44ba8 with an empty HOME took 26 minutes
-  54 s on 8 cores, with two flat syntheses (one core each) beside it, and
-  used 173 minutes 41 s of CPU time. Lint and elaboration took 59 s, the
-  instrumented builds 9 minutes 34 s, `make mutants` 11 minutes 38 s (69
-  killed, 9 equivalent, 1 waived), `make mutants-equiv` 109 s (10 of 10
-  equivalent), `make coverage` 26 minutes 53 s (99.5% line, at least 98.1%
-  branch, 119 of 119 bins) and `make test` 255 passed, 0 failed, with the
-  two listed known failures. `make formal` failed on one task: the
-  Verilator run of the line harness fired the hazard unit's new assertion
-  `lookup_apart_from_evict_a`, because the harness let a lookup name the
-  line of an eviction in the insert stage. Commit 377b778 constrains the
-  harness as the hazard harness is constrained, and that task and the
-  harness's cover task were run again alone and pass. The whole run was
-  not repeated on 377b778.
+- `.ci/run` misses the aim of half an hour. Its last run, on a clean clone
+  of commit 8a62246 with an empty HOME on 8 cores, had run 36 minutes and
+  was still in `make mutants` (75 of 79 rows done, every one killed) and
+  the large build's coverage tests when main was last updated. Up to then
+  lint
+  and elaboration passed, every coverage test passed but the two listed
+  known failures, every formal task that had ended passed or is listed,
+  and `make mutants-equiv` proved 9 of 10 rows. It failed on M56, which
+  the ingress unit test kills and which commit 4451de3 takes off the list
+  of proofs. The whole run was not repeated on 4451de3.
 - The RAM wrappers' assertions are not disabled during reset, so a unit
   testbench that holds reset low from time 0 without a clock edge sees
   `raddr_in_range_a` fire on random initial values. The testbenches drive
